@@ -1,0 +1,63 @@
+BUILD_DIR ?= build
+BUILD_ROOT ?= /tmp/thn_flow
+JOBS ?= 2
+TESTS ?=
+BUILDS := rtl/thn.f rtl/thn_min.f
+TOP := thn_top
+
+export TMPDIR := /tmp
+
+ORFS = $(MAKE) -C $(BUILD_ROOT) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD_ROOT)
+
+.PHONY: lint elab test model formal synth pnr mutants format format-check clean
+
+lint:
+	@status=0; for build in $(BUILDS); do \
+	  echo "== verilator $$build"; \
+	  verilator --lint-only -Wall rtl/lint/verilator.vlt -f $$build --top-module $(TOP) || status=1; \
+	  echo "== slang $$build"; \
+	  slang -q --error-limit=0 -Werror -f rtl/lint/slang.f -f $$build --top $(TOP) || status=1; \
+	done; exit $$status
+
+# Undriven bits reach the netlist as x constants.
+UNDRIVEN := ^  connect .*[0-9]+'[01xz-]*x
+elab:
+	@mkdir -p $(BUILD_DIR); status=0; for build in $(BUILDS); do \
+	  name=$$(basename $$build .f); echo "== yosys $$build"; \
+	  yosys -q -l $(BUILD_DIR)/elab_$$name.log -p "script syn/elab.ys cells:read; \
+	    read_slang -f $$build --top $(TOP) -D THN_ASAP7; script syn/elab.ys check:; \
+	    write_rtlil $(BUILD_DIR)/elab_$$name.il" || { \
+	    grep -iE "error" $(BUILD_DIR)/elab_$$name.log | head -20; status=1; continue; }; \
+	  if grep -qE "$(UNDRIVEN)" $(BUILD_DIR)/elab_$$name.il; then status=1; \
+	    grep -E "$(UNDRIVEN)" $(BUILD_DIR)/elab_$$name.il | cut -c1-160 | head -50; \
+	    echo "undriven bits above"; fi; \
+	done; exit $$status
+
+test:
+	python3 dv/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS))
+
+model:
+	$(MAKE) -C dv/model
+
+formal:
+	$(MAKE) -C formal
+
+mutants:
+	dv/mutants/run
+
+synth pnr: $(FLOW_HOME)/Makefile
+	mkdir -p $(BUILD_ROOT)
+	$(ORFS) $(if $(filter synth,$@),synth,all)
+
+$(FLOW_HOME)/Makefile:
+	@echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1
+
+format:
+	verible-verilog-format --inplace rtl/*.sv $$(find dv -name '*.sv')
+
+format-check:
+	verible-verilog-format --verify --inplace rtl/*.sv
+
+clean:
+	rm -rf $(BUILD_DIR)

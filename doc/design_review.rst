@@ -1,0 +1,187 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, each time by reviewers who
+had only the requirements and the plan. They worked concrete cases through
+it and reported faults they could show. The table keeps each finding, the
+fix now in the specification and the test or run that covers it. A finding
+whose part is not built yet names the rule that the specification now
+holds and says that its test does not exist yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A collapse-level save sets the retention flag, the controller leaves
+       low power without collapsing, and a later plain core reset restores
+       stale codes. A save cut by a reset at row 10 restores a mix of new
+       and old rows.
+     - high
+     - The flag is cleared before the first retention row is written, set
+       after the last, and cleared when the low-power request ends without
+       a core reset.
+     - not built yet (set-point store), no test yet
+   * - DR-2
+     - After a collapse the codes come back but the configuration, the
+       table and the lock do not, so tracking stops and the lock is lost.
+     - high
+     - The retention save also holds the configuration and lock in spare
+       rows of the set-point SRAM, and the table SRAM is on the retention
+       supply.
+     - not built yet, no test yet
+   * - DR-3
+     - Oscillator baselines lived only in flops, so every DVFS step caused a
+       retrain and a collapse lost them. A code at 0 stepped down wrapped
+       to 1023.
+     - high
+     - Baselines are saved per set point. A switch or low-power entry
+       cancels an oscillator round. Every step saturates at the code range
+       and is checked against the pin's window less the guard band.
+     - saturation and window clamp: ``apply_unit``. Baselines: not built
+       yet.
+   * - DR-4
+     - An abort during a training step dropped the trial codes but left the
+       DRAM in training mode or at a trial write Vref.
+     - high
+     - Every search entry names an exit sub-sequence that runs after every
+       pass, failure and abort, before the bus is released.
+     - ``seq_unit``, ``abort_fw``, ``abort_switch``
+   * - DR-5
+     - CA training and WCK leveling feedback has no read burst, so every
+       run failed on the read timeout.
+     - high
+     - A raw-capture request per lane returns one beat of ungated samples.
+       CA patterns come from the pattern generator, which also supplies
+       the expected feedback.
+     - not built yet (leveling unit), no test yet
+   * - DR-6
+     - Two lanes of a channel picked different write Vref rows, but the
+       Vref-set entry deposited one operand per channel.
+     - medium
+     - The DRAM write Vref is per byte lane, and the Vref-set entries issue
+       one MRW per byte with that lane's own trial Vref (operand sources 3
+       and 4).
+     - deposit per lane: ``seq_unit``. Write eye: not built yet.
+   * - DR-7
+     - The write-eye commit had no live flops for write windows or the DRAM
+       write Vref, so saves wrote zeros over them.
+     - medium
+     - The live set holds write windows and the DRAM write Vref per lane
+       and rank, filled by the commit and read by every save.
+     - ``apply_unit`` (write-target commit and readout)
+   * - DR-8
+     - An eye from 10 to 50 with a coarse step of 4 and an intermittent
+       failure at 28 was split, giving center 39.5 and margin 10 instead of
+       30 and 20.
+     - medium
+     - A lone failing point is measured once more at the end of its row. A
+       pass bridges the run, a second failure splits it and sets the
+       two-region flag.
+     - ``eye_unit`` (case dr8_lone_fail), ``lone_fail``
+   * - DR-9
+     - One oscillator step per 65,536-cycle round left the minimal build 2
+       steps behind after about 58,000 cycles.
+     - high
+     - The default interval is 8,192 cycles and a round owes one step per
+       whole threshold crossed.
+     - not built yet (tracking), no test yet
+   * - DR-10
+     - Full read-eye re-measures on the worst pin needed every window to be
+       at least 29 steps wide to keep the gated enables low 97% of cycles.
+     - medium
+     - The re-measure scans only the guard band plus 3 steps around each
+       stored edge, both ranks in one borrow.
+     - not built yet, no test yet
+   * - DR-11
+     - A PHY-update request whenever any step was pending gave a window
+       about every 140 cycles.
+     - medium
+     - A request is raised once the oldest pending step reaches the
+       batching age, or a controller update arriving first is used.
+     - ``apply_unit`` (batching by age)
+   * - DR-12
+     - The in-band filters could count edge bits of the block's own
+       re-measure reads at trial codes.
+     - medium
+     - Edge bits are ignored while the block holds the command bus.
+     - not built yet (in-band tracking), no test yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-13
+     - A switch during a write-eye step swapped the CA codes and the live
+       write Vref while the exit sub-sequence still ran against the old
+       set point, so its MRW could send the new set point's Vref to the old
+       one.
+     - high
+     - A switch during training first completes the abort and the exit
+       sub-sequence with the old codes and releases the bus. Only then is
+       the switch acknowledged, and the 200-cycle bound counts from that
+       acknowledge.
+     - ``abort_switch``, ``apply_unit`` (switch during training),
+       handshake model
+   * - DR-14
+     - After a plain core reset the live set holds reset codes while the
+       always-on valid bits survive, so the next switch wrote reset codes
+       over a trained set point. A reset in the middle of a save left old
+       and new rows under a valid bit.
+     - high
+     - A switch writes the live set back only when it was loaded from, or
+       trained and saved into, that set point since the last core reset.
+       Saves go to a spare bank and an always-on pointer moves after the
+       last row.
+     - not built yet (set-point store), no test yet
+   * - DR-15
+     - An aborted retrain left a mix of new WCK and old write codes live,
+       and a later switch saved the mix as valid.
+     - high
+     - A sequence that has committed and then aborts or fails reloads the
+       live set point's stored rows before its exit sub-sequence. A live
+       set changed by a sequence that did not reach SAVE is never written
+       back.
+     - not built yet (set-point store), no test yet
+   * - DR-16
+     - A raised PHY-update request and a controller update waited for each
+       other, since a DFI controller does not acknowledge a PHY update
+       while its own update request is up.
+     - high
+     - A controller update is acknowledged while the PHY-update request
+       waits, and applies the pending steps. The request stays up and its
+       later window applies whatever is pending then.
+     - ``apply_unit`` (collision cases), handshake model,
+       ``phyupd_ctrlupd_collision`` once tracking can raise a request
+   * - DR-17
+     - The oscillator baseline moved when a step was issued, so a step
+       discarded by a switch was lost for good.
+     - medium
+     - The baseline moves only when the step has been applied to all of
+       the channel's codes. A step that waits for a re-measure keeps the
+       channel's step owed.
+     - not built yet (tracking), no test yet
+   * - DR-18
+     - During a retention restore, APB writes could reach registers before
+       the lock was restored, and the lock then froze the altered value.
+     - high
+     - The restore counts as reset for the APB port. Every access completes
+       with PSLVERR and no effect until configuration, lock and live state
+       are all restored.
+     - hold input: ``regs_unit``. Restore: not built yet.

@@ -1,0 +1,152 @@
+Test plan
+=========
+
+We verify Thornbill-PHY at two levels. Units with hard internal rules
+(thn_seq, thn_regs, thn_apply, thn_pm, thn_patgen, thn_cmp and thn_eye)
+have their own self-checking testbenches. The block as a whole is checked
+by one class-based environment around ``thn_top``: a PHY model and two DRAM
+rank models with hidden skews, Vref offsets and jitter, a controller model,
+an APB agent, one transaction-level reference model written from the
+interface specification, and a scoreboard. Every test runs on a fixed seed
+with assertions on and prints ``TEST PASSED`` only when every check ran and
+passed. The test list is ``dv/tests.list`` and ``make test`` runs it.
+
+Testpoints
+----------
+
+Each testpoint names its stimulus, what is checked and the tests that
+cover it. A test marked "planned" does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - Testpoint
+     - Stimulus and checking
+     - Tests
+   * - smoke
+     - Load a table over APB, train the read eye on one lane of one rank.
+       The trained codes and Vref must match the reference model within 2
+       fine steps, and the frames must follow table order.
+     - ``smoke``
+   * - rd_eye
+     - All lanes of both ranks, then random skews, Vref offsets, profiles,
+       read latencies, late grants and random initial state. Check every
+       code, margin, Vref and the command order. The cycle count is
+       reported.
+     - ``rd_eye_all``, ``rd_eye_random``, ``eye_unit``
+   * - eye_corners
+     - Eyes with two passing regions, a lone failing point (intermittent
+       and persistent), windows that touch either end of the sweep, codes
+       near 0 and 1023, and no window at all.
+     - ``two_region``, ``lone_fail``, ``edge_of_range``, ``no_window``,
+       ``eye_unit``
+   * - sequencer
+     - CMD, MRR and WAIT entries with operand deposit, rank loop, waits,
+       dependency and illegal-entry errors, read and MRR time-outs.
+     - ``seq_unit``
+   * - abort
+     - Firmware abort and set-point switch in the middle of a read-eye
+       step. The code ports must return to the last committed set, the exit
+       frames must appear before the bus is released, and the switch is
+       acknowledged only after that. Resume restarts the step.
+     - ``abort_fw``, ``abort_switch``, ``seq_unit``
+   * - update_window
+     - Tracking steps reach the PHY only in granted windows, one step per
+       code, all in one cycle, saturating and clamped to the window less
+       the guard band, batched by age.
+     - ``apply_unit``, formal ``thn_apply``
+   * - handshake_collisions
+     - A controller update against a raised PHY-update request (both
+       orders), a controller update during an open window, a switch during
+       training, a low-power request against training and updates.
+     - ``apply_unit``, ``pm_unit``, ``phyupd_ctrlupd_collision``, handshake
+       model
+   * - regwen
+     - Set a configuration that gives clear activity, lock it, then try to
+       change configuration and the table. Writes are refused with PSLVERR
+       and training, traffic and the scoreboard continue unaffected until
+       reset.
+     - ``lock_then_write``, ``regs_unit``
+   * - lowpower
+     - Stop ``i_pclk`` for a long stretch while training and traffic run.
+       The block keeps working and results read back correctly after the
+       clock restarts.
+     - ``apb_clock_stop``, ``regs_unit``
+   * - reset
+     - Reset each domain alone in mid-traffic and mid-access, and make an
+       APB access in the first cycle after each reset ends.
+     - ``reset_core``, ``reset_apb``, ``regs_unit``
+   * - patterns
+     - Every pattern and DMI mode against an independent generator, for
+       the write and the expected stream.
+     - ``patgen_unit``
+   * - compare
+     - Random bit errors, burst counts, lane orders and stray beats against
+       a vote model, counters with saturation.
+     - ``cmp_unit``
+   * - clock_gating
+     - Gate enables follow their wake-up reasons, scan mode opens every
+       gate, and in steady traffic the enables are low at least 97% of
+       cycles.
+     - ``pm_unit``; 97% target planned once tracking runs
+   * - stress_all
+     - Chain all sequences above in random order with random resets
+       between them. Every sequence finishes and is checked.
+     - ``stress_all``
+   * - set_points
+     - Switch to a trained set point within 200 cycles of the grant,
+       retention save and restore, a reset in the middle of a save, the APB
+       clock stopping during a save.
+     - planned (set-point store not built)
+   * - tracking
+     - Drift of one fine step per 20,000 cycles with jitter of 3 steps:
+       every applied read center within 2 steps of the true center over 5
+       million cycles with no read error, a fine code carried across a UI
+       boundary.
+     - planned (tracking not built)
+   * - dvfs_mid_training
+     - A set-point switch in the middle of every training step kind.
+     - ``abort_switch`` for the read eye, others planned
+
+Covergroups
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Covergroup
+     - Content
+   * - profile_cg
+     - Delay step, delay count and Vref step of the profiles used, crossed
+       with the number of lanes in the mask and the rank mask.
+   * - window_edge_cg
+     - For every trained pin, the window's left and right edge against the
+       sweep start and end, each binned as less than, equal to and greater
+       than, crossed with each other.
+   * - margin_cg
+     - The trained margin against the profile's minimum margin: less than,
+       equal, greater than.
+   * - eye_shape_cg
+     - Run count of the chosen row (1, 2, more), lone failing points
+       bridged or kept split.
+   * - abort_cg
+     - Abort source (firmware, switch, step error) crossed with the entry
+       kind running and whether the exit sub-sequence was running.
+   * - collision_cg
+     - Controller update against PHY-update request state (idle, requested,
+       open), and low-power request against training, update and switch.
+   * - lock_cg
+     - Each locked register and the table written while locked, with and
+       without a sequence running.
+   * - reset_cg
+     - Domain reset (core, APB) crossed with the state of the bridge and
+       of the sequencer.
+   * - apb_clock_cg
+     - APB clock stopped during idle, during training and during traffic,
+       and APB to core clock ratios.
+
+Covergroups are collected by Verilator with ``--coverage-user`` and read
+from its coverage data file. The coverage target is not part of this
+release.

@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+import zlib
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-j", "2", "-O2", "-CFLAGS", "-O1",
+]
+FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed")
+
+
+def read_rows(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split("#", 1)[0].split()
+            if words:
+                rows.append((number, words))
+    return rows
+
+
+def run(cmd, log_path, timeout, cwd):
+    """Run cmd with its output in log_path. Return the exit code or 'timeout'."""
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(cmd) + "\n")
+        log.flush()
+        proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT,
+                                cwd=cwd, start_new_session=True)
+        try:
+            return proc.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return "timeout"
+
+
+def build(filelist, top, build_dir, timeout):
+    tag = top + "_" + hashlib.sha1(filelist.encode()).hexdigest()[:8]
+    obj_dir = os.path.join(build_dir, "obj_" + tag)
+    log_path = os.path.join(build_dir, "logs", "build_" + tag + ".log")
+    if not os.path.isfile(filelist):
+        return None, "BUILD-ERROR", "missing " + filelist
+    cmd = ["verilator"] + VERILATOR_FLAGS + [
+        "-f", filelist, "--top-module", top, "-Mdir", obj_dir, "-o", "sim"]
+    code = run(cmd, log_path, timeout, os.getcwd())
+    binary = os.path.join(obj_dir, "sim")
+    if code == "timeout":
+        return None, "BUILD-ERROR", "build timeout, see " + log_path
+    if code != 0 or not os.path.isfile(binary):
+        return None, "BUILD-ERROR", "see " + log_path
+    return binary, "OK", ""
+
+
+def run_test(name, binary, plusargs, build_dir, timeout):
+    seed = zlib.crc32(name.encode()) % 2147483646 + 1
+    log_path = os.path.join(build_dir, "logs", name + ".log")
+    cmd = [os.path.abspath(binary), "+verilator+rand+reset+2",
+           "+verilator+seed+%d" % seed] + plusargs
+    start = time.time()
+    code = run(cmd, log_path, timeout, os.getcwd())
+    elapsed = time.time() - start
+    with open(log_path, errors="replace") as log:
+        lines = log.read().splitlines()[1:]
+    failed = [line for line in lines if FAIL_PATTERN.search(line)]
+    if code == "timeout":
+        return "TIMEOUT", elapsed, "over %d s, see %s" % (timeout, log_path)
+    if code != 0:
+        return "FAIL", elapsed, "exit code %d, see %s" % (code, log_path)
+    if failed:
+        return "FAIL", elapsed, failed[0].strip()[:80]
+    if not any("TEST PASSED" in line for line in lines):
+        return "FAIL", elapsed, "no TEST PASSED line, see " + log_path
+    return "PASS", elapsed, ""
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Build and run the self-checking tests with Verilator.")
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--tests", default="",
+                        help="comma-separated test names (default: all)")
+    parser.add_argument("--build-dir", default="build")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600,
+                        help="wall-clock limit of each test run, seconds")
+    parser.add_argument("--build-timeout", type=int, default=900)
+    args = parser.parse_args()
+    for option in ("list", "known", "build_dir"):
+        setattr(args, option, os.path.abspath(getattr(args, option)))
+    os.chdir(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    start = time.time()
+
+    tests = {}
+    for number, words in read_rows(args.list):
+        if len(words) < 3:
+            sys.exit("%s:%d: expected <name> <filelist> <top> [plusargs]"
+                     % (args.list, number))
+        if words[0] in tests:
+            sys.exit("%s:%d: duplicate test %s" % (args.list, number, words[0]))
+        tests[words[0]] = (words[1], words[2], words[3:])
+    known = {}
+    if os.path.exists(args.known):
+        for _, words in read_rows(args.known):
+            known[words[0]] = " ".join(words[1:])
+
+    names = list(tests)
+    if args.tests:
+        names = [name for name in args.tests.split(",") if name]
+        unknown = [name for name in names if name not in tests]
+        if unknown:
+            sys.exit("unknown test(s): " + ", ".join(unknown))
+    if not names:
+        sys.exit("no tests selected from " + args.list)
+
+    os.makedirs(os.path.join(args.build_dir, "logs"), exist_ok=True)
+    pairs = sorted({tests[name][:2] for name in names})
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        builds = dict(zip(pairs, pool.map(
+            lambda pair: build(pair[0], pair[1], args.build_dir,
+                               args.build_timeout), pairs)))
+
+        def one(name):
+            filelist, top, plusargs = tests[name]
+            binary, status, reason = builds[(filelist, top)]
+            if binary is None:
+                return status, 0.0, reason
+            return run_test(name, binary, plusargs, args.build_dir,
+                            args.timeout)
+
+        results = dict(zip(names, pool.map(one, names)))
+
+    failures = 0
+    rows = []
+    for name in names:
+        status, elapsed, reason = results[name]
+        if name in known:
+            if status == "PASS":
+                status, reason = "PASS", "known issue passes now: " + known[name]
+            else:
+                status, reason = "KNOWN-FAIL", status + ": " + known[name]
+        elif status != "PASS":
+            failures += 1
+        rows.append((name, status, elapsed, reason))
+
+    with open(os.path.join(args.build_dir, "results.tsv"), "w") as table:
+        for name, status, elapsed, reason in rows:
+            table.write("%s\t%s\t%.1f\t%s\n" % (name, results[name][0],
+                                                elapsed, reason))
+
+    width = max(len(name) for name in names)
+    print("\n%-*s  %-11s %8s  %s" % (width, "test", "result", "time", "note"))
+    for name, status, elapsed, reason in rows:
+        print("%-*s  %-11s %7.1fs  %s" % (width, name, status, elapsed, reason))
+    print("\n%d run, %d failed, %d known issue(s), wall time %.1f s"
+          % (len(rows), failures, sum(row[0] in known for row in rows),
+             time.time() - start))
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,24 @@
+rtl/thn_pkg.sv
+rtl/thn_ram_sp.sv
+rtl/thn_clkgate.sv
+rtl/thn_sync.sv
+rtl/thn_rst_sync.sv
+rtl/thn_regs_apb.sv
+rtl/thn_regs_core.sv
+rtl/thn_regs.sv
+rtl/thn_seq_ca.sv
+rtl/thn_seq.sv
+rtl/thn_patgen.sv
+rtl/thn_cmp.sv
+rtl/thn_eye_pin.sv
+rtl/thn_eye_tree.sv
+rtl/thn_eye_center.sv
+rtl/thn_eye_first.sv
+rtl/thn_eye.sv
+rtl/thn_apply_ctrl.sv
+rtl/thn_apply_ovr.sv
+rtl/thn_apply_store.sv
+rtl/thn_apply_res.sv
+rtl/thn_apply.sv
+rtl/thn_pm.sv
+rtl/thn_top.sv

@@ -1,0 +1,326 @@
+// Shared sizes, formats and records of the Thornbill-PHY training block.
+package thn_pkg;
+
+  // SIZES
+  localparam int NUM_CHANNELS = 4;
+  localparam int NUM_LANES = 8;
+  localparam int PINS_PER_LANE = 9;  // DQ0..DQ7, then DMI
+  localparam int NUM_PINS = NUM_LANES * PINS_PER_LANE;
+  localparam int UI_PER_CYCLE = 16;
+  localparam int LANE_BITS = PINS_PER_LANE * UI_PER_CYCLE;
+  localparam int MAX_RANKS = 2;
+  localparam int NUM_FSP = 4;
+  localparam int NUM_PROFILES = 4;
+
+  localparam int CODE_W = 10;
+  localparam int COARSE_W = 4;
+  localparam int FINE_W = 6;
+  localparam int VREF_W = 7;
+  localparam int MARGIN_W = 7;
+  localparam int RDLAT_W = 6;
+  localparam int CA_FRAME_W = 28;
+  localparam int CS_W = 2;  // one CS bit per CK of the frame
+
+  localparam int TBL_DEPTH = 128;
+  localparam int TBL_IDX_W = 7;
+  localparam int TBL_W = 128;
+  localparam int TAG_W = 8;
+  localparam int ERRCNT_W = 16;
+  localparam int MAX_COARSE_POINTS = 32;
+
+  localparam logic [CODE_W-1:0] CODE_MAX = '1;
+  localparam logic [VREF_W-1:0] VREF_MAX = '1;
+
+  // SCALAR TYPES
+  typedef logic [CODE_W-1:0] code_t;  // {UI[3:0], fine[5:0]}, one linear number
+  typedef logic [VREF_W-1:0] vref_t;
+  typedef logic [MARGIN_W-1:0] margin_t;
+  typedef logic [RDLAT_W-1:0] rdlat_t;
+  typedef logic [$clog2(MAX_RANKS)-1:0] rank_t;
+  typedef logic [$clog2(NUM_LANES)-1:0] lane_t;
+  typedef logic [$clog2(NUM_PINS)-1:0] pin_t;
+  typedef logic [$clog2(NUM_CHANNELS)-1:0] chan_t;
+  typedef logic [$clog2(NUM_FSP)-1:0] fsp_t;
+  typedef logic [TBL_IDX_W-1:0] tbl_idx_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [CA_FRAME_W-1:0] ca_frame_t;
+  typedef logic [LANE_BITS-1:0] lane_data_t;  // bit (ui * 9 + pin)
+  typedef logic [NUM_LANES-1:0] lane_mask_t;
+  typedef logic [NUM_PINS-1:0] pin_mask_t;
+
+  // STEP KINDS
+  typedef enum logic [3:0] {
+    STEP_END      = 4'd0,
+    STEP_CMD      = 4'd1,
+    STEP_MRR      = 4'd2,
+    STEP_WAIT     = 4'd3,
+    STEP_SAVE     = 4'd4,
+    STEP_CA_TRAIN = 4'd5,
+    STEP_WCK_LVL  = 4'd6,
+    STEP_GATE     = 4'd7,
+    STEP_RD_LAT   = 4'd8,
+    STEP_RD_EYE   = 4'd9,
+    STEP_WR_EYE   = 4'd10
+  } step_kind_e;
+
+  // Bit positions of the dependency mask and of the passed-step record
+  localparam int DEP_CA_TRAIN = 0;
+  localparam int DEP_WCK_LVL = 1;
+  localparam int DEP_GATE = 2;
+  localparam int DEP_RD_LAT = 3;
+  localparam int DEP_RD_EYE = 4;
+  localparam int DEP_WR_EYE = 5;
+  localparam int DEP_W = 6;
+
+  // Operand sources for the deposit into a CA frame
+  typedef enum logic [2:0] {
+    OP_NONE        = 3'd0,
+    OP_WVREF_LO    = 3'd1,  // committed DRAM write Vref, even lane of the channel
+    OP_WVREF_HI    = 3'd2,  // committed DRAM write Vref, odd lane of the channel
+    OP_TRIAL_WV_LO = 3'd3,  // trial write Vref of a write-eye row, even lane
+    OP_TRIAL_WV_HI = 3'd4   // trial write Vref of a write-eye row, odd lane
+  } op_src_e;
+
+  // Destination of a mode-register read result
+  typedef enum logic [1:0] {
+    MRR_TO_REG     = 2'd0,
+    MRR_TO_OSC_LO  = 2'd1,
+    MRR_TO_OSC_HI  = 2'd2,
+    MRR_TO_RSVD    = 2'd3
+  } mrr_dst_e;
+
+  // Patterns
+  typedef enum logic [3:0] {
+    PAT_RDC     = 4'd0,
+    PAT_PRBS7   = 4'd1,
+    PAT_PRBS15  = 4'd2,
+    PAT_PRBS23  = 4'd3,
+    PAT_PRBS31  = 4'd4,
+    PAT_WALK1   = 4'd5,
+    PAT_WALK0   = 4'd6,
+    PAT_FIXED   = 4'd7,
+    PAT_ADDRESS = 4'd8
+  } pattern_e;
+
+  // Error causes
+  typedef enum logic [3:0] {
+    CAUSE_NONE        = 4'd0,
+    CAUSE_RD_TIMEOUT  = 4'd1,
+    CAUSE_MRR_TIMEOUT = 4'd2,
+    CAUSE_ILLEGAL     = 4'd3,
+    CAUSE_DEP_UNMET   = 4'd4,
+    CAUSE_NO_WINDOW   = 4'd5,
+    CAUSE_PROFILE     = 4'd6,
+    CAUSE_ABORT_FW    = 4'd7,
+    CAUSE_ABORT_FSP   = 4'd8,
+    CAUSE_UNSUPPORTED = 4'd9,
+    CAUSE_STRAY_READ  = 4'd10
+  } cause_e;
+
+  // SEQUENCE TABLE ENTRY, 128 bits, word 0 at the bottom
+  typedef struct packed {
+    // word 3
+    logic        rsvd3;
+    logic [1:0]  mrr_dst;
+    tbl_idx_t    exit_idx;
+    logic [5:0]  data_lat;   // cycles from the frame to write data or raw capture
+    logic [15:0] wait_cyc;   // cycles from the frame to the next entry
+    // word 2
+    logic [3:0]  rsvd2;
+    ca_frame_t   aux;        // deposit mask, or the write frame of a write-eye step
+    // word 1
+    logic        rsvd1;
+    logic [2:0]  op_src;
+    ca_frame_t   frame;
+    // word 0
+    logic [1:0]  cs_ck;
+    logic [1:0]  profile;
+    logic [3:0]  bursts;
+    logic [3:0]  pattern;
+    logic [DEP_W-1:0] dep_mask;
+    lane_mask_t  lane_mask;
+    logic [1:0]  rank_mask;
+    logic [3:0]  kind;
+  } tbl_entry_t;
+
+  // SEARCH PROFILE
+  typedef struct packed {
+    tbl_idx_t    vref_set_idx;  // write eye only
+    logic [7:0]  settle;
+    margin_t     min_margin;
+    logic [5:0]  vref_count;
+    logic [3:0]  vref_step;
+    vref_t       vref_start;
+    logic [5:0]  dly_count;
+    logic [5:0]  dly_step;
+    code_t       dly_start;
+  } profile_t;
+
+  // ACTIVE CONFIGURATION (shadow copy held by thn_regs)
+  typedef struct packed {
+    profile_t [NUM_PROFILES-1:0] profile;
+    logic [NUM_LANES-1:0][30:0] prbs_seed;
+    logic [15:0] fixed_pattern;
+    logic [8:0]  fixed_invert;
+    logic [15:0] dm_pattern;
+    logic [1:0]  dmi_mode;     // 0 data, 1 DBI flag, 2 data mask
+    logic [15:0] rdc_pattern;
+    logic [8:0]  rdc_invert;
+    tbl_idx_t    retrain_idx;
+    tbl_idx_t    remeasure_idx;
+    tbl_idx_t    osc_read_idx;
+    tbl_idx_t    osc_start_idx;
+    logic [11:0] osc_retrain_thr;
+    logic [7:0]  osc_step_thr;
+    logic [15:0] osc_run;
+    logic [15:0] osc_interval;
+    logic        retrain_en;
+    logic        osc_en;
+    logic        inband_en;
+    logic [7:0]  el_hyst;
+    logic [7:0]  el_thr;
+    logic [5:0]  guard;
+    logic [15:0] upd_age;
+    logic [3:0][7:0] upd_bound;  // window bound in cycles, per update type
+    logic [1:0]  upd_type;
+    logic [3:0]  collapse_thr;
+    logic [15:0] rd_timeout;
+    tbl_idx_t    start_idx;
+  } cfg_t;
+
+  // UNIT RECORDS
+
+  // Running step, from thn_seq to the search and data-path units
+  typedef struct packed {
+    tbl_idx_t   entry;
+    logic [1:0] profile;
+    logic [3:0] bursts;
+    logic [3:0] pattern;
+    lane_mask_t lane_mask;
+    rank_t      rank;
+    logic [3:0] kind;
+  } step_t;
+
+  // One issued read burst, thn_seq to thn_cmp and thn_patgen
+  typedef struct packed {
+    logic       last;  // last burst of the point
+    tag_t       tag;
+    lane_mask_t lane_mask;
+  } rd_issue_t;
+
+  // Voted result of one point, thn_cmp to the search units
+  typedef struct packed {
+    lane_mask_t lane_pass;
+    pin_mask_t  pass;
+    tag_t       tag;
+  } point_res_t;
+
+  // Targets of the trial override and of a commit
+  typedef enum logic [2:0] {
+    TGT_RD   = 3'd0,  // read code per pin and read Vref per lane
+    TGT_WR   = 3'd1,  // write code per pin and DRAM write Vref per lane
+    TGT_GATE = 3'd2,  // gate code per lane in code[lane * 9]
+    TGT_LAT  = 3'd3,  // read latency per lane in code[lane * 9][5:0]
+    TGT_WCK  = 3'd4,  // WCK-to-CK code per lane in code[lane * 9]
+    TGT_CA   = 3'd5   // CA code per channel in code[channel * 18]
+  } target_e;
+
+  typedef struct packed {
+    vref_t [NUM_LANES-1:0] vref;
+    code_t [NUM_PINS-1:0]  code;
+    lane_mask_t            lane_mask;
+    rank_t                 rank;
+    logic [2:0]            target;
+    logic                  en;
+  } override_t;
+
+  typedef struct packed {
+    logic [NUM_PINS-1:0]     two_region;
+    margin_t [NUM_PINS-1:0]  win_right;  // right margin around the new code
+    margin_t [NUM_PINS-1:0]  win_left;   // left margin around the new code
+    vref_t [NUM_LANES-1:0]   vref;
+    code_t [NUM_PINS-1:0]    code;
+    lane_mask_t              lane_mask;
+    rank_t                   rank;
+    logic [2:0]              target;
+  } commit_t;
+
+  // Result readout select and record (registered mux in thn_apply)
+  typedef struct packed {
+    rank_t rank;
+    pin_t  pin;
+  } res_sel_t;
+
+  typedef struct packed {
+    logic    two_region;
+    margin_t wr_right;
+    margin_t wr_left;
+    margin_t rd_right;
+    margin_t rd_left;
+    code_t   wr_code;
+    code_t   rd_code;
+    code_t   ca_code;
+    code_t   wck_code;
+    rdlat_t  rd_lat;
+    code_t   gate_code;
+    vref_t   wr_vref;
+    vref_t   rd_vref;
+  } res_t;
+
+  // Sequencer status, thn_seq to thn_regs
+  typedef struct packed {
+    logic [DEP_W-1:0] passed;
+    pin_t       err_pin;
+    tbl_idx_t   err_entry;
+    logic [3:0] err_cause;
+    tbl_idx_t   entry;
+    logic       aborted;   // stopped by an abort, resume allowed
+    logic       bus_held;
+    logic       busy;
+  } seq_status_t;
+
+  // INTERRUPTS
+  localparam int INTR_SEQ_DONE = 0;
+  localparam int INTR_SEQ_ERROR = 1;
+  localparam int INTR_RETRAIN = 2;
+  localparam int INTR_CFG_ERROR = 3;
+  localparam int INTR_FSP_UNTRAINED = 4;
+  localparam int NUM_INTR = 5;
+
+  // REGISTER MAP (byte offsets)
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h004;
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_LOCK = 12'h00C;
+  localparam logic [11:0] REG_INTR_STATE = 12'h010;
+  localparam logic [11:0] REG_INTR_ENABLE = 12'h014;
+  localparam logic [11:0] REG_INTR_TEST = 12'h018;
+  localparam logic [11:0] REG_ERR_INFO = 12'h01C;
+  localparam logic [11:0] REG_SEQ_CFG = 12'h020;
+  localparam logic [11:0] REG_SUBSEQ = 12'h024;
+  localparam logic [11:0] REG_UPD_CFG = 12'h028;
+  localparam logic [11:0] REG_UPD_BOUND = 12'h02C;
+  localparam logic [11:0] REG_TRACK_CFG = 12'h030;
+  localparam logic [11:0] REG_OSC_CFG = 12'h034;
+  localparam logic [11:0] REG_OSC_THR = 12'h038;
+  localparam logic [11:0] REG_LP_CFG = 12'h03C;
+  localparam logic [11:0] REG_RDC_CFG = 12'h040;
+  localparam logic [11:0] REG_PAT_CFG = 12'h044;
+  localparam logic [11:0] REG_FIXED_CFG = 12'h048;
+  localparam logic [11:0] REG_PRBS_SEED0 = 12'h060;  // eight words, one per lane
+  localparam logic [11:0] REG_PROFILE0 = 12'h080;  // four profiles of 16 bytes
+  localparam logic [11:0] REG_RES_SEL = 12'h100;
+  localparam logic [11:0] REG_RES_CODE = 12'h104;
+  localparam logic [11:0] REG_RES_RD_WIN = 12'h108;
+  localparam logic [11:0] REG_RES_WR_WIN = 12'h10C;
+  localparam logic [11:0] REG_RES_LANE = 12'h110;
+  localparam logic [11:0] REG_RES_LANE2 = 12'h114;
+  localparam logic [11:0] REG_RES_ERRCNT = 12'h118;
+  localparam logic [11:0] REG_TRAIN_CYCLES = 12'h11C;
+  localparam logic [11:0] REG_MRR_DATA = 12'h120;
+  localparam logic [11:0] REG_FSP_STATUS = 12'h124;
+  localparam logic [11:0] REG_TABLE_BASE = 12'h800;  // 128 entries of 16 bytes
+
+  localparam logic [31:0] THN_ID_VALUE = 32'h5448_0100;
+
+endpackage

@@ -1,0 +1,37 @@
+THN_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+THN_BUILD ?= default
+
+export PLATFORM = asap7
+export DESIGN_NAME = thn_top
+export DESIGN_NICKNAME = thn_$(THN_BUILD)
+
+export VERILOG_FILES = $(addprefix $(THN_ROOT)/,$(shell grep '\.sv$$' $(THN_ROOT)/rtl/thn.f))
+export VERILOG_DEFINES = -D THN_ASAP7
+export SDC_FILE = $(THN_ROOT)/syn/constraint.sdc
+
+ifeq ($(THN_BUILD),min)
+export VERILOG_TOP_PARAMS = NUM_RANKS 1 PER_BIT_DESKEW 0 INBAND_TRACKING 0
+endif
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
