@@ -1,0 +1,3 @@
+rtl/thn_pkg.sv
+rtl/thn_cmp.sv
+dv/unit/cmp/tb_cmp.sv

@@ -1,0 +1,3 @@
+rtl/thn_pkg.sv
+rtl/thn_patgen.sv
+dv/unit/patgen/tb_patgen.sv
