@@ -1,0 +1,2 @@
+-f dv/unit/eye/eye.f
+-GPER_BIT_DESKEW=0

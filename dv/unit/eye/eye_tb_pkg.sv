@@ -1,0 +1,1313 @@
+// Stimulus, hidden-eye model, reference search and checks of the thn_eye testbench.
+package eye_tb_pkg;
+  import thn_pkg::*;
+
+  localparam int CODE_TOP = 1023;
+  localparam int VREF_TOP = 127;
+  localparam int WIN_TOP = 127;
+
+  // RANDOM NUMBERS
+  // A private xorshift generator keeps every run reproducible from its seed,
+  // whatever the simulator does with its own random state.
+  class eye_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+    endfunction
+
+    function int unsigned next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 7);
+      state = state ^ (state << 17);
+      return state[31:0];
+    endfunction
+
+    function int range(int low, int high);
+      if (high <= low) return low;
+      return low + int'(next() % (high - low + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return range(0, 99) < percent;
+    endfunction
+  endclass
+
+  function automatic int clip(int value, int low, int high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic int abs_int(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // SEARCH PROFILE
+  class eye_profile;
+    int dly_start;
+    int dly_step;
+    int dly_count;
+    int vref_start;
+    int vref_step;
+    int vref_count;
+    int min_margin;
+    int settle;
+
+    function new(int dly_start = 0, int dly_step = 4, int dly_count = 16, int vref_start = 40,
+                 int vref_step = 0, int vref_count = 1, int min_margin = 0);
+      this.dly_start  = dly_start;
+      this.dly_step   = dly_step;
+      this.dly_count  = dly_count;
+      this.vref_start = vref_start;
+      this.vref_step  = vref_step;
+      this.vref_count = vref_count;
+      this.min_margin = min_margin;
+      this.settle     = 8;
+    endfunction
+
+    function profile_t pack();
+      profile_t value;
+      value              = '0;
+      value.dly_start    = code_t'(dly_start);
+      value.dly_step     = 6'(dly_step);
+      value.dly_count    = 6'(dly_count);
+      value.vref_start   = vref_t'(vref_start);
+      value.vref_step    = 4'(vref_step);
+      value.vref_count   = 6'(vref_count);
+      value.min_margin   = margin_t'(min_margin);
+      value.settle       = 8'(settle);
+      value.vref_set_idx = '0;
+      return value;
+    endfunction
+
+    function bit is_bad();
+      if (dly_step == 0 || dly_count == 0 || dly_count > MAX_COARSE_POINTS) return 1;
+      if (dly_start + (dly_count - 1) * dly_step > CODE_TOP) return 1;
+      if (vref_count == 0) return 1;
+      if (vref_start + (vref_count - 1) * vref_step > VREF_TOP) return 1;
+      if (vref_step == 0 && vref_count > 1) return 1;
+      return 0;
+    endfunction
+
+    function int delay(int index);
+      return dly_start + index * dly_step;
+    endfunction
+
+    function string show();
+      return $sformatf(
+          "dly %0d+%0d*%0d vref %0d+%0d*%0d min %0d",
+          dly_start,
+          dly_step,
+          dly_count,
+          vref_start,
+          vref_step,
+          vref_count,
+          min_margin
+      );
+    endfunction
+  endclass
+
+  // HIDDEN EYE OF ONE PIN
+  // The pass region at Vref v is [low, high] narrowed on both sides by the
+  // same amount as v moves from the pin's best Vref, so its center never moves.
+  class eye_pin_model;
+    int low;
+    int high;
+    int best_vref;
+    int reach;
+    bit diamond;
+    int jitter;
+    int jitter_pct;
+    int lone_code;
+    bit lone_persistent;
+    int gap_low;
+    int gap_high;
+    int hits[int];
+
+    function new(int low = 0, int high = -1, int best_vref = 64, int reach = 200);
+      this.low        = low;
+      this.high       = high;
+      this.best_vref  = best_vref;
+      this.reach      = reach;
+      this.diamond    = 0;
+      this.jitter     = 0;
+      this.jitter_pct = 0;
+      this.lone_code  = -1;
+      this.gap_low    = -1;
+      this.gap_high   = -1;
+    endfunction
+
+    function int edge_low(int vref);
+      int distance;
+      distance = abs_int(vref - best_vref);
+      if (distance > reach || high < low) return 1;
+      if (!diamond) return low;
+      return low + ((high - low) / 2) * distance / (reach + 1);
+    endfunction
+
+    function int edge_high(int vref);
+      int distance;
+      distance = abs_int(vref - best_vref);
+      if (distance > reach || high < low) return 0;
+      if (!diamond) return high;
+      return high - ((high - low) / 2) * distance / (reach + 1);
+    endfunction
+
+    function bit clean();
+      return jitter == 0 && lone_code < 0 && gap_low < 0;
+    endfunction
+
+    function bit pass(int code, int vref, eye_rng rng);
+      int first;
+      int last;
+      int key;
+      first = edge_low(vref);
+      last  = edge_high(vref);
+      if (code < first || code > last) return 0;
+      if (gap_low >= 0 && code >= gap_low && code <= gap_high) return 0;
+      if (code == lone_code) begin
+        if (lone_persistent) return 0;
+        key = code * 256 + vref;
+        if (!hits.exists(key)) hits[key] = 0;
+        hits[key] = hits[key] + 1;
+        if (hits[key] % 2 == 1) return 0;
+      end
+      if (jitter > 0 && (code - first < jitter || last - code < jitter) && rng.chance(
+              jitter_pct
+          )) begin
+        return 0;
+      end
+      return 1;
+    endfunction
+  endclass
+
+  class eye_model;
+    eye_pin_model pins[NUM_PINS];
+
+    function new();
+      foreach (pins[pin]) pins[pin] = new();
+    endfunction
+
+    function void set_all(int low, int high, int best_vref = 64, int reach = 200);
+      foreach (pins[pin]) pins[pin] = new(low, high, best_vref, reach);
+    endfunction
+  endclass
+
+  // ONE MEASURED POINT
+  class eye_point;
+    int code[NUM_PINS];
+    int vref[NUM_LANES];
+    int rank;
+    int lane_mask;
+    bit en;
+    int target;
+    bit pass[NUM_PINS];
+  endclass
+
+  // OUTCOME OF A STEP
+  class eye_outcome;
+    bit ok;
+    int cause;
+    int pin;
+    int code[NUM_PINS];
+    int vref[NUM_LANES];
+    int win_left[NUM_PINS];
+    int win_right[NUM_PINS];
+    bit two_region[NUM_PINS];
+  endclass
+
+  // REFERENCE SEARCH
+  // Replays the search over whole arrays, taking the pass bits of each point
+  // from the recorded sequence after checking that the point's settings are
+  // the ones this search would have asked for.
+  class eye_ref;
+    eye_profile prof;
+    int lane_mask;
+    int rank;
+    bit per_bit;
+    eye_point points[$];
+    int used;
+    string errors[$];
+
+    int count;
+    int delay[MAX_COARSE_POINTS];
+    bit taken[NUM_PINS];
+
+    int best_score[NUM_LANES];
+    int best_vref[NUM_LANES];
+    int best_first[NUM_PINS];
+    int best_last[NUM_PINS];
+    int best_width[NUM_PINS];
+    int best_runs[NUM_PINS];
+
+    int lone_points;
+    int skipped_lane_rows;
+    int rows;
+
+    function new(eye_profile prof, int lane_mask, int rank, bit per_bit, eye_point points[$]);
+      this.prof      = prof;
+      this.lane_mask = lane_mask;
+      this.rank      = rank;
+      this.per_bit   = per_bit;
+      this.points    = points;
+      used           = 0;
+    endfunction
+
+    function bit lane_on(int lane);
+      return lane_mask[lane];
+    endfunction
+
+    function bit pin_on(int pin);
+      return lane_mask[pin/PINS_PER_LANE];
+    endfunction
+
+    function void error(string message);
+      if (errors.size() < 12) errors.push_back(message);
+    endfunction
+
+    function void take(string what, int code[NUM_PINS], int vref[NUM_LANES]);
+      eye_point point;
+      foreach (taken[pin]) taken[pin] = 0;
+      if (used >= points.size()) begin
+        error($sformatf("missing point %0d (%s)", used, what));
+        used++;
+        return;
+      end
+      point = points[used];
+      if (!point.en || point.target != int'(TGT_RD) || point.rank != rank ||
+          point.lane_mask != lane_mask) begin
+        error($sformatf(
+              "point %0d (%s): override en %0d target %0d rank %0d mask %02x",
+              used,
+              what,
+              point.en,
+              point.target,
+              point.rank,
+              point.lane_mask
+              ));
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_on(lane) && point.vref[lane] != vref[lane]) begin
+          error($sformatf(
+                "point %0d (%s): lane %0d Vref %0d, expected %0d",
+                used,
+                what,
+                lane,
+                point.vref[lane],
+                vref[lane]
+                ));
+          break;
+        end
+      end
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (pin_on(pin) && point.code[pin] != code[pin]) begin
+          error($sformatf(
+                "point %0d (%s): pin %0d code %0d, expected %0d",
+                used,
+                what,
+                pin,
+                point.code[pin],
+                code[pin]
+                ));
+          break;
+        end
+      end
+      taken = point.pass;
+      used++;
+    endfunction
+
+    // One Vref row: coarse points, lone re-measures, runs, scores
+    function void row(string what, int vref[NUM_LANES], bit skip[NUM_LANES], bit first_row);
+      bit pass[NUM_PINS][MAX_COARSE_POINTS];
+      bit lone[NUM_PINS][MAX_COARSE_POINTS];
+      bit any_lone[MAX_COARSE_POINTS];
+      int code[NUM_PINS];
+      int width[NUM_PINS];
+      int run_first[NUM_PINS];
+      int run_last[NUM_PINS];
+      int runs[NUM_PINS];
+      int score;
+
+      rows++;
+      for (int j = 0; j < count; j++) begin
+        foreach (code[pin]) code[pin] = delay[j];
+        take($sformatf("%s point %0d", what, j), code, vref);
+        foreach (code[pin]) pass[pin][j] = taken[pin];
+      end
+
+      foreach (any_lone[j]) any_lone[j] = 0;
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        for (int j = 0; j < MAX_COARSE_POINTS; j++) lone[pin][j] = 0;
+        if (!pin_on(pin) || skip[pin/PINS_PER_LANE]) continue;
+        for (int j = 1; j + 1 < count; j++) begin
+          lone[pin][j] = pass[pin][j-1] && !pass[pin][j] && pass[pin][j+1];
+          if (lone[pin][j]) any_lone[j] = 1;
+        end
+      end
+      for (int j = 1; j + 1 < count; j++) begin
+        if (!any_lone[j]) continue;
+        lone_points++;
+        foreach (code[pin]) code[pin] = delay[j];
+        take($sformatf("%s re-measure %0d", what, j), code, vref);
+        foreach (code[pin]) if (lone[pin][j]) pass[pin][j] = taken[pin];
+      end
+
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        int j;
+        width[pin] = 0;
+        runs[pin]  = 0;
+        j          = 0;
+        while (j < count) begin
+          int start;
+          if (!pass[pin][j]) begin
+            j++;
+            continue;
+          end
+          start = j;
+          while (j < count && pass[pin][j]) j++;
+          runs[pin]++;
+          if (j - start > width[pin]) begin
+            width[pin]     = j - start;
+            run_first[pin] = start;
+            run_last[pin]  = j - 1;
+          end
+        end
+      end
+
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (skip[lane]) begin
+          if (lane_on(lane)) skipped_lane_rows++;
+          continue;
+        end
+        score = MAX_COARSE_POINTS + 1;
+        for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+          if (width[pin] < score) score = width[pin];
+        end
+        if (first_row || score > best_score[lane]) begin
+          best_score[lane] = score;
+          best_vref[lane]  = vref[lane];
+          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+            best_width[pin] = width[pin];
+            best_first[pin] = run_first[pin];
+            best_last[pin]  = run_last[pin];
+            best_runs[pin]  = runs[pin];
+          end
+        end
+      end
+    endfunction
+
+    function eye_outcome predict();
+      eye_outcome result;
+      int vref[NUM_LANES];
+      bit skip[NUM_LANES];
+      int center_vref[NUM_LANES];
+      int code[NUM_PINS];
+      int fail_left[NUM_PINS];
+      int fail_right[NUM_PINS];
+      int left[NUM_PINS];
+      int right[NUM_PINS];
+      int center[NUM_PINS];
+      bit fail[NUM_PINS];
+      int step;
+
+      result = new();
+      result.ok = 0;
+      result.cause = int'(CAUSE_NONE);
+      result.pin = 0;
+
+      if (prof.is_bad()) begin
+        result.cause = int'(CAUSE_PROFILE);
+        if (points.size() != 0)
+          error($sformatf("%0d points measured on a bad profile", points.size()));
+        return result;
+      end
+
+      count = prof.dly_count;
+      step  = prof.dly_step;
+      for (int j = 0; j < count; j++) delay[j] = prof.delay(j);
+
+      // Coarse rows
+      for (int i = 0; i < prof.vref_count; i++) begin
+        foreach (vref[lane]) begin
+          vref[lane] = prof.vref_start + i * prof.vref_step;
+          skip[lane] = 0;
+        end
+        row($sformatf("coarse row %0d", i), vref, skip, i == 0);
+      end
+
+      // Fine Vref rows
+      if (prof.vref_step > 1) begin
+        center_vref = best_vref;
+        for (int k = 1 - prof.vref_step; k < prof.vref_step; k++) begin
+          if (k == 0) continue;
+          foreach (vref[lane]) begin
+            vref[lane] = center_vref[lane] + k;
+            skip[lane] = vref[lane] < 0 || vref[lane] > VREF_TOP;
+            if (skip[lane]) vref[lane] = best_vref[lane];
+          end
+          row($sformatf("fine row %0d", k), vref, skip, 0);
+        end
+      end
+
+      // Lanes without a passing point
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (pin_on(pin) && best_width[pin] == 0) begin
+          result.cause = int'(CAUSE_NO_WINDOW);
+          result.pin   = pin;
+          if (used != points.size())
+            error($sformatf("%0d points measured, expected %0d", points.size(), used));
+          return result;
+        end
+      end
+
+      // Fine delay pass
+      foreach (fail_left[pin]) begin
+        fail_left[pin]  = 0;
+        fail_right[pin] = step;
+      end
+      for (int k = 1; k < step; k++) begin
+        foreach (code[pin]) begin
+          code[pin] = (best_first[pin] > 0) ? delay[best_first[pin]] - step + k : delay[best_first[pin]];
+        end
+        take($sformatf("left scan %0d", k), code, best_vref);
+        foreach (code[pin]) if (best_first[pin] > 0 && !taken[pin]) fail_left[pin] = k;
+      end
+      for (int k = 1; k < step; k++) begin
+        foreach (code[pin]) begin
+          code[pin] = (best_last[pin] < count - 1) ? delay[best_last[pin]] + k : delay[best_first[pin]];
+        end
+        take($sformatf("right scan %0d", k), code, best_vref);
+        foreach (code[pin]) begin
+          if (best_last[pin] < count - 1 && !taken[pin] && fail_right[pin] == step)
+            fail_right[pin] = k;
+        end
+      end
+      if (used != points.size())
+        error($sformatf("%0d points measured, expected %0d", points.size(), used));
+
+      // Edges, centers and margins
+      foreach (left[pin]) begin
+        left[pin] = (best_first[pin] == 0) ? delay[0] : delay[best_first[pin]] - step + 1 + fail_left[pin];
+        right[pin] = (best_last[pin] == count - 1) ? delay[count-1] :
+            delay[best_last[pin]] + fail_right[pin] - 1;
+      end
+      foreach (fail[pin]) fail[pin] = 0;
+      if (per_bit) begin
+        foreach (center[pin]) center[pin] = (left[pin] + right[pin]) / 2;
+      end else begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          int lane_left;
+          int lane_right;
+          lane_left  = 0;
+          lane_right = CODE_TOP;
+          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+            if (left[pin] > lane_left) lane_left = left[pin];
+            if (right[pin] < lane_right) lane_right = right[pin];
+          end
+          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+            center[pin] = (lane_left + lane_right) / 2;
+            if (lane_left > lane_right && pin_on(pin)) fail[pin] = 1;
+          end
+        end
+      end
+      foreach (center[pin]) begin
+        result.code[pin]       = center[pin];
+        result.win_left[pin]   = clip(center[pin] - left[pin], 0, WIN_TOP);
+        result.win_right[pin]  = clip(right[pin] - center[pin], 0, WIN_TOP);
+        result.two_region[pin] = best_runs[pin] >= 2;
+        if (pin_on(
+                pin
+            ) && (result.win_left[pin] < prof.min_margin ||
+                  result.win_right[pin] < prof.min_margin)) begin
+          fail[pin] = 1;
+        end
+      end
+      foreach (result.vref[lane]) result.vref[lane] = best_vref[lane];
+
+      for (int pin = NUM_PINS - 1; pin >= 0; pin--) begin
+        if (fail[pin]) begin
+          result.cause = int'(CAUSE_NO_WINDOW);
+          result.pin   = pin;
+        end
+      end
+      result.ok = result.cause == int'(CAUSE_NONE);
+      return result;
+    endfunction
+  endclass
+
+  // DRIVER, RESPONDER AND CHECKS
+  // Plays the sequencer and the compare unit: answers each point request
+  // after a random delay with pass bits from the hidden eyes.
+  class eye_env;
+    virtual eye_if vif;
+    bit per_bit;
+    eye_rng rng;
+    eye_model model;
+    int errors;
+    longint cycle;
+    int last_tag;
+    int delay_min;
+    int delay_max;
+
+    eye_point points[$];
+    bit step_open;
+    bit done_seen;
+    bit in_flight;
+    bit hold_results;
+    bit aborted;
+    eye_point pending;
+    tag_t pending_tag;
+    longint respond_at;
+    override_t snapshot;
+    eye_outcome dut;
+    bit dut_commit;
+    commit_t dut_commit_data;
+
+    function new(virtual eye_if vif, bit per_bit, longint unsigned seed);
+      this.vif     = vif;
+      this.per_bit = per_bit;
+      rng          = new(seed);
+      model        = new();
+      errors       = 0;
+      cycle        = 0;
+      last_tag     = 0;
+      delay_min    = 1;
+      delay_max    = 12;
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      if (errors <= 40) $display("ERROR at cycle %0d: %s", cycle, message);
+    endfunction
+
+    function eye_point capture(override_t value);
+      eye_point point;
+      point           = new();
+      point.en        = value.en;
+      point.target    = int'(value.target);
+      point.rank      = int'(value.rank);
+      point.lane_mask = int'(value.lane_mask);
+      foreach (point.code[pin]) point.code[pin] = int'(value.code[pin]);
+      foreach (point.vref[lane]) point.vref[lane] = int'(value.vref[lane]);
+      foreach (point.pass[pin]) begin
+        point.pass[pin] = value.lane_mask[pin/PINS_PER_LANE] &&
+            model.pins[pin].pass(point.code[pin], point.vref[pin/PINS_PER_LANE], rng);
+      end
+      return point;
+    endfunction
+
+    function point_res_t result(eye_point point, tag_t tag);
+      point_res_t value;
+      value     = '0;
+      value.tag = tag;
+      foreach (point.pass[pin]) value.pass[pin] = point.pass[pin];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        value.lane_pass[lane] = point.lane_mask[lane] &&
+            (&value.pass[lane*PINS_PER_LANE+:PINS_PER_LANE]);
+      end
+      return value;
+    endfunction
+
+    // Runs once per cycle at the falling edge: checks outputs, then drives inputs.
+    task automatic tick();
+      @(negedge vif.clk);
+      cycle++;
+      vif.point_valid = 1'b0;
+      if (!vif.rst_n) return;
+
+      if (vif.vref_set_req !== 1'b0 || vif.trial_wvref !== '0) fail("write-eye outputs active");
+      if (vif.commit && !(vif.step_done && vif.step_ok)) fail("commit without an ok step done");
+      if (vif.step_done && vif.step_ok && !vif.commit) fail("ok step done without commit");
+      if ((vif.point_req || vif.commit || vif.step_done || vif.trial_override.en) && !vif.busy) begin
+        fail("output active while o_busy is low");
+      end
+      if (step_open && !vif.busy) fail("o_busy low during a step");
+
+      if (vif.point_req) begin
+        if (!step_open) fail("point request outside a step");
+        if (in_flight) fail("point request while a point is in flight");
+        if (vif.point_tag != tag_t'(last_tag + 1)) begin
+          fail($sformatf("point tag %0d after %0d", vif.point_tag, last_tag));
+        end
+        last_tag    = int'(vif.point_tag);
+        snapshot    = vif.trial_override;
+        pending     = capture(vif.trial_override);
+        pending_tag = vif.point_tag;
+        in_flight   = 1;
+        respond_at  = cycle + longint'(rng.range(delay_min, delay_max));
+      end else if (in_flight && !aborted && vif.trial_override !== snapshot) begin
+        fail("override changed while its point is in flight");
+      end
+
+      if (in_flight && !hold_results && cycle >= respond_at) begin
+        vif.point_valid = 1'b1;
+        vif.point       = result(pending, pending_tag);
+        if (!aborted) points.push_back(pending);
+        in_flight = 0;
+      end
+
+      if (vif.step_done) begin
+        if (!step_open) fail("step done outside a step");
+        step_open       = 0;
+        done_seen       = 1;
+        dut             = new();
+        dut.ok          = vif.step_ok;
+        dut.cause       = int'(vif.step_cause);
+        dut.pin         = int'(vif.step_pin);
+        dut_commit      = vif.commit;
+        dut_commit_data = vif.commit_data;
+        foreach (dut.code[pin]) begin
+          dut.code[pin]       = int'(vif.commit_data.code[pin]);
+          dut.win_left[pin]   = int'(vif.commit_data.win_left[pin]);
+          dut.win_right[pin]  = int'(vif.commit_data.win_right[pin]);
+          dut.two_region[pin] = vif.commit_data.two_region[pin];
+        end
+        foreach (dut.vref[lane]) dut.vref[lane] = int'(vif.commit_data.vref[lane]);
+      end
+    endtask
+
+    task automatic reset(int cycles);
+      vif.rst_n         = 1'b0;
+      vif.step_start    = 1'b0;
+      vif.step_abort    = 1'b0;
+      vif.point_valid   = 1'b0;
+      vif.vref_set_done = 1'b0;
+      repeat (cycles) tick();
+      in_flight = 0;
+      step_open = 0;
+      last_tag  = 0;
+      vif.rst_n = 1'b1;
+    endtask
+
+    task automatic start(eye_profile prof, int slot, int rank, int lane_mask, int kind);
+      cfg_t  cfg;
+      step_t step;
+      cfg               = vif.cfg;
+      cfg.profile[slot] = prof.pack();
+      vif.cfg           = cfg;
+      step              = '0;
+      step.entry        = tbl_idx_t'(rng.range(0, TBL_DEPTH - 1));
+      step.profile      = 2'(slot);
+      step.bursts       = 4'(rng.range(0, 15));
+      step.pattern      = 4'(rng.range(0, 8));
+      step.lane_mask    = lane_mask_t'(lane_mask);
+      step.rank         = rank_t'(rank);
+      step.kind         = 4'(kind);
+      vif.step          = step;
+      vif.step_start    = 1'b1;
+      points.delete();
+      done_seen    = 0;
+      aborted      = 0;
+      hold_results = 0;
+      step_open    = kind == int'(STEP_RD_EYE);
+      tick();
+      vif.step_start = 1'b0;
+    endtask
+
+    task automatic wait_done(int limit);
+      int waited;
+      waited = 0;
+      while (!done_seen && waited < limit) begin
+        tick();
+        waited++;
+      end
+      if (!done_seen) begin
+        fail($sformatf("no step done within %0d cycles", limit));
+        return;
+      end
+      tick();
+      if (vif.busy) fail("o_busy still high the cycle after step done");
+      if (vif.trial_override.en) fail("override still enabled after step done");
+    endtask
+
+    task automatic abort_now();
+      vif.step_abort = 1'b1;
+      step_open      = 0;
+      aborted        = 1;
+      tick();
+      vif.step_abort = 1'b0;
+      if (vif.trial_override.en) fail("override still enabled after abort");
+      if (vif.busy) fail("o_busy high the cycle after abort");
+      if (vif.point_req || vif.step_done || vif.commit) fail("pulse after abort");
+    endtask
+  endclass
+
+  // TEST SEQUENCES
+  class eye_test;
+    eye_env env;
+    bit per_bit;
+    int steps;
+    int commits;
+    int failures;
+    int lone_points;
+    int two_region_commits;
+    int skipped_lane_rows;
+    int center_checks;
+    int total_points;
+
+    function new(virtual eye_if vif, bit per_bit);
+      longint unsigned seed;
+      if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed))
+        seed = 1;
+      this.per_bit = per_bit;
+      env          = new(vif, per_bit, seed + longint'(per_bit) * 1000);
+    endfunction
+
+    // Runs a step to its end and compares it with the reference search.
+    task automatic check_step(string name, eye_profile prof, int lane_mask,
+                              eye_outcome expected_out);
+      eye_ref     search;
+      eye_outcome expected;
+      int         rank;
+      int         slot;
+
+      rank = env.rng.range(0, MAX_RANKS - 1);
+      slot = env.rng.range(0, NUM_PROFILES - 1);
+      env.start(prof, slot, rank, lane_mask, int'(STEP_RD_EYE));
+      env.wait_done(4_000_000);
+      if (!env.done_seen) return;
+
+      steps++;
+      total_points += env.points.size();
+      search   = new(prof, lane_mask, rank, per_bit, env.points);
+      expected = search.predict();
+      foreach (search.errors[index]) env.fail({name, ": ", search.errors[index]});
+      lone_points += search.lone_points;
+      skipped_lane_rows += search.skipped_lane_rows;
+      compare(name, lane_mask, rank, expected);
+      if (expected_out != null) compare({name, " (stated)"}, lane_mask, rank, expected_out);
+      if (env.dut.ok) begin
+        commits++;
+        for (int pin = 0; pin < NUM_PINS; pin++) begin
+          if (lane_mask[pin/PINS_PER_LANE] && env.dut.two_region[pin]) begin
+            two_region_commits++;
+            break;
+          end
+        end
+        check_centers(name, prof, lane_mask);
+      end else begin
+        failures++;
+      end
+      $display("%-26s %s mask %02x: %s cause %0d pin %0d, %0d points", name, prof.show(), lane_mask,
+               env.dut.ok ? "commit" : "fail", env.dut.cause, env.dut.pin, env.points.size());
+    endtask
+
+    function void compare(string name, int lane_mask, int rank, eye_outcome expected);
+      eye_outcome dut;
+      dut = env.dut;
+      if (dut.ok != expected.ok || dut.cause != expected.cause || dut.pin != expected.pin) begin
+        env.fail($sformatf(
+                 "%s: step ok %0d cause %0d pin %0d, expected ok %0d cause %0d pin %0d",
+                 name,
+                 dut.ok,
+                 dut.cause,
+                 dut.pin,
+                 expected.ok,
+                 expected.cause,
+                 expected.pin
+                 ));
+        return;
+      end
+      if (!dut.ok) return;
+      if (env.dut_commit_data.target != TGT_RD || env.dut_commit_data.rank != rank_t'(rank) ||
+          env.dut_commit_data.lane_mask != lane_mask_t'(lane_mask)) begin
+        env.fail($sformatf("%s: commit target, rank or lane mask wrong", name));
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_mask[lane] && dut.vref[lane] != expected.vref[lane]) begin
+          env.fail(
+              $sformatf(
+              "%s: lane %0d Vref %0d, expected %0d", name, lane, dut.vref[lane], expected.vref[lane]
+              ));
+        end
+      end
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (!lane_mask[pin/PINS_PER_LANE]) continue;
+        if (dut.code[pin] != expected.code[pin] || dut.win_left[pin] != expected.win_left[pin] ||
+            dut.win_right[pin] != expected.win_right[pin] ||
+            dut.two_region[pin] != expected.two_region[pin]) begin
+          env.fail($sformatf(
+                   "%s: pin %0d code %0d margins %0d/%0d two %0d, expected %0d %0d/%0d %0d",
+                   name,
+                   pin,
+                   dut.code[pin],
+                   dut.win_left[pin],
+                   dut.win_right[pin],
+                   dut.two_region[pin],
+                   expected.code[pin],
+                   expected.win_left[pin],
+                   expected.win_right[pin],
+                   expected.two_region[pin]
+                   ));
+          return;
+        end
+      end
+    endfunction
+
+    // Clean eyes lying inside the sweep must be centered within 2 codes of
+    // their true center (per pin, or per lane common window without deskew).
+    function void check_centers(string name, eye_profile prof, int lane_mask);
+      int first;
+      int last;
+      first = prof.delay(0);
+      last  = prof.delay(prof.dly_count - 1);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int vref;
+        int common_low;
+        int common_high;
+        bit usable;
+        if (!lane_mask[lane]) continue;
+        vref        = env.dut.vref[lane];
+        common_low  = 0;
+        common_high = CODE_TOP;
+        usable      = 1;
+        for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+          eye_pin_model eye;
+          int low;
+          int high;
+          eye  = env.model.pins[pin];
+          low  = eye.edge_low(vref);
+          high = eye.edge_high(vref);
+          if (!eye.clean() || low <= first || high >= last || high < low) begin
+            usable = 0;
+            continue;
+          end
+          if (low > common_low) common_low = low;
+          if (high < common_high) common_high = high;
+          if (per_bit) begin
+            center_checks++;
+            if (abs_int(2 * env.dut.code[pin] - (low + high)) > 4) begin
+              env.fail($sformatf(
+                       "%s: pin %0d center %0d, true eye %0d..%0d",
+                       name,
+                       pin,
+                       env.dut.code[pin],
+                       low,
+                       high
+                       ));
+            end
+          end
+        end
+        if (!per_bit && usable && common_low <= common_high) begin
+          center_checks++;
+          if (abs_int(2 * env.dut.code[lane*PINS_PER_LANE] - (common_low + common_high)) > 4) begin
+            env.fail($sformatf(
+                     "%s: lane %0d center %0d, true common eye %0d..%0d",
+                     name,
+                     lane,
+                     env.dut.code[lane*PINS_PER_LANE],
+                     common_low,
+                     common_high
+                     ));
+          end
+        end
+      end
+    endfunction
+
+    function eye_outcome stated(int code, int win_left, int win_right, bit two_region, int vref);
+      eye_outcome value;
+      value       = new();
+      value.ok    = 1;
+      value.cause = int'(CAUSE_NONE);
+      value.pin   = 0;
+      foreach (value.code[pin]) begin
+        value.code[pin]       = code;
+        value.win_left[pin]   = win_left;
+        value.win_right[pin]  = win_right;
+        value.two_region[pin] = two_region;
+      end
+      foreach (value.vref[lane]) value.vref[lane] = vref;
+      return value;
+    endfunction
+
+    function eye_outcome stated_fail(int cause, int pin);
+      eye_outcome value;
+      value       = new();
+      value.ok    = 0;
+      value.cause = cause;
+      value.pin   = pin;
+      return value;
+    endfunction
+
+    // DIRECTED CASES
+
+    // Eye 10..50, coarse step 4, an intermittent failure at 28: the lone
+    // point passes when measured again, so the run is bridged.
+    task automatic lone_point_bridged();
+      eye_profile prof;
+      int         earlier;
+      prof = new(0, 4, 16, 40, 0, 1, 15);
+      env.model.set_all(10, 50);
+      foreach (env.model.pins[pin]) env.model.pins[pin].lone_code = 28;
+      earlier = lone_points;
+      check_step("lone_point_bridged", prof, 'hFF, stated(30, 20, 20, 0, 40));
+      if (lone_points != earlier + 1) env.fail("lone_point_bridged: point 28 not measured again");
+    endtask
+
+    // The same failure, persistent: the run splits at 28, the wider part
+    // 32..48 wins and its fine edges are 29 and 50.
+    task automatic lone_point_split();
+      eye_profile prof;
+      prof = new(0, 4, 16, 40, 0, 1, 8);
+      env.model.set_all(10, 50);
+      foreach (env.model.pins[pin]) begin
+        env.model.pins[pin].lone_code       = 28;
+        env.model.pins[pin].lone_persistent = 1;
+      end
+      check_step("lone_point_split", prof, 'hFF, stated(39, 10, 11, 1, 40));
+      prof.min_margin = 11;
+      check_step("lone_point_split_margin", prof, 'hFF, stated_fail(int'(CAUSE_NO_WINDOW), 0));
+    endtask
+
+    task automatic two_regions();
+      eye_profile prof;
+      prof = new(64, 8, 32, 30, 4, 3, 10);
+      env.model.set_all(100, 300, 38, 5);
+      foreach (env.model.pins[pin]) begin
+        env.model.pins[pin].gap_low  = 161 + pin % 5;
+        env.model.pins[pin].gap_high = 199;
+      end
+      check_step("two_regions", prof, 'h5A, stated(250, 50, 50, 1, 34));
+    endtask
+
+    task automatic range_ends();
+      eye_profile prof;
+      prof = new(0, 8, 20, 60, 0, 1, 10);
+      env.model.set_all(0, 80);
+      check_step("window_at_code_zero", prof, 'hFF, stated(40, 40, 40, 0, 60));
+      prof = new(16, 8, 20, 60, 0, 1, 10);
+      env.model.set_all(5, 90);
+      check_step("window_below_start", prof, 'hFF, stated(53, 37, 37, 0, 60));
+      prof = new(1023 - 31 * 8, 8, 32, 60, 0, 1, 10);
+      env.model.set_all(900, 1023);
+      check_step("window_at_code_top", prof, 'hFF, stated(961, 61, 62, 0, 60));
+      prof = new(600, 8, 30, 60, 0, 1, 10);
+      env.model.set_all(700, 1023);
+      check_step("window_above_end", prof, 'hFF, stated(766, 66, 66, 0, 60));
+    endtask
+
+    task automatic no_window();
+      eye_profile prof;
+      prof = new(100, 6, 24, 20, 5, 6, 5);
+      env.model.set_all(150, 210, 37, 30);
+      env.model.pins[4*PINS_PER_LANE+6].high = -1;
+      env.model.pins[6*PINS_PER_LANE+0].high = -1;
+      check_step("no_window", prof, 'hF3, stated_fail(int'(CAUSE_NO_WINDOW), 4 * PINS_PER_LANE + 6
+                 ));
+    endtask
+
+    task automatic narrow_window();
+      eye_profile prof;
+      prof = new(100, 6, 24, 20, 5, 6, 10);
+      env.model.set_all(150, 210, 37, 30);
+      env.model.pins[2*PINS_PER_LANE+3].low  = 170;
+      env.model.pins[2*PINS_PER_LANE+3].high = 185;
+      env.model.pins[5*PINS_PER_LANE+1].high = 165;
+      check_step("narrow_window", prof, 'hFF, stated_fail(
+                 int'(CAUSE_NO_WINDOW), 2 * PINS_PER_LANE + 3));
+    endtask
+
+    // Skewed pins of one lane without a common window: a failure without
+    // deskew, a commit with it.
+    task automatic disjoint_pins();
+      eye_profile prof;
+      prof = new(0, 10, 32, 50, 0, 1, 5);
+      env.model.set_all(100, 200);
+      for (int pin = 3 * PINS_PER_LANE; pin < 4 * PINS_PER_LANE; pin++) begin
+        env.model.pins[pin].low  = (pin % 2 != 0) ? 100 : 230;
+        env.model.pins[pin].high = (pin % 2 != 0) ? 200 : 330;
+      end
+      check_step("disjoint_pins", prof, 'hFF, per_bit ? null : stated_fail(
+                 int'(CAUSE_NO_WINDOW), 3 * PINS_PER_LANE));
+    endtask
+
+    // Best coarse Vref near both ends of the range, so fine rows fall
+    // outside 0..127 for some lanes.
+    task automatic fine_vref_at_limits();
+      eye_profile prof;
+      prof = new(200, 8, 16, 1, 7, 18, 4);
+      env.model.set_all(240, 300, 2, 12);
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        env.model.pins[pin].diamond   = 1;
+        env.model.pins[pin].best_vref = (pin / PINS_PER_LANE < 4) ? 2 : 124;
+      end
+      check_step("fine_vref_at_limits", prof, 'hFF, null);
+    endtask
+
+    task automatic short_profiles();
+      eye_profile prof;
+      prof = new(300, 1, 32, 64, 0, 1, 3);
+      env.model.set_all(305, 322);
+      check_step("delay_step_one", prof, 'hFF, stated(313, 8, 9, 0, 64));
+      prof = new(310, 5, 1, 64, 0, 1, 0);
+      check_step("single_point", prof, 'h81, stated(310, 0, 0, 0, 64));
+      prof = new(310, 5, 2, 64, 1, 2, 0);
+      check_step("two_points", prof, 'h18, null);
+    endtask
+
+    function eye_profile make_profile(int dly_start, int dly_step, int dly_count, int vref_start,
+                                      int vref_step, int vref_count, int min_margin);
+      eye_profile prof;
+      prof = new(dly_start, dly_step, dly_count, vref_start, vref_step, vref_count, min_margin);
+      return prof;
+    endfunction
+
+    task automatic profile_errors();
+      eye_profile bad  [$];
+      eye_profile good [$];
+      eye_profile prof;
+      bad.push_back(make_profile(0, 0, 16, 40, 0, 1, 0));
+      bad.push_back(make_profile(0, 4, 0, 40, 0, 1, 0));
+      bad.push_back(make_profile(0, 4, 33, 40, 0, 1, 0));
+      bad.push_back(make_profile(79, 63, 16, 40, 0, 1, 0));
+      bad.push_back(make_profile(1000, 10, 4, 40, 0, 1, 0));
+      bad.push_back(make_profile(0, 4, 16, 40, 2, 0, 0));
+      bad.push_back(make_profile(0, 4, 16, 8, 15, 9, 0));
+      bad.push_back(make_profile(0, 4, 16, 127, 1, 2, 0));
+      bad.push_back(make_profile(0, 4, 16, 40, 0, 2, 0));
+      bad.push_back(make_profile(0, 4, 63, 40, 0, 1, 0));
+      foreach (bad[index]) begin
+        if (!bad[index].is_bad()) env.fail("profile_errors: case is not a bad profile");
+        check_step($sformatf("profile_error_%0d", index), bad[index], 'hFF, stated_fail(
+                   int'(CAUSE_PROFILE), 0));
+        if (env.points.size() != 0) env.fail("profile_errors: points measured");
+      end
+      good.push_back(make_profile(78, 63, 16, 40, 0, 1, 0));
+      good.push_back(make_profile(0, 30, 32, 7, 15, 9, 0));
+      good.push_back(make_profile(1023, 1, 1, 127, 0, 1, 0));
+      env.model.set_all(0, 1023, 64, 200);
+      foreach (good[index]) begin
+        if (good[index].is_bad()) env.fail("profile_errors: boundary case is a bad profile");
+        check_step($sformatf("profile_limit_%0d", index), good[index], 'h0F, null);
+      end
+    endtask
+
+    task automatic other_kinds();
+      eye_profile prof;
+      int         kinds[4];
+      prof  = new(0, 4, 16, 40, 0, 1, 0);
+      kinds = '{int'(STEP_CA_TRAIN), int'(STEP_GATE), int'(STEP_WR_EYE), int'(STEP_CMD)};
+      foreach (kinds[index]) begin
+        int kind;
+        kind = kinds[index];
+        env.start(prof, 0, 0, 'hFF, kind);
+        repeat (100) begin
+          env.tick();
+          if (env.vif.point_req || env.vif.step_done || env.vif.busy) begin
+            env.fail($sformatf("other_kinds: response to step kind %0d", kind));
+            break;
+          end
+        end
+      end
+    endtask
+
+    // RANDOM CASES
+    function eye_profile random_profile();
+      eye_profile prof;
+      prof           = new();
+      prof.dly_step  = env.rng.chance(10) ? 1 : env.rng.range(2, 24);
+      prof.dly_count = env.rng.chance(10) ? env.rng.range(1, 4) : env.rng.range(8, 32);
+      prof.dly_start = env.rng.range(0, CODE_TOP - (prof.dly_count - 1) * prof.dly_step);
+      if (env.rng.chance(15)) prof.dly_start = 0;
+      if (env.rng.chance(15)) prof.dly_start = CODE_TOP - (prof.dly_count - 1) * prof.dly_step;
+      prof.vref_step  = env.rng.chance(20) ? 1 : env.rng.range(2, 7);
+      prof.vref_count = env.rng.chance(20) ? 1 : env.rng.range(2, 8);
+      prof.vref_start = env.rng.range(0, VREF_TOP - (prof.vref_count - 1) * prof.vref_step);
+      if (env.rng.chance(10)) prof.vref_start = 0;
+      prof.min_margin = env.rng.chance(30) ? 0 : env.rng.range(1, 10);
+      return prof;
+    endfunction
+
+    function void random_model(eye_profile prof, int jitter);
+      int first;
+      int last;
+      int vref_low;
+      int vref_high;
+      first     = prof.delay(0);
+      last      = prof.delay(prof.dly_count - 1);
+      vref_low  = prof.vref_start;
+      vref_high = prof.vref_start + (prof.vref_count - 1) * prof.vref_step;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int lane_vref;
+        int lane_center;
+        int lane_half;
+        int skew;
+        lane_vref = clip(env.rng.range(vref_low - 4, vref_high + 4), 0, VREF_TOP);
+        lane_center = env.rng.chance(80) ? env.rng.range(
+            first + prof.dly_step, last - prof.dly_step) : env.rng.range(first - 16, last + 16);
+        lane_half = env.rng.range(prof.dly_step / 2 + 2, prof.dly_step * 4 + 30);
+        skew = per_bit ? env.rng.range(0, 40) : env.rng.range(0, 6);
+        for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+          eye_pin_model eye;
+          int center;
+          int half;
+          center = lane_center + env.rng.range(-skew, skew);
+          half = lane_half + env.rng.range(-lane_half / 4, lane_half / 4);
+          eye = new(
+              clip(
+                  center - half, 0, CODE_TOP
+              ),
+              clip(
+                  center + half + env.rng.range(0, 1), 0, CODE_TOP
+              ),
+              clip(
+                  lane_vref + env.rng.range(-2, 2), 0, VREF_TOP
+              ),
+              env.rng.range(
+                  2, 40
+              )
+          );
+          eye.diamond = env.rng.chance(60);
+          if (jitter > 0) begin
+            eye.jitter     = jitter;
+            eye.jitter_pct = 30;
+          end
+          if (env.rng.chance(12) && eye.high - eye.low > 3 * prof.dly_step) begin
+            int j;
+            j                   = env.rng.range(0, prof.dly_count - 1);
+            eye.lone_code       = prof.delay(j);
+            eye.lone_persistent = env.rng.chance(50);
+          end
+          if (env.rng.chance(6) && eye.high - eye.low > 6 * prof.dly_step + 10) begin
+            eye.gap_low  = eye.low + (eye.high - eye.low) / 3;
+            eye.gap_high = eye.gap_low + prof.dly_step + env.rng.range(1, 8);
+          end
+          env.model.pins[pin] = eye;
+        end
+      end
+      if (env.rng.chance(10)) env.model.pins[env.rng.range(0, NUM_PINS-1)].high = -1;
+    endfunction
+
+    function int random_mask();
+      if (env.rng.chance(5)) return 0;
+      if (env.rng.chance(30)) return 'hFF;
+      return env.rng.range(1, 255);
+    endfunction
+
+    task automatic random_steps(int count);
+      for (int index = 0; index < count; index++) begin
+        eye_profile prof;
+        prof = random_profile();
+        random_model(prof, env.rng.chance(30) ? env.rng.range(1, 2) : 0);
+        env.delay_max = env.rng.chance(20) ? 60 : 12;
+        check_step($sformatf("random_%0d", index), prof, random_mask(), null);
+      end
+      env.delay_max = 12;
+    endtask
+
+    // ABORT AND RESET
+    // Aborts after a random number of answered points, with the last point
+    // in flight or not, then sends that point's result late. The next step
+    // must run normally.
+    task automatic aborts(int count);
+      for (int index = 0; index < count; index++) begin
+        eye_profile prof;
+        int         answered;
+        int         linger;
+        prof = random_profile();
+        if (prof.is_bad()) continue;
+        random_model(prof, 0);
+        answered = env.rng.range(0, 40);
+        env.start(prof, 1, 0, random_mask(), int'(STEP_RD_EYE));
+        while (!env.done_seen && env.points.size() < answered) env.tick();
+        linger = env.rng.range(0, 12);
+        while (!env.done_seen && linger > 0) begin
+          env.tick();
+          linger--;
+        end
+        if (env.done_seen) continue;
+        env.hold_results = env.rng.chance(50);
+        env.abort_now();
+        repeat (env.rng.range(0, 20)) env.tick();
+        env.hold_results = 0;
+        repeat (30) begin
+          env.tick();
+          if (env.vif.busy) env.fail("aborts: o_busy high after abort");
+        end
+        if (env.done_seen) env.fail("aborts: step done after abort");
+        prof = random_profile();
+        random_model(prof, 0);
+        check_step($sformatf("after_abort_%0d", index), prof, random_mask(), null);
+      end
+    endtask
+
+    task automatic resets(int count);
+      for (int index = 0; index < count; index++) begin
+        eye_profile prof;
+        prof = new(0, 8, 24, 30, 3, 4, 4);
+        random_model(prof, 0);
+        env.start(prof, 2, 1, 'hFF, int'(STEP_RD_EYE));
+        repeat (env.rng.range(1, 3000)) env.tick();
+        env.reset(env.rng.range(1, 3));
+        if (env.vif.trial_override.en || env.vif.busy || env.vif.point_req || env.vif.step_done ||
+            env.vif.point_tag != '0) begin
+          env.fail("resets: outputs not idle after reset");
+        end
+        check_step($sformatf("after_reset_%0d", index), prof, 'hFF, null);
+      end
+    endtask
+
+    function void finish();
+      if (env.errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", env.errors);
+    endfunction
+
+    task automatic run();
+      int    random_count;
+      string only;
+      if (!$value$plusargs("random=%d", random_count)) random_count = 40;
+      env.vif.cfg  = '0;
+      env.vif.step = '0;
+      env.reset(4);
+
+      // A single directed case runs alone with +case=NAME.
+      if ($value$plusargs("case=%s", only)) begin
+        case (only)
+          "lone_point_bridged": lone_point_bridged();
+          "lone_point_split": lone_point_split();
+          "two_regions": two_regions();
+          "range_ends": range_ends();
+          "no_window": no_window();
+          "narrow_window": narrow_window();
+          "disjoint_pins": disjoint_pins();
+          "fine_vref_at_limits": fine_vref_at_limits();
+          "short_profiles": short_profiles();
+          "profile_errors": profile_errors();
+          default: env.fail({"unknown case ", only});
+        endcase
+        if (steps == 0) env.fail("no step ran");
+        finish();
+        return;
+      end
+
+      lone_point_bridged();
+      lone_point_split();
+      two_regions();
+      range_ends();
+      no_window();
+      narrow_window();
+      disjoint_pins();
+      fine_vref_at_limits();
+      short_profiles();
+      profile_errors();
+      other_kinds();
+      aborts(12);
+      resets(4);
+      random_steps(random_count);
+
+      $display("tb_eye PER_BIT_DESKEW=%0d: %0d steps, %0d commits, %0d failed steps, %0d points",
+               per_bit, steps, commits, failures, total_points);
+      $display(
+          "  %0d lone re-measures, %0d steps with two-region pins, %0d skipped lane rows, %0d center checks",
+          lone_points, two_region_commits, skipped_lane_rows, center_checks);
+      if (lone_points == 0 || two_region_commits == 0 || skipped_lane_rows == 0 ||
+          center_checks == 0) begin
+        env.fail("a required case was not exercised");
+      end
+      finish();
+    endtask
+  endclass
+
+endpackage

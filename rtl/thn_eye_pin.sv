@@ -1,0 +1,319 @@
+// Pass record, run tracker and fine edge scan of one pin in the read-eye search.
+module thn_eye_pin
+  import thn_pkg::*;
+#(
+    parameter int POINTS = MAX_COARSE_POINTS,
+    parameter int LEN_W  = $clog2(MAX_COARSE_POINTS + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ROW POINTS
+    input logic [POINTS-1:0] i_row_sel,
+    input logic              i_row_write,
+    input logic              i_pass,
+
+    // ROW SCAN
+    input  logic              i_scan_clear,
+    input  logic              i_scan_advance,
+    input  logic              i_scan_first,
+    input  logic              i_scan_last,
+    input  code_t             i_scan_code,
+    input  code_t             i_scan_prev_code,
+    input  logic              i_lone_write,
+    output logic              o_lone,
+    output logic  [LEN_W-1:0] o_width,
+
+    // BEST ROW
+    input  logic i_best_load,
+    output logic o_has_window,
+    output logic o_two_region,
+
+    // TRIAL CODE AND FINE EDGES
+    input  logic  i_code_load,
+    input  code_t i_code,
+    input  logic  i_setup,
+    input  logic  i_setup_right,
+    input  code_t i_setup_offset,
+    input  logic  i_left_result,
+    input  logic  i_right_result,
+    output code_t o_code,
+    output code_t o_left,
+    output code_t o_right
+);
+
+  typedef logic [LEN_W-1:0] len_t;
+  typedef logic [1:0] runs_t;
+
+  localparam runs_t RUNS_MAX = '1;
+
+  // PASS RECORD
+  // Each row writes positions 0 to dly_count-1 before the scan shifts them
+  // out through bit 0, so the record needs no reset.
+  logic [POINTS-1:0] pass_r;
+  logic [POINTS-1:0] pass_nxt;
+  logic              prev_r;
+  logic              prev_nxt;
+
+  assign o_lone = !i_scan_first && !i_scan_last && prev_r && !pass_r[0] && pass_r[1];
+
+  always_comb begin
+    pass_nxt = pass_r;
+    prev_nxt = prev_r;
+    if (i_row_write) begin
+      for (int pos = 0; pos < POINTS; pos++) begin
+        if (i_row_sel[pos]) begin
+          pass_nxt[pos] = i_pass;
+        end
+      end
+    end else if (i_scan_advance) begin
+      pass_nxt = pass_r >> 1;
+      prev_nxt = pass_r[0];
+    end else if (i_lone_write && o_lone) begin
+      pass_nxt[0] = i_pass;
+    end
+    if (i_scan_clear) begin
+      prev_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pass_r <= pass_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_r <= 1'b0;
+    end else begin
+      prev_r <= prev_nxt;
+    end
+  end
+
+  // RUN TRACKER
+  logic  bit_now;
+  logic  run_ends;
+  logic  run_wider;
+  len_t  run_len;
+  code_t run_start;
+  logic  run_first;
+  code_t run_end;
+
+  len_t  cur_len_r;
+  len_t  cur_len_nxt;
+  code_t cur_start_r;
+  code_t cur_start_nxt;
+  logic  cur_first_r;
+  logic  cur_first_nxt;
+  runs_t runs_r;
+  runs_t runs_nxt;
+  len_t  wide_len_r;
+  len_t  wide_len_nxt;
+  code_t wide_start_r;
+  code_t wide_start_nxt;
+  code_t wide_end_r;
+  code_t wide_end_nxt;
+  logic  wide_first_r;
+  logic  wide_first_nxt;
+  logic  wide_last_r;
+  logic  wide_last_nxt;
+
+  assign bit_now   = pass_r[0];
+  assign run_len   = cur_len_r + len_t'(bit_now);
+  assign run_start = (cur_len_r == '0) ? i_scan_code : cur_start_r;
+  assign run_first = (cur_len_r == '0) ? i_scan_first : cur_first_r;
+  assign run_end   = bit_now ? i_scan_code : i_scan_prev_code;
+  assign run_ends  = bit_now ? i_scan_last : (cur_len_r != '0);
+
+  // A run that only ties the widest one does not replace it, which keeps the
+  // run that starts lowest.
+  assign run_wider = bit_now ? (cur_len_r >= wide_len_r) : (cur_len_r > wide_len_r);
+
+  always_comb begin
+    cur_len_nxt    = cur_len_r;
+    cur_start_nxt  = cur_start_r;
+    cur_first_nxt  = cur_first_r;
+    runs_nxt       = runs_r;
+    wide_len_nxt   = wide_len_r;
+    wide_start_nxt = wide_start_r;
+    wide_end_nxt   = wide_end_r;
+    wide_first_nxt = wide_first_r;
+    wide_last_nxt  = wide_last_r;
+    if (i_scan_clear) begin
+      cur_len_nxt  = '0;
+      runs_nxt     = '0;
+      wide_len_nxt = '0;
+    end else if (i_scan_advance) begin
+      cur_len_nxt   = (bit_now && !i_scan_last) ? run_len : '0;
+      cur_start_nxt = run_start;
+      cur_first_nxt = run_first;
+      if (run_ends) begin
+        if (runs_r != RUNS_MAX) begin
+          runs_nxt = runs_r + runs_t'(1);
+        end
+        if (run_wider) begin
+          wide_len_nxt   = run_len;
+          wide_start_nxt = run_start;
+          wide_end_nxt   = run_end;
+          wide_first_nxt = run_first;
+          wide_last_nxt  = bit_now && i_scan_last;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_len_r  <= '0;
+      runs_r     <= '0;
+      wide_len_r <= '0;
+    end else begin
+      cur_len_r  <= cur_len_nxt;
+      runs_r     <= runs_nxt;
+      wide_len_r <= wide_len_nxt;
+    end
+  end
+
+  // Codes and flags of a run are only read while its length is nonzero.
+  always_ff @(posedge i_clk) begin
+    cur_start_r  <= cur_start_nxt;
+    cur_first_r  <= cur_first_nxt;
+    wide_start_r <= wide_start_nxt;
+    wide_end_r   <= wide_end_nxt;
+    wide_first_r <= wide_first_nxt;
+    wide_last_r  <= wide_last_nxt;
+  end
+
+  assign o_width = wide_len_r;
+
+  // BEST ROW
+  code_t best_left_r;
+  code_t best_right_r;
+  logic  best_first_r;
+  logic  best_last_r;
+  logic  best_has_r;
+  logic  best_multi_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      best_has_r   <= 1'b0;
+      best_multi_r <= 1'b0;
+    end else if (i_best_load) begin
+      best_has_r   <= wide_len_r != '0;
+      best_multi_r <= runs_r >= runs_t'(2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_best_load) begin
+      best_left_r  <= wide_start_r;
+      best_right_r <= wide_end_r;
+      best_first_r <= wide_first_r;
+      best_last_r  <= wide_last_r;
+    end
+  end
+
+  assign o_has_window = best_has_r;
+  assign o_two_region = best_multi_r;
+
+  // FINE EDGE SCAN
+  // A pin without a scan on one side holds the low end of its coarse run,
+  // which passed, and its edge stays at the coarse run end.
+  logic  has_left;
+  logic  has_right;
+  code_t setup_code;
+  code_t code_inc;
+
+  code_t code_r;
+  code_t code_nxt;
+  code_t left_r;
+  code_t left_nxt;
+  code_t right_r;
+  code_t right_nxt;
+  logic  found_r;
+  logic  found_nxt;
+
+  assign has_left   = !best_first_r;
+  assign has_right  = !best_last_r;
+  assign setup_code = (i_setup_right ? best_right_r : best_left_r) + i_setup_offset;
+  assign code_inc   = code_r + code_t'(1);
+
+  always_comb begin
+    code_nxt  = code_r;
+    left_nxt  = left_r;
+    right_nxt = right_r;
+    found_nxt = found_r;
+    if (i_code_load) begin
+      code_nxt = i_code;
+    end else if (i_setup && !i_setup_right) begin
+      code_nxt = has_left ? setup_code : best_left_r;
+      left_nxt = code_nxt;
+    end else if (i_setup) begin
+      code_nxt  = has_right ? setup_code : best_left_r;
+      right_nxt = best_right_r;
+      found_nxt = 1'b0;
+    end else if (i_left_result && has_left) begin
+      code_nxt = code_inc;
+      if (!i_pass) begin
+        left_nxt = code_inc;
+      end
+    end else if (i_right_result && has_right) begin
+      code_nxt = code_inc;
+      if (!found_r && i_pass) begin
+        right_nxt = code_r;
+      end
+      if (!i_pass) begin
+        found_nxt = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_r  <= '0;
+      found_r <= 1'b0;
+    end else begin
+      code_r  <= code_nxt;
+      found_r <= found_nxt;
+    end
+  end
+
+  // Edges are loaded by the setup of their own side before any use.
+  always_ff @(posedge i_clk) begin
+    left_r  <= left_nxt;
+    right_r <= right_nxt;
+  end
+
+  assign o_code  = code_r;
+  assign o_left  = left_r;
+  assign o_right = right_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [7:0] commands;
+
+  assign commands = {
+    i_row_write,
+    i_scan_clear,
+    i_scan_advance,
+    i_lone_write,
+    i_code_load,
+    i_setup,
+    i_left_result,
+    i_right_result
+  };
+
+  thn_eye_pin_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(commands))
+  else $error("thn_eye_pin: two commands in one cycle");
+
+  thn_eye_pin_row_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_write |-> $onehot(i_row_sel))
+  else $error("thn_eye_pin: row write without a single position");
+
+  thn_eye_pin_run_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cur_len_r <= len_t'(POINTS) && wide_len_r <= len_t'(POINTS))
+  else $error("thn_eye_pin: run longer than a row");
+`endif
+
+endmodule
