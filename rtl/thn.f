@@ -4,8 +4,10 @@ rtl/thn_clkgate.sv
 rtl/thn_sync.sv
 rtl/thn_rst_sync.sv
 rtl/thn_regs_apb.sv
+rtl/thn_regs_cfg.sv
 rtl/thn_regs_core.sv
 rtl/thn_regs.sv
+rtl/thn_seq_table.sv
 rtl/thn_seq_ca.sv
 rtl/thn_seq.sv
 rtl/thn_patgen.sv

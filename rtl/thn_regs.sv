@@ -1,0 +1,133 @@
+// APB4 register slave with its bridge into the core clock.
+module thn_regs
+  import thn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_pclk,
+    input logic i_presetn,
+
+    // APB4
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic        o_pready,
+    output logic [31:0] o_prdata,
+    output logic        o_pslverr,
+
+    // Core-side hold: restore in progress, every access fails
+    input logic i_core_hold,
+
+    // Configuration and control
+    output cfg_t        o_cfg,
+    output logic        o_lock,
+    output logic        o_start,
+    output logic        o_abort,
+    output logic        o_resume,
+    input  seq_status_t i_seq_status,
+
+    // Sequence table window
+    output logic                 o_tbl_req,
+    output logic                 o_tbl_we,
+    output tbl_idx_t             o_tbl_addr,
+    output logic     [TBL_W-1:0] o_tbl_wdata,
+    input  logic                 i_tbl_ack,
+    input  logic                 i_tbl_err,
+    input  logic     [TBL_W-1:0] i_tbl_rdata,
+
+    // Results
+    output res_sel_t                              o_res_sel,
+    input  res_t                                  i_res,
+    input  logic     [NUM_PINS-1:0][ERRCNT_W-1:0] i_err_cnt,
+    input  logic                                  i_mrr_valid,
+    input  logic     [         7:0]               i_mrr_data,
+    input  fsp_t                                  i_live_fsp,
+    input  logic     [ NUM_FSP-1:0]               i_fsp_valid,
+
+    // Interrupts
+    input  logic [NUM_INTR-1:0] i_intr_event,
+    output logic [NUM_INTR-1:0] o_intr
+);
+
+  logic        req;
+  logic        cmd_write;
+  logic [11:0] cmd_addr;
+  logic [31:0] cmd_wdata;
+  logic [ 3:0] cmd_strb;
+  logic        ack;
+  logic [31:0] rsp_rdata;
+  logic        rsp_err;
+
+  // PPROT carries no meaning for this slave.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ 2:0] pprot_unused;
+  // verilator lint_on UNUSEDSIGNAL
+  assign pprot_unused = i_pprot;
+
+  // APB HALF
+  thn_regs_apb u_apb (
+      .i_pclk      (i_pclk),
+      .i_presetn   (i_presetn),
+      .i_psel      (i_psel),
+      .i_penable   (i_penable),
+      .i_pwrite    (i_pwrite),
+      .i_paddr     (i_paddr),
+      .i_pwdata    (i_pwdata),
+      .i_pstrb     (i_pstrb),
+      .o_pready    (o_pready),
+      .o_prdata    (o_prdata),
+      .o_pslverr   (o_pslverr),
+      .i_core_rst_n(i_rst_n),
+      .i_core_hold (i_core_hold),
+      .o_req       (req),
+      .o_cmd_write (cmd_write),
+      .o_cmd_addr  (cmd_addr),
+      .o_cmd_wdata (cmd_wdata),
+      .o_cmd_strb  (cmd_strb),
+      .i_ack       (ack),
+      .i_rsp_rdata (rsp_rdata),
+      .i_rsp_err   (rsp_err)
+  );
+
+  // CORE HALF
+  thn_regs_core u_core (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req       (req),
+      .i_cmd_write (cmd_write),
+      .i_cmd_addr  (cmd_addr),
+      .i_cmd_wdata (cmd_wdata),
+      .i_cmd_strb  (cmd_strb),
+      .o_ack       (ack),
+      .o_rsp_rdata (rsp_rdata),
+      .o_rsp_err   (rsp_err),
+      .i_core_hold (i_core_hold),
+      .o_cfg       (o_cfg),
+      .o_lock      (o_lock),
+      .o_start     (o_start),
+      .o_abort     (o_abort),
+      .o_resume    (o_resume),
+      .i_seq_status(i_seq_status),
+      .o_tbl_req   (o_tbl_req),
+      .o_tbl_we    (o_tbl_we),
+      .o_tbl_addr  (o_tbl_addr),
+      .o_tbl_wdata (o_tbl_wdata),
+      .i_tbl_ack   (i_tbl_ack),
+      .i_tbl_err   (i_tbl_err),
+      .i_tbl_rdata (i_tbl_rdata),
+      .o_res_sel   (o_res_sel),
+      .i_res       (i_res),
+      .i_err_cnt   (i_err_cnt),
+      .i_mrr_valid (i_mrr_valid),
+      .i_mrr_data  (i_mrr_data),
+      .i_live_fsp  (i_live_fsp),
+      .i_fsp_valid (i_fsp_valid),
+      .i_intr_event(i_intr_event),
+      .o_intr      (o_intr)
+  );
+
+endmodule

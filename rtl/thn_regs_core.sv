@@ -1,0 +1,738 @@
+// Core half of the register bridge and the register file.
+module thn_regs_core
+  import thn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Bridge
+    input  logic        i_req,
+    input  logic        i_cmd_write,
+    input  logic [11:0] i_cmd_addr,
+    input  logic [31:0] i_cmd_wdata,
+    input  logic [ 3:0] i_cmd_strb,
+    output logic        o_ack,
+    output logic [31:0] o_rsp_rdata,
+    output logic        o_rsp_err,
+
+    input logic i_core_hold,
+
+    // Configuration and control
+    output cfg_t        o_cfg,
+    output logic        o_lock,
+    output logic        o_start,
+    output logic        o_abort,
+    output logic        o_resume,
+    input  seq_status_t i_seq_status,
+
+    // Sequence table window
+    output logic                 o_tbl_req,
+    output logic                 o_tbl_we,
+    output tbl_idx_t             o_tbl_addr,
+    output logic     [TBL_W-1:0] o_tbl_wdata,
+    input  logic                 i_tbl_ack,
+    input  logic                 i_tbl_err,
+    input  logic     [TBL_W-1:0] i_tbl_rdata,
+
+    // Results
+    output res_sel_t                              o_res_sel,
+    input  res_t                                  i_res,
+    input  logic     [NUM_PINS-1:0][ERRCNT_W-1:0] i_err_cnt,
+    input  logic                                  i_mrr_valid,
+    input  logic     [         7:0]               i_mrr_data,
+    input  fsp_t                                  i_live_fsp,
+    input  logic     [ NUM_FSP-1:0]               i_fsp_valid,
+
+    // Interrupts
+    input  logic [NUM_INTR-1:0] i_intr_event,
+    output logic [NUM_INTR-1:0] o_intr
+);
+
+  localparam int WORD_W = 32;
+  localparam int TBL_WORDS = TBL_W / WORD_W;
+  localparam logic [1:0] TBL_LAST_WORD = 2'd3;
+  localparam int ERRCNT_GROUPS = (NUM_PINS + 7) / 8;
+  localparam int RES_SETTLE = 4;  // i_res follows o_res_sel after 3 cycles
+  localparam int SETTLE_W = $clog2(RES_SETTLE + 1);
+  localparam int HALF_W = 16;
+  localparam logic [6:0] PIN_LAST = 7'(NUM_PINS - 1);
+  localparam logic [HALF_W-1:0] HALF_ONES = '1;
+  localparam logic [HALF_W-1:0] HALF_ONES_LESS_ONE = HALF_ONES - 1'b1;
+
+  typedef logic [WORD_W-1:0] word_t;
+  typedef word_t [TBL_WORDS-1:0] tbl_words_t;
+  typedef logic [NUM_INTR-1:0] intr_t;
+  typedef logic [ERRCNT_W-1:0] errcnt_t;
+  typedef errcnt_t [ERRCNT_GROUPS-1:0] errcnt_groups_t;
+  typedef logic [HALF_W-1:0] half_t;
+
+  typedef enum logic [2:0] {
+    B_IDLE,
+    B_DECODE,
+    B_EXEC,
+    B_TABLE,
+    B_RESP,
+    B_ACK
+  } bridge_state_e;
+
+  // Register selector
+  typedef logic [4:0] sel_t;
+  localparam sel_t SEL_NONE = 5'd0;
+  localparam sel_t SEL_ID = 5'd1;
+  localparam sel_t SEL_CTRL = 5'd2;
+  localparam sel_t SEL_STATUS = 5'd3;
+  localparam sel_t SEL_LOCK = 5'd4;
+  localparam sel_t SEL_INTR_STATE = 5'd5;
+  localparam sel_t SEL_INTR_ENABLE = 5'd6;
+  localparam sel_t SEL_INTR_TEST = 5'd7;
+  localparam sel_t SEL_ERR_INFO = 5'd8;
+  localparam sel_t SEL_CFG = 5'd9;
+  localparam sel_t SEL_RES_SEL = 5'd10;
+  localparam sel_t SEL_RES_CODE = 5'd11;
+  localparam sel_t SEL_RES_RD_WIN = 5'd12;
+  localparam sel_t SEL_RES_WR_WIN = 5'd13;
+  localparam sel_t SEL_RES_LANE = 5'd14;
+  localparam sel_t SEL_RES_LANE2 = 5'd15;
+  localparam sel_t SEL_RES_ERRCNT = 5'd16;
+  localparam sel_t SEL_TRAIN_CYCLES = 5'd17;
+  localparam sel_t SEL_MRR_DATA = 5'd18;
+  localparam sel_t SEL_FSP_STATUS = 5'd19;
+  localparam sel_t SEL_TABLE = 5'd20;
+
+  function automatic margin_t margin_min(margin_t left, margin_t right);
+    return (left < right) ? left : right;
+  endfunction
+
+  // DECLARATIONS
+  logic                          req_s;
+
+  bridge_state_e                 state_r;
+  bridge_state_e                 state_nxt;
+  logic                          abandon_r;
+  logic                          abandon_nxt;
+  logic                          ack_r;
+  logic                          ack_nxt;
+  sel_t                          sel_r;
+  sel_t                          sel_nxt;
+  logic                          err_r;
+  logic                          err_nxt;
+  word_t                         read_word_r;
+  word_t                         read_word_nxt;
+
+  // Held command and response, without reset. The response in particular
+  // must not change under a core reset, because the APB side may still be
+  // sampling it in the cycle the reset begins.
+  logic                          cmd_write_r;
+  logic           [        11:0] cmd_addr_r;
+  word_t                         cmd_wdata_r;
+  logic           [         3:0] cmd_strb_r;
+  word_t                         rsp_rdata_r;
+  logic                          rsp_err_r;
+  logic                          capture;
+  logic                          respond;
+
+  word_t                         strb_mask;
+  word_t                         set_bits;
+  logic                          is_read_only;
+  logic                          is_locked_class;
+  logic                          is_result;
+  logic                          pin_refused;
+  logic                          exec_err;
+  logic                          do_write;
+
+  logic                          cfg_hit;
+  word_t                         cfg_rdata;
+  logic                          cfg_we;
+  logic                          lock_r;
+  logic                          lock_nxt;
+  logic                          start_r;
+  logic                          start_nxt;
+  logic                          abort_r;
+  logic                          abort_nxt;
+  logic                          resume_r;
+  logic                          resume_nxt;
+
+  intr_t                         intr_state_r;
+  intr_t                         intr_state_nxt;
+  intr_t                         intr_enable_r;
+  intr_t                         intr_enable_nxt;
+  intr_t                         intr_clear;
+  intr_t                         intr_test;
+  intr_t                         intr_r;
+
+  res_sel_t                      res_sel_r;
+  res_sel_t                      res_sel_nxt;
+  logic           [SETTLE_W-1:0] settle_r;
+  logic           [SETTLE_W-1:0] settle_nxt;
+  errcnt_groups_t                errcnt_group_r;
+  logic           [         3:0] errcnt_group_sel_r;
+  errcnt_t                       errcnt_r;
+
+  tbl_words_t                    staging_r;
+  tbl_words_t                    staging_nxt;
+  tbl_words_t                    staging_merged;
+  tbl_words_t                    tbl_rdata_words;
+  logic                          tbl_req_r;
+  logic                          tbl_req_nxt;
+  logic                          tbl_we_r;
+  tbl_idx_t                      tbl_addr_r;
+  logic           [   TBL_W-1:0] tbl_wdata_r;
+  logic                          tbl_issue;
+
+  logic                          busy_q_r;
+  logic                          cycles_armed_r;
+  logic                          cycles_armed_nxt;
+  logic                          cycles_inc;
+  logic                          start_accepted;
+  half_t                         cycles_lo_r;
+  half_t                         cycles_hi_r;
+  logic                          cycles_lo_full_r;
+  logic                          cycles_hi_full_r;
+
+  logic           [         7:0] mrr_data_r;
+  logic                          mrr_seen_r;
+
+  // REQUEST SYNCHRONIZER
+  thn_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_req_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_req),
+      .o_q    (req_s)
+  );
+
+  // CONFIGURATION WORDS
+  assign cfg_we = do_write && (sel_r == SEL_CFG);
+
+  thn_regs_cfg u_cfg (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_addr (cmd_addr_r),
+      .o_hit  (cfg_hit),
+      .o_rdata(cfg_rdata),
+      .i_we   (cfg_we),
+      .i_wdata(cmd_wdata_r),
+      .i_wmask(strb_mask),
+      .i_busy (i_seq_status.busy),
+      .o_cfg  (o_cfg)
+  );
+
+  // ADDRESS DECODE
+  always_comb begin
+    sel_nxt = SEL_NONE;
+    if (cmd_addr_r[1:0] != 2'b00) begin
+      sel_nxt = SEL_NONE;
+    end else if (cmd_addr_r[11] == REG_TABLE_BASE[11]) begin
+      sel_nxt = SEL_TABLE;
+    end else if (cfg_hit) begin
+      sel_nxt = SEL_CFG;
+    end else begin
+      case (cmd_addr_r)
+        REG_ID:           sel_nxt = SEL_ID;
+        REG_CTRL:         sel_nxt = SEL_CTRL;
+        REG_STATUS:       sel_nxt = SEL_STATUS;
+        REG_LOCK:         sel_nxt = SEL_LOCK;
+        REG_INTR_STATE:   sel_nxt = SEL_INTR_STATE;
+        REG_INTR_ENABLE:  sel_nxt = SEL_INTR_ENABLE;
+        REG_INTR_TEST:    sel_nxt = SEL_INTR_TEST;
+        REG_ERR_INFO:     sel_nxt = SEL_ERR_INFO;
+        REG_RES_SEL:      sel_nxt = SEL_RES_SEL;
+        REG_RES_CODE:     sel_nxt = SEL_RES_CODE;
+        REG_RES_RD_WIN:   sel_nxt = SEL_RES_RD_WIN;
+        REG_RES_WR_WIN:   sel_nxt = SEL_RES_WR_WIN;
+        REG_RES_LANE:     sel_nxt = SEL_RES_LANE;
+        REG_RES_LANE2:    sel_nxt = SEL_RES_LANE2;
+        REG_RES_ERRCNT:   sel_nxt = SEL_RES_ERRCNT;
+        REG_TRAIN_CYCLES: sel_nxt = SEL_TRAIN_CYCLES;
+        REG_MRR_DATA:     sel_nxt = SEL_MRR_DATA;
+        REG_FSP_STATUS:   sel_nxt = SEL_FSP_STATUS;
+        default:          sel_nxt = SEL_NONE;
+      endcase
+    end
+  end
+
+  // ACCESS CLASSES
+  always_comb begin
+    is_read_only = 1'b0;
+    is_locked_class = 1'b0;
+    is_result = 1'b0;
+    case (sel_r)
+      SEL_ID, SEL_STATUS, SEL_ERR_INFO, SEL_TRAIN_CYCLES, SEL_MRR_DATA, SEL_FSP_STATUS: begin
+        is_read_only = 1'b1;
+      end
+      SEL_RES_CODE, SEL_RES_RD_WIN, SEL_RES_WR_WIN, SEL_RES_LANE, SEL_RES_LANE2, SEL_RES_ERRCNT: begin
+        is_read_only = 1'b1;
+        is_result    = 1'b1;
+      end
+      SEL_CFG, SEL_TABLE: begin
+        is_locked_class = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Byte lanes of the write
+  always_comb begin
+    for (int byte_idx = 0; byte_idx < 4; byte_idx++) begin
+      strb_mask[byte_idx*8+:8] = {8{cmd_strb_r[byte_idx]}};
+    end
+  end
+
+  assign set_bits = cmd_wdata_r & strb_mask;
+
+  // A write of a pin past the last one is refused as a whole.
+  assign pin_refused = (sel_r == SEL_RES_SEL) && cmd_strb_r[0] && (cmd_wdata_r[6:0] > PIN_LAST);
+
+  assign exec_err = (sel_r == SEL_NONE)
+      || i_core_hold
+      || (cmd_write_r && is_read_only)
+      || (cmd_write_r && is_locked_class && lock_r)
+      || (cmd_write_r && pin_refused)
+      || ((sel_r == SEL_TABLE) && i_seq_status.busy);
+
+  // READ MUX
+  always_comb begin
+    read_word_nxt = '0;
+    case (sel_r)
+      SEL_ID:           read_word_nxt = THN_ID_VALUE;
+      SEL_STATUS: begin
+        read_word_nxt[0]     = i_seq_status.busy;
+        read_word_nxt[1]     = i_seq_status.bus_held;
+        read_word_nxt[2]     = i_seq_status.aborted;
+        read_word_nxt[3]     = lock_r;
+        read_word_nxt[10:4]  = i_seq_status.entry;
+        read_word_nxt[21:16] = i_seq_status.passed;
+        read_word_nxt[25:24] = i_live_fsp;
+        read_word_nxt[31:28] = i_fsp_valid;
+      end
+      SEL_LOCK:         read_word_nxt[0] = lock_r;
+      SEL_INTR_STATE:   read_word_nxt[NUM_INTR-1:0] = intr_state_r;
+      SEL_INTR_ENABLE:  read_word_nxt[NUM_INTR-1:0] = intr_enable_r;
+      SEL_ERR_INFO: begin
+        read_word_nxt[3:0]   = i_seq_status.err_cause;
+        read_word_nxt[14:8]  = i_seq_status.err_entry;
+        read_word_nxt[22:16] = i_seq_status.err_pin;
+      end
+      SEL_CFG:          read_word_nxt = cfg_rdata;
+      SEL_RES_SEL: begin
+        read_word_nxt[6:0] = res_sel_r.pin;
+        read_word_nxt[8]   = res_sel_r.rank;
+      end
+      SEL_RES_CODE: begin
+        read_word_nxt[9:0]   = i_res.rd_code;
+        read_word_nxt[25:16] = i_res.wr_code;
+      end
+      SEL_RES_RD_WIN: begin
+        read_word_nxt[6:0]   = i_res.rd_left;
+        read_word_nxt[14:8]  = i_res.rd_right;
+        read_word_nxt[22:16] = margin_min(i_res.rd_left, i_res.rd_right);
+        read_word_nxt[24]    = i_res.two_region;
+      end
+      SEL_RES_WR_WIN: begin
+        read_word_nxt[6:0]   = i_res.wr_left;
+        read_word_nxt[14:8]  = i_res.wr_right;
+        read_word_nxt[22:16] = margin_min(i_res.wr_left, i_res.wr_right);
+      end
+      SEL_RES_LANE: begin
+        read_word_nxt[6:0]   = i_res.rd_vref;
+        read_word_nxt[14:8]  = i_res.wr_vref;
+        read_word_nxt[21:16] = i_res.rd_lat;
+      end
+      SEL_RES_LANE2: begin
+        read_word_nxt[9:0]   = i_res.gate_code;
+        read_word_nxt[19:10] = i_res.wck_code;
+        read_word_nxt[29:20] = i_res.ca_code;
+      end
+      SEL_RES_ERRCNT:   read_word_nxt[ERRCNT_W-1:0] = errcnt_r;
+      SEL_TRAIN_CYCLES: read_word_nxt = {cycles_hi_r, cycles_lo_r};
+      SEL_MRR_DATA: begin
+        read_word_nxt[7:0] = mrr_data_r;
+        read_word_nxt[8]   = mrr_seen_r;
+      end
+      SEL_FSP_STATUS: begin
+        read_word_nxt[1:0] = i_live_fsp;
+        read_word_nxt[7:4] = i_fsp_valid;
+      end
+      default:          read_word_nxt = '0;
+    endcase
+  end
+
+  // BRIDGE CONTROL
+  always_comb begin
+    state_nxt   = state_r;
+    abandon_nxt = abandon_r || !req_s;
+    ack_nxt     = ack_r;
+    err_nxt     = err_r;
+    tbl_req_nxt = tbl_req_r;
+    tbl_issue   = 1'b0;
+    capture     = 1'b0;
+    respond     = 1'b0;
+    do_write    = 1'b0;
+
+    case (state_r)
+      B_IDLE: begin
+        abandon_nxt = 1'b0;
+        if (req_s) begin
+          capture   = 1'b1;
+          state_nxt = B_DECODE;
+        end
+      end
+
+      B_DECODE: begin
+        state_nxt = B_EXEC;
+      end
+
+      // A result read waits until i_res has followed the last RES_SEL write.
+      B_EXEC: begin
+        err_nxt = exec_err;
+        if (exec_err) begin
+          state_nxt = B_RESP;
+        end else if (sel_r == SEL_TABLE) begin
+          if (cmd_write_r && (cmd_addr_r[3:2] != TBL_LAST_WORD)) begin
+            state_nxt = B_RESP;
+          end else begin
+            tbl_issue   = 1'b1;
+            tbl_req_nxt = 1'b1;
+            state_nxt   = B_TABLE;
+          end
+        end else if (!(is_result && settle_r != '0)) begin
+          state_nxt = B_RESP;
+        end
+      end
+
+      B_TABLE: begin
+        if (i_tbl_ack) begin
+          tbl_req_nxt = 1'b0;
+          err_nxt     = i_tbl_err;
+          state_nxt   = B_RESP;
+        end
+      end
+
+      B_RESP: begin
+        do_write = cmd_write_r && !err_r && (sel_r != SEL_TABLE);
+        if (abandon_nxt) begin
+          state_nxt = B_IDLE;
+        end else begin
+          respond   = 1'b1;
+          ack_nxt   = 1'b1;
+          state_nxt = B_ACK;
+        end
+      end
+
+      B_ACK: begin
+        if (!req_s) begin
+          ack_nxt   = 1'b0;
+          state_nxt = B_IDLE;
+        end
+      end
+
+      default: begin
+        state_nxt = B_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= B_IDLE;
+      abandon_r <= 1'b0;
+      ack_r     <= 1'b0;
+      sel_r     <= SEL_NONE;
+      err_r     <= 1'b0;
+      tbl_req_r <= 1'b0;
+    end else begin
+      state_r   <= state_nxt;
+      abandon_r <= abandon_nxt;
+      ack_r     <= ack_nxt;
+      sel_r     <= (state_r == B_DECODE) ? sel_nxt : sel_r;
+      err_r     <= err_nxt;
+      tbl_req_r <= tbl_req_nxt;
+    end
+  end
+
+  // Read data pipeline, loaded when the register or table word is sampled
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_word_r <= '0;
+    end else if (state_r == B_EXEC) begin
+      read_word_r <= read_word_nxt;
+    end else if (state_r == B_TABLE && i_tbl_ack) begin
+      read_word_r <= tbl_rdata_words[cmd_addr_r[3:2]];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      cmd_write_r <= i_cmd_write;
+      cmd_addr_r  <= i_cmd_addr;
+      cmd_wdata_r <= i_cmd_wdata;
+      cmd_strb_r  <= i_cmd_strb;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (respond) begin
+      rsp_rdata_r <= (cmd_write_r || err_r) ? '0 : read_word_r;
+      rsp_err_r   <= err_r;
+    end
+  end
+
+  // CONFIGURATION, CONTROL AND LOCK
+  always_comb begin
+    lock_nxt    = lock_r;
+    start_nxt   = 1'b0;
+    abort_nxt   = 1'b0;
+    resume_nxt  = 1'b0;
+    intr_enable_nxt = intr_enable_r;
+    intr_clear  = '0;
+    intr_test   = '0;
+    res_sel_nxt = res_sel_r;
+
+    if (do_write) begin
+      case (sel_r)
+        SEL_CTRL: begin
+          start_nxt  = set_bits[0];
+          abort_nxt  = set_bits[1];
+          resume_nxt = set_bits[2];
+        end
+        SEL_LOCK: lock_nxt = lock_r | set_bits[0];
+        SEL_INTR_STATE: intr_clear = set_bits[NUM_INTR-1:0];
+        SEL_INTR_ENABLE: begin
+          intr_enable_nxt = (intr_enable_r & ~strb_mask[NUM_INTR-1:0]) | set_bits[NUM_INTR-1:0];
+        end
+        SEL_INTR_TEST: intr_test = set_bits[NUM_INTR-1:0];
+        SEL_RES_SEL: begin
+          res_sel_nxt.pin  = cmd_strb_r[0] ? cmd_wdata_r[6:0] : res_sel_r.pin;
+          res_sel_nxt.rank = cmd_strb_r[1] ? cmd_wdata_r[8] : res_sel_r.rank;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_r        <= 1'b0;
+      start_r       <= 1'b0;
+      abort_r       <= 1'b0;
+      resume_r      <= 1'b0;
+      intr_enable_r <= '0;
+      res_sel_r     <= '0;
+    end else begin
+      lock_r        <= lock_nxt;
+      start_r       <= start_nxt;
+      abort_r       <= abort_nxt;
+      resume_r      <= resume_nxt;
+      intr_enable_r <= intr_enable_nxt;
+      res_sel_r     <= res_sel_nxt;
+    end
+  end
+
+  // INTERRUPTS
+  // An event in the cycle of a clear wins, so no event is lost.
+  assign intr_state_nxt = (intr_state_r & ~intr_clear) | intr_test | i_intr_event;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      intr_state_r <= '0;
+      intr_r       <= '0;
+    end else begin
+      intr_state_r <= intr_state_nxt;
+      intr_r       <= intr_state_nxt & intr_enable_nxt;
+    end
+  end
+
+  // RESULT SELECT AND ERROR COUNT MUX
+  assign settle_nxt = (res_sel_nxt != res_sel_r) ? SETTLE_W'(RES_SETTLE)
+      : (settle_r != '0) ? settle_r - 1'b1 : settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= SETTLE_W'(RES_SETTLE);
+    end else begin
+      settle_r <= settle_nxt;
+    end
+  end
+
+  // Eight pins per group first, then across the nine groups
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      errcnt_group_r     <= '0;
+      errcnt_group_sel_r <= '0;
+      errcnt_r           <= '0;
+    end else begin
+      for (int group = 0; group < ERRCNT_GROUPS; group++) begin
+        errcnt_group_r[group] <= i_err_cnt[group*8+int'(res_sel_r.pin[2:0])];
+      end
+      errcnt_group_sel_r <= res_sel_r.pin[6:3];
+      errcnt_r           <= errcnt_group_r[errcnt_group_sel_r];
+    end
+  end
+
+  // TABLE WINDOW
+  assign tbl_rdata_words = tbl_words_t'(i_tbl_rdata);
+
+  // Word 3 joins the staging register only once the sequencer has taken
+  // the entry, so a refused write leaves it unchanged.
+  always_comb begin
+    staging_merged = staging_r;
+    staging_merged[cmd_addr_r[3:2]] = (staging_r[cmd_addr_r[3:2]] & ~strb_mask) | set_bits;
+  end
+
+  always_comb begin
+    staging_nxt = staging_r;
+    if (state_r == B_EXEC && sel_r == SEL_TABLE && cmd_write_r && !exec_err && !tbl_issue) begin
+      staging_nxt = staging_merged;
+    end else if (state_r == B_TABLE && i_tbl_ack && !i_tbl_err && tbl_we_r) begin
+      staging_nxt = tbl_words_t'(tbl_wdata_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staging_r <= '0;
+    end else begin
+      staging_r <= staging_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_we_r    <= 1'b0;
+      tbl_addr_r  <= '0;
+      tbl_wdata_r <= '0;
+    end else if (tbl_issue) begin
+      tbl_we_r    <= cmd_write_r;
+      tbl_addr_r  <= cmd_addr_r[10:4];
+      tbl_wdata_r <= TBL_W'(staging_merged);
+    end
+  end
+
+  // TRAINING CYCLE COUNTER
+  // The halves are carried through registered full flags, which keeps each
+  // stage to one 16-bit add while the count stays exact in every cycle.
+  assign start_accepted = start_r && !i_seq_status.busy;
+  assign cycles_armed_nxt = start_accepted ? 1'b1
+      : (busy_q_r && !i_seq_status.busy) ? 1'b0 : cycles_armed_r;
+  assign cycles_inc = cycles_armed_r && i_seq_status.busy && !(cycles_lo_full_r && cycles_hi_full_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_q_r         <= 1'b0;
+      cycles_armed_r   <= 1'b0;
+      cycles_lo_r      <= '0;
+      cycles_hi_r      <= '0;
+      cycles_lo_full_r <= 1'b0;
+      cycles_hi_full_r <= 1'b0;
+    end else begin
+      busy_q_r       <= i_seq_status.busy;
+      cycles_armed_r <= cycles_armed_nxt;
+      if (start_accepted) begin
+        cycles_lo_r      <= '0;
+        cycles_hi_r      <= '0;
+        cycles_lo_full_r <= 1'b0;
+        cycles_hi_full_r <= 1'b0;
+      end else if (cycles_inc) begin
+        cycles_lo_r      <= cycles_lo_r + 1'b1;
+        cycles_lo_full_r <= (cycles_lo_r == HALF_ONES_LESS_ONE);
+        if (cycles_lo_full_r) begin
+          cycles_hi_r      <= cycles_hi_r + 1'b1;
+          cycles_hi_full_r <= (cycles_hi_r == HALF_ONES_LESS_ONE);
+        end
+      end
+    end
+  end
+
+  // MODE-REGISTER READ CAPTURE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mrr_data_r <= '0;
+      mrr_seen_r <= 1'b0;
+    end else if (i_mrr_valid) begin
+      mrr_data_r <= i_mrr_data;
+      mrr_seen_r <= 1'b1;
+    end
+  end
+
+  // OUTPUTS
+  assign o_ack       = ack_r;
+  assign o_rsp_rdata = rsp_rdata_r;
+  assign o_rsp_err   = rsp_err_r;
+  assign o_lock      = lock_r;
+  assign o_start     = start_r;
+  assign o_abort     = abort_r;
+  assign o_resume    = resume_r;
+  assign o_tbl_req   = tbl_req_r;
+  assign o_tbl_we    = tbl_we_r;
+  assign o_tbl_addr  = tbl_addr_r;
+  assign o_tbl_wdata = tbl_wdata_r;
+  assign o_res_sel   = res_sel_r;
+  assign o_intr      = intr_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  thn_regs_core_ack_needs_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ack ##1 o_ack |-> $past(req_s));
+
+  thn_regs_core_ack_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack && req_s |=> o_ack);
+
+  thn_regs_core_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack && $past(
+      o_ack
+  ) |-> $stable(
+      {o_rsp_rdata, o_rsp_err}
+  ));
+
+  thn_regs_core_tbl_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tbl_req && !i_tbl_ack |=> o_tbl_req && $stable(
+      {o_tbl_we, o_tbl_addr, o_tbl_wdata}
+  ));
+
+  thn_regs_core_tbl_ack_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_ack |-> o_tbl_req);
+
+  thn_regs_core_tbl_req_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req && i_tbl_ack |=> !o_tbl_req);
+
+  thn_regs_core_ctrl_pulses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_start || o_abort || o_resume) |=> !(o_start || o_abort || o_resume));
+
+  thn_regs_core_lock_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock |=> o_lock);
+
+  thn_regs_core_locked_no_cfg_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lock |-> !cfg_we && !(tbl_issue && cmd_write_r));
+
+  thn_regs_core_intr_event_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_intr_event != '0) |=> ((intr_state_r & $past(
+      i_intr_event
+  )) == $past(
+      i_intr_event
+  )));
+
+  thn_regs_core_intr_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_intr == (intr_state_r & intr_enable_r));
+
+  thn_regs_core_res_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == B_EXEC && is_result && state_nxt == B_RESP && !exec_err |-> settle_r == '0);
+
+  thn_regs_core_pin_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_sel.pin <= PIN_LAST);
+
+  thn_regs_core_no_table_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tbl_issue |-> !i_seq_status.busy);
+`endif
+
+endmodule

@@ -1,0 +1,396 @@
+#ifndef THN_REGS_H
+#define THN_REGS_H
+
+#include <stdint.h>
+
+/* Identification */
+#define THN_ID_OFFSET 0x000u
+#define THN_ID_VALUE 0x54480100u
+
+/* Control, write 1 to pulse */
+#define THN_CTRL_OFFSET 0x004u
+#define THN_CTRL_START_MASK 0x1u
+#define THN_CTRL_START_SHIFT 0
+#define THN_CTRL_ABORT_MASK 0x1u
+#define THN_CTRL_ABORT_SHIFT 1
+#define THN_CTRL_RESUME_MASK 0x1u
+#define THN_CTRL_RESUME_SHIFT 2
+
+/* Status */
+#define THN_STATUS_OFFSET 0x008u
+#define THN_STATUS_BUSY_MASK 0x1u
+#define THN_STATUS_BUSY_SHIFT 0
+#define THN_STATUS_BUS_HELD_MASK 0x1u
+#define THN_STATUS_BUS_HELD_SHIFT 1
+#define THN_STATUS_ABORTED_MASK 0x1u
+#define THN_STATUS_ABORTED_SHIFT 2
+#define THN_STATUS_LOCK_MASK 0x1u
+#define THN_STATUS_LOCK_SHIFT 3
+#define THN_STATUS_ENTRY_MASK 0x7Fu
+#define THN_STATUS_ENTRY_SHIFT 4
+#define THN_STATUS_PASSED_MASK 0x3Fu
+#define THN_STATUS_PASSED_SHIFT 16
+#define THN_STATUS_LIVE_FSP_MASK 0x3u
+#define THN_STATUS_LIVE_FSP_SHIFT 24
+#define THN_STATUS_FSP_VALID_MASK 0xFu
+#define THN_STATUS_FSP_VALID_SHIFT 28
+
+/* Lock, set only, cleared by core reset */
+#define THN_LOCK_OFFSET 0x00Cu
+#define THN_LOCK_LOCK_MASK 0x1u
+#define THN_LOCK_LOCK_SHIFT 0
+
+/* Interrupts */
+#define THN_INTR_STATE_OFFSET 0x010u
+#define THN_INTR_ENABLE_OFFSET 0x014u
+#define THN_INTR_TEST_OFFSET 0x018u
+#define THN_INTR_SEQ_DONE 0
+#define THN_INTR_SEQ_ERROR 1
+#define THN_INTR_RETRAIN 2
+#define THN_INTR_CFG_ERROR 3
+#define THN_INTR_FSP_UNTRAINED 4
+#define THN_NUM_INTR 5
+#define THN_INTR_ALL_MASK 0x1Fu
+
+/* Error information of the last failed or aborted step */
+#define THN_ERR_INFO_OFFSET 0x01Cu
+#define THN_ERR_INFO_CAUSE_MASK 0xFu
+#define THN_ERR_INFO_CAUSE_SHIFT 0
+#define THN_ERR_INFO_ENTRY_MASK 0x7Fu
+#define THN_ERR_INFO_ENTRY_SHIFT 8
+#define THN_ERR_INFO_PIN_MASK 0x7Fu
+#define THN_ERR_INFO_PIN_SHIFT 16
+
+/* Sequence start */
+#define THN_SEQ_CFG_OFFSET 0x020u
+#define THN_SEQ_CFG_RESET 0x04000000u
+#define THN_SEQ_CFG_START_IDX_MASK 0x7Fu
+#define THN_SEQ_CFG_START_IDX_SHIFT 0
+#define THN_SEQ_CFG_RD_TIMEOUT_MASK 0xFFFFu
+#define THN_SEQ_CFG_RD_TIMEOUT_SHIFT 16
+
+/* Sub-sequence entry points */
+#define THN_SUBSEQ_OFFSET 0x024u
+#define THN_SUBSEQ_RESET 0x00000000u
+#define THN_SUBSEQ_OSC_START_IDX_MASK 0x7Fu
+#define THN_SUBSEQ_OSC_START_IDX_SHIFT 0
+#define THN_SUBSEQ_OSC_READ_IDX_MASK 0x7Fu
+#define THN_SUBSEQ_OSC_READ_IDX_SHIFT 8
+#define THN_SUBSEQ_REMEASURE_IDX_MASK 0x7Fu
+#define THN_SUBSEQ_REMEASURE_IDX_SHIFT 16
+#define THN_SUBSEQ_RETRAIN_IDX_MASK 0x7Fu
+#define THN_SUBSEQ_RETRAIN_IDX_SHIFT 24
+
+/* PHY update */
+#define THN_UPD_CFG_OFFSET 0x028u
+#define THN_UPD_CFG_RESET 0x08000000u
+#define THN_UPD_CFG_UPD_TYPE_MASK 0x3u
+#define THN_UPD_CFG_UPD_TYPE_SHIFT 0
+#define THN_UPD_CFG_UPD_AGE_MASK 0xFFFFu
+#define THN_UPD_CFG_UPD_AGE_SHIFT 16
+
+/* Window bound in cycles, one byte per update type */
+#define THN_UPD_BOUND_OFFSET 0x02Cu
+#define THN_UPD_BOUND_RESET 0x08080808u
+#define THN_UPD_BOUND_TYPE_MASK 0xFFu
+#define THN_UPD_BOUND_TYPE_SHIFT(type) (8 * (type))
+
+/* Tracking */
+#define THN_TRACK_CFG_OFFSET 0x030u
+#define THN_TRACK_CFG_RESET 0x04100400u
+#define THN_TRACK_CFG_INBAND_EN_MASK 0x1u
+#define THN_TRACK_CFG_INBAND_EN_SHIFT 0
+#define THN_TRACK_CFG_OSC_EN_MASK 0x1u
+#define THN_TRACK_CFG_OSC_EN_SHIFT 1
+#define THN_TRACK_CFG_RETRAIN_EN_MASK 0x1u
+#define THN_TRACK_CFG_RETRAIN_EN_SHIFT 2
+#define THN_TRACK_CFG_GUARD_MASK 0x3Fu
+#define THN_TRACK_CFG_GUARD_SHIFT 8
+#define THN_TRACK_CFG_EL_THR_MASK 0xFFu
+#define THN_TRACK_CFG_EL_THR_SHIFT 16
+#define THN_TRACK_CFG_EL_HYST_MASK 0xFFu
+#define THN_TRACK_CFG_EL_HYST_SHIFT 24
+
+/* Oscillator timing */
+#define THN_OSC_CFG_OFFSET 0x034u
+#define THN_OSC_CFG_RESET 0x02002000u
+#define THN_OSC_CFG_OSC_INTERVAL_MASK 0xFFFFu
+#define THN_OSC_CFG_OSC_INTERVAL_SHIFT 0
+#define THN_OSC_CFG_OSC_RUN_MASK 0xFFFFu
+#define THN_OSC_CFG_OSC_RUN_SHIFT 16
+
+/* Oscillator thresholds */
+#define THN_OSC_THR_OFFSET 0x038u
+#define THN_OSC_THR_RESET 0x00400008u
+#define THN_OSC_THR_OSC_STEP_THR_MASK 0xFFu
+#define THN_OSC_THR_OSC_STEP_THR_SHIFT 0
+#define THN_OSC_THR_OSC_RETRAIN_THR_MASK 0xFFFu
+#define THN_OSC_THR_OSC_RETRAIN_THR_SHIFT 16
+
+/* Low power */
+#define THN_LP_CFG_OFFSET 0x03Cu
+#define THN_LP_CFG_RESET 0x00000008u
+#define THN_LP_CFG_COLLAPSE_THR_MASK 0xFu
+#define THN_LP_CFG_COLLAPSE_THR_SHIFT 0
+
+/* Read-DQ calibration pattern */
+#define THN_RDC_CFG_OFFSET 0x040u
+#define THN_RDC_CFG_RESET 0x00005A3Cu
+#define THN_RDC_CFG_RDC_PATTERN_MASK 0xFFFFu
+#define THN_RDC_CFG_RDC_PATTERN_SHIFT 0
+#define THN_RDC_CFG_RDC_INVERT_MASK 0x1FFu
+#define THN_RDC_CFG_RDC_INVERT_SHIFT 16
+
+/* DMI and data mask */
+#define THN_PAT_CFG_OFFSET 0x044u
+#define THN_PAT_CFG_RESET 0x00000000u
+#define THN_PAT_CFG_DMI_MODE_MASK 0x3u
+#define THN_PAT_CFG_DMI_MODE_SHIFT 0
+#define THN_PAT_CFG_DM_PATTERN_MASK 0xFFFFu
+#define THN_PAT_CFG_DM_PATTERN_SHIFT 16
+#define THN_DMI_MODE_DATA 0u
+#define THN_DMI_MODE_DBI 1u
+#define THN_DMI_MODE_MASK 2u
+
+/* Fixed pattern */
+#define THN_FIXED_CFG_OFFSET 0x048u
+#define THN_FIXED_CFG_RESET 0x00000000u
+#define THN_FIXED_CFG_FIXED_PATTERN_MASK 0xFFFFu
+#define THN_FIXED_CFG_FIXED_PATTERN_SHIFT 0
+#define THN_FIXED_CFG_FIXED_INVERT_MASK 0x1FFu
+#define THN_FIXED_CFG_FIXED_INVERT_SHIFT 16
+
+/* PRBS seeds, one word per lane */
+#define THN_PRBS_SEED_OFFSET(lane) (0x060u + 4u * (lane))
+#define THN_PRBS_SEED_RESET(lane) (0x5EED0u + (lane))
+#define THN_PRBS_SEED_MASK 0x7FFFFFFFu
+#define THN_NUM_LANES 8
+
+/* Search profiles, four words each, word 3 reserved */
+#define THN_NUM_PROFILES 4
+#define THN_PROFILE_OFFSET(prof, word) (0x080u + 16u * (prof) + 4u * (word))
+#define THN_PROFILE_W0_RESET 0x10080000u
+#define THN_PROFILE_W0_DLY_START_MASK 0x3FFu
+#define THN_PROFILE_W0_DLY_START_SHIFT 0
+#define THN_PROFILE_W0_DLY_STEP_MASK 0x3Fu
+#define THN_PROFILE_W0_DLY_STEP_SHIFT 16
+#define THN_PROFILE_W0_DLY_COUNT_MASK 0x3Fu
+#define THN_PROFILE_W0_DLY_COUNT_SHIFT 24
+#define THN_PROFILE_W1_RESET 0x00100420u
+#define THN_PROFILE_W1_VREF_START_MASK 0x7Fu
+#define THN_PROFILE_W1_VREF_START_SHIFT 0
+#define THN_PROFILE_W1_VREF_STEP_MASK 0xFu
+#define THN_PROFILE_W1_VREF_STEP_SHIFT 8
+#define THN_PROFILE_W1_VREF_COUNT_MASK 0x3Fu
+#define THN_PROFILE_W1_VREF_COUNT_SHIFT 16
+#define THN_PROFILE_W2_RESET 0x00000808u
+#define THN_PROFILE_W2_MIN_MARGIN_MASK 0x7Fu
+#define THN_PROFILE_W2_MIN_MARGIN_SHIFT 0
+#define THN_PROFILE_W2_SETTLE_MASK 0xFFu
+#define THN_PROFILE_W2_SETTLE_SHIFT 8
+#define THN_PROFILE_W2_VREF_SET_IDX_MASK 0x7Fu
+#define THN_PROFILE_W2_VREF_SET_IDX_SHIFT 16
+
+/* Result readout, select first */
+#define THN_NUM_PINS 72
+#define THN_RES_SEL_OFFSET 0x100u
+#define THN_RES_SEL_PIN_MASK 0x7Fu
+#define THN_RES_SEL_PIN_SHIFT 0
+#define THN_RES_SEL_RANK_MASK 0x1u
+#define THN_RES_SEL_RANK_SHIFT 8
+
+#define THN_RES_CODE_OFFSET 0x104u
+#define THN_RES_CODE_RD_CODE_MASK 0x3FFu
+#define THN_RES_CODE_RD_CODE_SHIFT 0
+#define THN_RES_CODE_WR_CODE_MASK 0x3FFu
+#define THN_RES_CODE_WR_CODE_SHIFT 16
+
+#define THN_RES_RD_WIN_OFFSET 0x108u
+#define THN_RES_RD_WIN_LEFT_MASK 0x7Fu
+#define THN_RES_RD_WIN_LEFT_SHIFT 0
+#define THN_RES_RD_WIN_RIGHT_MASK 0x7Fu
+#define THN_RES_RD_WIN_RIGHT_SHIFT 8
+#define THN_RES_RD_WIN_MARGIN_MASK 0x7Fu
+#define THN_RES_RD_WIN_MARGIN_SHIFT 16
+#define THN_RES_RD_WIN_TWO_REGION_MASK 0x1u
+#define THN_RES_RD_WIN_TWO_REGION_SHIFT 24
+
+#define THN_RES_WR_WIN_OFFSET 0x10Cu
+#define THN_RES_WR_WIN_LEFT_MASK 0x7Fu
+#define THN_RES_WR_WIN_LEFT_SHIFT 0
+#define THN_RES_WR_WIN_RIGHT_MASK 0x7Fu
+#define THN_RES_WR_WIN_RIGHT_SHIFT 8
+#define THN_RES_WR_WIN_MARGIN_MASK 0x7Fu
+#define THN_RES_WR_WIN_MARGIN_SHIFT 16
+
+#define THN_RES_LANE_OFFSET 0x110u
+#define THN_RES_LANE_RD_VREF_MASK 0x7Fu
+#define THN_RES_LANE_RD_VREF_SHIFT 0
+#define THN_RES_LANE_WR_VREF_MASK 0x7Fu
+#define THN_RES_LANE_WR_VREF_SHIFT 8
+#define THN_RES_LANE_RD_LAT_MASK 0x3Fu
+#define THN_RES_LANE_RD_LAT_SHIFT 16
+
+#define THN_RES_LANE2_OFFSET 0x114u
+#define THN_RES_LANE2_GATE_CODE_MASK 0x3FFu
+#define THN_RES_LANE2_GATE_CODE_SHIFT 0
+#define THN_RES_LANE2_WCK_CODE_MASK 0x3FFu
+#define THN_RES_LANE2_WCK_CODE_SHIFT 10
+#define THN_RES_LANE2_CA_CODE_MASK 0x3FFu
+#define THN_RES_LANE2_CA_CODE_SHIFT 20
+
+#define THN_RES_ERRCNT_OFFSET 0x118u
+#define THN_RES_ERRCNT_COUNT_MASK 0xFFFFu
+#define THN_RES_ERRCNT_COUNT_SHIFT 0
+
+/* Counters and captures */
+#define THN_TRAIN_CYCLES_OFFSET 0x11Cu
+
+#define THN_MRR_DATA_OFFSET 0x120u
+#define THN_MRR_DATA_DATA_MASK 0xFFu
+#define THN_MRR_DATA_DATA_SHIFT 0
+#define THN_MRR_DATA_VALID_MASK 0x1u
+#define THN_MRR_DATA_VALID_SHIFT 8
+
+#define THN_FSP_STATUS_OFFSET 0x124u
+#define THN_FSP_STATUS_LIVE_FSP_MASK 0x3u
+#define THN_FSP_STATUS_LIVE_FSP_SHIFT 0
+#define THN_FSP_STATUS_FSP_VALID_MASK 0xFu
+#define THN_FSP_STATUS_FSP_VALID_SHIFT 4
+
+/* Delay codes: whole UI in bits 9:6, 1/64 UI in bits 5:0 */
+#define THN_CODE_MAX 1023u
+#define THN_CODE_UI_MASK 0xFu
+#define THN_CODE_UI_SHIFT 6
+#define THN_CODE_FINE_MASK 0x3Fu
+#define THN_CODE_FINE_SHIFT 0
+
+/* Sequence table window, 128 entries of four words */
+#define THN_TABLE_DEPTH 128
+#define THN_TABLE_OFFSET(entry, word) (0x800u + 16u * (entry) + 4u * (word))
+
+/* Step kinds */
+#define THN_STEP_END 0u
+#define THN_STEP_CMD 1u
+#define THN_STEP_MRR 2u
+#define THN_STEP_WAIT 3u
+#define THN_STEP_SAVE 4u
+#define THN_STEP_CA_TRAIN 5u
+#define THN_STEP_WCK_LVL 6u
+#define THN_STEP_GATE 7u
+#define THN_STEP_RD_LAT 8u
+#define THN_STEP_RD_EYE 9u
+#define THN_STEP_WR_EYE 10u
+
+/* Dependency mask and STATUS.PASSED bits */
+#define THN_DEP_CA_TRAIN 0
+#define THN_DEP_WCK_LVL 1
+#define THN_DEP_GATE 2
+#define THN_DEP_RD_LAT 3
+#define THN_DEP_RD_EYE 4
+#define THN_DEP_WR_EYE 5
+
+/* Operand sources of a CA frame deposit */
+#define THN_OP_NONE 0u
+#define THN_OP_WVREF_LO 1u
+#define THN_OP_WVREF_HI 2u
+#define THN_OP_TRIAL_WV_LO 3u
+#define THN_OP_TRIAL_WV_HI 4u
+
+/* Destinations of a mode-register read */
+#define THN_MRR_TO_REG 0u
+#define THN_MRR_TO_OSC_LO 1u
+#define THN_MRR_TO_OSC_HI 2u
+
+/* Patterns */
+#define THN_PAT_RDC 0u
+#define THN_PAT_PRBS7 1u
+#define THN_PAT_PRBS15 2u
+#define THN_PAT_PRBS23 3u
+#define THN_PAT_PRBS31 4u
+#define THN_PAT_WALK1 5u
+#define THN_PAT_WALK0 6u
+#define THN_PAT_FIXED 7u
+#define THN_PAT_ADDRESS 8u
+
+/* Error causes */
+#define THN_CAUSE_NONE 0u
+#define THN_CAUSE_RD_TIMEOUT 1u
+#define THN_CAUSE_MRR_TIMEOUT 2u
+#define THN_CAUSE_ILLEGAL 3u
+#define THN_CAUSE_DEP_UNMET 4u
+#define THN_CAUSE_NO_WINDOW 5u
+#define THN_CAUSE_PROFILE 6u
+#define THN_CAUSE_ABORT_FW 7u
+#define THN_CAUSE_ABORT_FSP 8u
+#define THN_CAUSE_UNSUPPORTED 9u
+#define THN_CAUSE_STRAY_READ 10u
+
+/* Table entry, word 0 */
+#define THN_TBL_W0_KIND_MASK 0xFu
+#define THN_TBL_W0_KIND_SHIFT 0
+#define THN_TBL_W0_RANK_MASK_MASK 0x3u
+#define THN_TBL_W0_RANK_MASK_SHIFT 4
+#define THN_TBL_W0_LANE_MASK_MASK 0xFFu
+#define THN_TBL_W0_LANE_MASK_SHIFT 6
+#define THN_TBL_W0_DEP_MASK_MASK 0x3Fu
+#define THN_TBL_W0_DEP_MASK_SHIFT 14
+#define THN_TBL_W0_PATTERN_MASK 0xFu
+#define THN_TBL_W0_PATTERN_SHIFT 20
+#define THN_TBL_W0_BURSTS_MASK 0xFu
+#define THN_TBL_W0_BURSTS_SHIFT 24
+#define THN_TBL_W0_PROFILE_MASK 0x3u
+#define THN_TBL_W0_PROFILE_SHIFT 28
+#define THN_TBL_W0_CS_CK_MASK 0x3u
+#define THN_TBL_W0_CS_CK_SHIFT 30
+
+/* Table entry, word 1 */
+#define THN_TBL_W1_FRAME_MASK 0xFFFFFFFu
+#define THN_TBL_W1_FRAME_SHIFT 0
+#define THN_TBL_W1_OP_SRC_MASK 0x7u
+#define THN_TBL_W1_OP_SRC_SHIFT 28
+
+/* Table entry, word 2: deposit mask, or the write frame of a write-eye step */
+#define THN_TBL_W2_AUX_MASK 0xFFFFFFFu
+#define THN_TBL_W2_AUX_SHIFT 0
+
+/* Table entry, word 3 */
+#define THN_TBL_W3_WAIT_CYC_MASK 0xFFFFu
+#define THN_TBL_W3_WAIT_CYC_SHIFT 0
+#define THN_TBL_W3_DATA_LAT_MASK 0x3Fu
+#define THN_TBL_W3_DATA_LAT_SHIFT 16
+#define THN_TBL_W3_EXIT_IDX_MASK 0x7Fu
+#define THN_TBL_W3_EXIT_IDX_SHIFT 22
+#define THN_TBL_W3_MRR_DST_MASK 0x3u
+#define THN_TBL_W3_MRR_DST_SHIFT 29
+
+#define THN_FIELD(value, name) (((uint32_t)(value) & name##_MASK) << name##_SHIFT)
+
+static inline uint32_t thn_tbl_word0(uint32_t kind, uint32_t rank_mask, uint32_t lane_mask,
+                                     uint32_t dep_mask, uint32_t pattern, uint32_t bursts,
+                                     uint32_t profile, uint32_t cs_ck)
+{
+    return THN_FIELD(kind, THN_TBL_W0_KIND) | THN_FIELD(rank_mask, THN_TBL_W0_RANK_MASK) |
+           THN_FIELD(lane_mask, THN_TBL_W0_LANE_MASK) | THN_FIELD(dep_mask, THN_TBL_W0_DEP_MASK) |
+           THN_FIELD(pattern, THN_TBL_W0_PATTERN) | THN_FIELD(bursts, THN_TBL_W0_BURSTS) |
+           THN_FIELD(profile, THN_TBL_W0_PROFILE) | THN_FIELD(cs_ck, THN_TBL_W0_CS_CK);
+}
+
+static inline uint32_t thn_tbl_word1(uint32_t frame, uint32_t op_src)
+{
+    return THN_FIELD(frame, THN_TBL_W1_FRAME) | THN_FIELD(op_src, THN_TBL_W1_OP_SRC);
+}
+
+static inline uint32_t thn_tbl_word2(uint32_t aux)
+{
+    return THN_FIELD(aux, THN_TBL_W2_AUX);
+}
+
+static inline uint32_t thn_tbl_word3(uint32_t wait_cyc, uint32_t data_lat, uint32_t exit_idx,
+                                     uint32_t mrr_dst)
+{
+    return THN_FIELD(wait_cyc, THN_TBL_W3_WAIT_CYC) | THN_FIELD(data_lat, THN_TBL_W3_DATA_LAT) |
+           THN_FIELD(exit_idx, THN_TBL_W3_EXIT_IDX) | THN_FIELD(mrr_dst, THN_TBL_W3_MRR_DST);
+}
+
+#endif
