@@ -1,0 +1,297 @@
+// Reference model of the sequencer's command order and outcome.
+package seq_ref_pkg;
+  import thn_pkg::*;
+
+  localparam int NO_POINT = -1;
+  localparam int MRR_DROP = -2;  // the responder never answers
+
+  // One command frame, as the bus should carry it
+  typedef struct {
+    int                           entry;
+    logic [NUM_CHANNELS-1:0]      chans;
+    ca_frame_t [NUM_CHANNELS-1:0] frame;
+    int                           rank;
+    logic [CS_W-1:0]              cs;
+    int                           wait_cyc;
+    bit                           mrr;
+    int                           mrr_lane;
+    logic [1:0]                   mrr_dst;
+    int                           mrr_latency;  // cycles from the frame to the beat, or MRR_DROP
+    bit                           in_exit;
+    bit                           abort_here;   // the test aborts once this frame is seen
+  } cmd_exp_t;
+
+  // One search step per rank
+  typedef struct {
+    int         entry;
+    int         rank;
+    lane_mask_t lane_mask;
+    logic [3:0] bursts;
+    logic [3:0] pattern;
+    logic [1:0] profile;
+  } step_exp_t;
+
+  // What the eye stub and the compare stub do in one step
+  typedef struct {
+    int         points;
+    bit         ok;
+    logic [3:0] cause;
+    int         pin;
+    int         lost_point;    // result never returned
+    int         stray_point;   // a stray read is raised during this point
+    int         exact_point;   // result exactly rd_timeout cycles after the last burst
+    int         abort_point;   // the test aborts after this point has started
+    bit         abort_switch;
+  } eye_plan_t;
+
+  function automatic eye_plan_t plan_pass(int points);
+    eye_plan_t plan;
+    plan.points       = points;
+    plan.ok           = 1'b1;
+    plan.cause        = CAUSE_NONE;
+    plan.pin          = 0;
+    plan.lost_point   = NO_POINT;
+    plan.stray_point  = NO_POINT;
+    plan.exact_point  = NO_POINT;
+    plan.abort_point  = NO_POINT;
+    plan.abort_switch = 1'b0;
+    return plan;
+  endfunction
+
+  // Scatter the operand bits into the set positions of the mask, lowest first.
+  function automatic ca_frame_t deposit(ca_frame_t frame, ca_frame_t mask, vref_t operand);
+    ca_frame_t result;
+    int        next_bit;
+    result   = frame;
+    next_bit = 0;
+    for (int position = 0; position < CA_FRAME_W; position++) begin
+      if (mask[position]) begin
+        result[position] = (next_bit < VREF_W) ? operand[next_bit] : 1'b0;
+        next_bit++;
+      end
+    end
+    return result;
+  endfunction
+
+  class seq_model;
+    tbl_entry_t table_copy[TBL_DEPTH];
+    vref_t live_wvref[MAX_RANKS][NUM_LANES];
+    vref_t trial_wvref[NUM_LANES];
+    int num_ranks;
+    int rd_timeout;
+
+    // Knobs, consumed in order
+    eye_plan_t eye_plans[$];
+    int mrr_latency[$];
+    int abort_after_cmd;  // 1-based count of command frames, 0 for none
+    bit abort_switch;
+
+    // Expectations
+    cmd_exp_t cmds[$];
+    step_exp_t steps[$];
+    eye_plan_t used_plans[$];
+    bit failed;
+    logic [3:0] cause;
+    int err_entry;
+    int err_pin;
+    logic [DEP_W-1:0] passed;
+    bit aborted;
+    int resume_entry;
+
+    function new(int num_ranks, int rd_timeout);
+      this.num_ranks  = num_ranks;
+      this.rd_timeout = rd_timeout;
+    endfunction
+
+    local function void stop(logic [3:0] why, int entry, int pin, bit by_abort);
+      if (failed) return;
+      failed    = 1'b1;
+      cause     = why;
+      err_entry = entry;
+      err_pin   = pin;
+      if (by_abort) begin
+        aborted      = 1'b1;
+        resume_entry = entry;
+      end
+    endfunction
+
+    local function bit legal_in_sub(logic [3:0] kind);
+      return kind inside {STEP_END, STEP_CMD, STEP_MRR, STEP_WAIT};
+    endfunction
+
+    // Walk the table from start. sub selects a requested sub-sequence.
+    function void run(int start, bit sub, logic [DEP_W-1:0] passed_in, bit aborted_in);
+      int         pc;
+      int         search;
+      bit         in_exit;
+      bit         abort_noted;
+      int         frame_count;
+      tbl_entry_t entry;
+
+      cmds.delete();
+      steps.delete();
+      used_plans.delete();
+      failed       = 1'b0;
+      cause        = CAUSE_NONE;
+      err_entry    = 0;
+      err_pin      = 0;
+      passed       = passed_in;
+      aborted      = sub ? aborted_in : 1'b0;
+      resume_entry = -1;
+      pc           = start;
+      search       = 0;
+      in_exit      = 1'b0;
+      abort_noted  = 1'b0;
+      frame_count  = 0;
+
+      forever begin
+        int here;
+        entry = table_copy[pc];
+        here  = in_exit ? search : pc;
+
+        if (entry.kind == STEP_END) begin
+          if (!in_exit) break;
+          in_exit = 1'b0;
+          if (failed || abort_noted) break;
+          passed[DEP_RD_EYE] = 1'b1;
+          if (search == TBL_DEPTH - 1) begin
+            stop(CAUSE_ILLEGAL, search, 0, 1'b0);
+            break;
+          end
+          pc = search + 1;
+          continue;
+        end
+
+        if ((in_exit || sub) && !legal_in_sub(entry.kind)) begin
+          stop(CAUSE_ILLEGAL, here, 0, 1'b0);
+          break;
+        end
+
+        if (entry.kind inside {STEP_CMD, STEP_MRR}) begin
+          logic [NUM_CHANNELS-1:0] chans;
+          bit                      timed_out;
+          bit                      cut;
+          int                      first_lane;
+          if (entry.op_src > OP_TRIAL_WV_HI) begin
+            stop(CAUSE_ILLEGAL, here, 0, 1'b0);
+            break;
+          end
+          for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+            chans[channel] = entry.lane_mask[2*channel] | entry.lane_mask[2*channel+1];
+          end
+          first_lane = 0;
+          for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+            if (entry.lane_mask[lane]) first_lane = lane;
+          end
+          timed_out = 1'b0;
+          cut       = 1'b0;
+          for (int rank = 0; rank < num_ranks && chans != '0; rank++) begin
+            cmd_exp_t cmd;
+            if (!entry.rank_mask[rank]) continue;
+            cmd.entry    = pc;
+            cmd.chans    = chans;
+            cmd.rank     = rank;
+            cmd.cs       = entry.cs_ck;
+            cmd.wait_cyc = entry.wait_cyc;
+            cmd.mrr      = entry.kind == STEP_MRR;
+            cmd.mrr_lane = first_lane;
+            cmd.mrr_dst  = entry.mrr_dst;
+            cmd.in_exit  = in_exit;
+            for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+              vref_t operand;
+              case (entry.op_src)
+                OP_WVREF_LO:    operand = live_wvref[rank][2*channel];
+                OP_WVREF_HI:    operand = live_wvref[rank][2*channel+1];
+                OP_TRIAL_WV_LO: operand = trial_wvref[2*channel];
+                OP_TRIAL_WV_HI: operand = trial_wvref[2*channel+1];
+                default:        operand = '0;
+              endcase
+              cmd.frame[channel] = (entry.op_src == OP_NONE) ? entry.frame :
+                  deposit(entry.frame, entry.aux, operand);
+            end
+            cmd.mrr_latency = 0;
+            if (cmd.mrr) begin
+              cmd.mrr_latency = (mrr_latency.size() != 0) ? mrr_latency.pop_front()
+                              : 2 + ($urandom % ((rd_timeout < 20) ? rd_timeout - 1 : 18));
+            end
+            frame_count++;
+            cmd.abort_here = frame_count == abort_after_cmd;
+            cmds.push_back(cmd);
+            if (cmd.mrr && (cmd.mrr_latency == MRR_DROP || cmd.mrr_latency > rd_timeout)) begin
+              stop(CAUSE_MRR_TIMEOUT, here, 0, 1'b0);
+              timed_out = 1'b1;
+            end
+            if (cmd.abort_here) begin
+              abort_noted = 1'b1;
+              if (!in_exit) begin
+                stop(abort_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW, here, 0, !sub);
+              end
+            end
+            if (timed_out || (abort_noted && !in_exit)) begin
+              cut = 1'b1;
+              break;
+            end
+          end
+          if (cut) break;
+        end else if (entry.kind == STEP_RD_EYE) begin
+          bit stopped;
+          if ((entry.dep_mask & ~passed) != '0) begin
+            stop(CAUSE_DEP_UNMET, pc, 0, 1'b0);
+            break;
+          end
+          search  = pc;
+          stopped = 1'b0;
+          for (int rank = 0; rank < num_ranks && !stopped; rank++) begin
+            step_exp_t step;
+            eye_plan_t plan;
+            if (!entry.rank_mask[rank]) continue;
+            step.entry     = pc;
+            step.rank      = rank;
+            step.lane_mask = entry.lane_mask;
+            step.bursts    = entry.bursts;
+            step.pattern   = entry.pattern;
+            step.profile   = entry.profile;
+            steps.push_back(step);
+            plan = (eye_plans.size() != 0) ? eye_plans.pop_front() : plan_pass(2);
+            used_plans.push_back(plan);
+            stopped = 1'b1;
+            if (plan.abort_point != NO_POINT && plan.abort_point < plan.points) begin
+              stop(plan.abort_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW, pc, 0, 1'b1);
+              abort_noted = 1'b1;
+            end else if (plan.stray_point != NO_POINT && plan.stray_point < plan.points) begin
+              stop(CAUSE_STRAY_READ, pc, 0, 1'b0);
+            end else if (plan.lost_point != NO_POINT && plan.lost_point < plan.points) begin
+              stop(CAUSE_RD_TIMEOUT, pc, 0, 1'b0);
+            end else if (!plan.ok) begin
+              stop(plan.cause, pc, (plan.cause == CAUSE_NO_WINDOW) ? plan.pin : 0, 1'b0);
+            end else begin
+              stopped = 1'b0;
+            end
+          end
+          in_exit = 1'b1;
+          pc      = entry.exit_idx;
+          continue;
+        end else if (entry.kind inside {STEP_SAVE, STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE,
+                                        STEP_RD_LAT, STEP_WR_EYE}) begin
+          stop(CAUSE_UNSUPPORTED, here, 0, 1'b0);
+          break;
+        end else if (entry.kind != STEP_WAIT) begin
+          stop(CAUSE_ILLEGAL, here, 0, 1'b0);
+          break;
+        end
+
+        if (pc == TBL_DEPTH - 1) begin
+          stop(CAUSE_ILLEGAL, here, 0, 1'b0);
+          break;
+        end
+        pc++;
+      end
+
+      // An abort noted inside an exit sub-sequence ends the run after it.
+      if (abort_noted && !failed) begin
+        stop(abort_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW, search, 0, !sub);
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1063 @@
+// Unit testbench of the training sequencer.
+module tb_seq
+  import thn_pkg::*;
+  import seq_ref_pkg::*;
+#(
+    parameter int NUM_RANKS = 2
+);
+
+  localparam int RD_TIMEOUT = 48;
+  localparam int RUN_LIMIT = 20000;
+  localparam int EXIT_BASE = 96;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n;
+  logic   clk_dut;
+  longint now = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) now <= now + 1;
+
+  // DUT PORTS
+  cfg_t                                                    cfg;
+  logic                                                    i_start;
+  logic                                                    i_abort;
+  logic                                                    i_resume;
+  logic                                                    i_switch_abort;
+  seq_status_t                                             o_status;
+  logic                                                    o_done;
+  logic                                                    o_error;
+  logic                                                    o_busy;
+  logic                                                    o_search_active;
+  logic                                                    o_bus_held;
+  logic                                                    i_sub_req;
+  tbl_idx_t                                                i_sub_idx;
+  logic                                                    o_sub_done;
+  logic                                                    i_tbl_req;
+  logic                                                    i_tbl_we;
+  tbl_idx_t                                                i_tbl_addr;
+  logic        [       TBL_W-1:0]                          i_tbl_wdata;
+  logic                                                    o_tbl_ack;
+  logic                                                    o_tbl_err;
+  logic        [       TBL_W-1:0]                          o_tbl_rdata;
+  logic                                                    o_trn_req;
+  logic                                                    i_trn_gnt;
+  ca_frame_t   [NUM_CHANNELS-1:0]                          o_ca_frame;
+  logic        [NUM_CHANNELS-1:0][NUM_RANKS-1:0][CS_W-1:0] o_ca_cs;
+  logic        [NUM_CHANNELS-1:0]                          o_ca_valid;
+  lane_mask_t                                              o_wr_burst;
+  lane_mask_t                                              o_raw_req;
+  step_t                                                   o_step;
+  logic                                                    o_step_start;
+  logic                                                    o_step_abort;
+  logic                                                    i_point_req;
+  tag_t                                                    i_point_tag;
+  logic                                                    o_point_start;
+  logic                                                    i_point_valid;
+  logic                                                    i_step_done;
+  logic                                                    i_step_ok;
+  logic        [             3:0]                          i_step_cause;
+  pin_t                                                    i_step_pin;
+  vref_t       [   NUM_LANES-1:0]                          i_trial_wvref;
+  logic                                                    o_vref_set_done;
+  logic                                                    o_rd_issue_valid;
+  rd_issue_t                                               o_rd_issue;
+  lane_mask_t                                              i_rd_pending;
+  logic                                                    i_stray_read;
+  lane_mask_t                                              i_rd_valid;
+  lane_mask_t                                              i_rd_capture;
+  logic        [   NUM_LANES-1:0][          7:0]           i_rd_ui0;
+  logic                                                    o_mrr_valid;
+  logic        [             7:0]                          o_mrr_data;
+  logic        [             1:0]                          o_mrr_dst;
+  logic                                                    i_lp_active;
+  vref_t       [   NUM_RANKS-1:0][NUM_LANES-1:0]           i_live_wvref;
+
+  // CLOCK GATE, opened the way the power manager opens it
+  logic                                                    wake;
+  logic                                                    wake_q;
+
+  assign wake = i_start | i_abort | i_resume | i_tbl_req | i_switch_abort | i_sub_req | o_busy;
+
+  always @(posedge clk) wake_q <= wake;
+
+  thn_clkgate u_gate (
+      .i_clk    (clk),
+      .i_en     (wake | wake_q | !rst_n),
+      .i_test_en(1'b0),
+      .o_clk    (clk_dut)
+  );
+
+  thn_seq #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_dut (
+      .i_clk           (clk_dut),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_start         (i_start),
+      .i_abort         (i_abort),
+      .i_resume        (i_resume),
+      .i_switch_abort  (i_switch_abort),
+      .o_status        (o_status),
+      .o_done          (o_done),
+      .o_error         (o_error),
+      .o_busy          (o_busy),
+      .o_search_active (o_search_active),
+      .o_bus_held      (o_bus_held),
+      .i_sub_req       (i_sub_req),
+      .i_sub_idx       (i_sub_idx),
+      .o_sub_done      (o_sub_done),
+      .i_tbl_req       (i_tbl_req),
+      .i_tbl_we        (i_tbl_we),
+      .i_tbl_addr      (i_tbl_addr),
+      .i_tbl_wdata     (i_tbl_wdata),
+      .o_tbl_ack       (o_tbl_ack),
+      .o_tbl_err       (o_tbl_err),
+      .o_tbl_rdata     (o_tbl_rdata),
+      .o_trn_req       (o_trn_req),
+      .i_trn_gnt       (i_trn_gnt),
+      .o_ca_frame      (o_ca_frame),
+      .o_ca_cs         (o_ca_cs),
+      .o_ca_valid      (o_ca_valid),
+      .o_wr_burst      (o_wr_burst),
+      .o_raw_req       (o_raw_req),
+      .o_step          (o_step),
+      .o_step_start    (o_step_start),
+      .o_step_abort    (o_step_abort),
+      .i_point_req     (i_point_req),
+      .i_point_tag     (i_point_tag),
+      .o_point_start   (o_point_start),
+      .i_point_valid   (i_point_valid),
+      .i_step_done     (i_step_done),
+      .i_step_ok       (i_step_ok),
+      .i_step_cause    (i_step_cause),
+      .i_step_pin      (i_step_pin),
+      .i_vref_set_req  (1'b0),
+      .i_trial_wvref   (i_trial_wvref),
+      .o_vref_set_done (o_vref_set_done),
+      .o_rd_issue_valid(o_rd_issue_valid),
+      .o_rd_issue      (o_rd_issue),
+      .i_rd_pending    (i_rd_pending),
+      .i_stray_read    (i_stray_read),
+      .i_rd_valid      (i_rd_valid),
+      .i_rd_capture    (i_rd_capture),
+      .i_rd_ui0        (i_rd_ui0),
+      .o_mrr_valid     (o_mrr_valid),
+      .o_mrr_data      (o_mrr_data),
+      .o_mrr_dst       (o_mrr_dst),
+      .i_lp_active     (i_lp_active),
+      .i_live_wvref    (i_live_wvref)
+  );
+
+  // CHECK BOOKKEEPING
+  int    errors = 0;
+  int    checks = 0;
+  string reasons[$];
+
+  function automatic void fail(string message);
+    errors++;
+    if (reasons.size() < 40) reasons.push_back($sformatf("cycle %0d: %s", now, message));
+  endfunction
+
+  function automatic void expect_eq(longint got, longint want, string what);
+    checks++;
+    if (got != want) fail($sformatf("%s: got %0d, expected %0d", what, got, want));
+  endfunction
+
+  // MODEL AND EXPECTATIONS
+  seq_model model;
+
+  typedef struct {
+    logic [7:0] data;
+    logic [1:0] dst;
+  } mrr_exp_t;
+
+  // Abort requests, one counter per requesting block, so i_abort has one driver
+  int        eye_aborts = 0;
+  int        eye_switches = 0;
+  int        cmd_aborts = 0;
+  int        cmd_switches = 0;
+  int        test_aborts = 0;
+  int        aborts_done = 0;
+  int        switches_done = 0;
+  bit        switch_hold = 1'b0;
+  int        run_id = 0;
+
+  cmd_exp_t  exp_cmds                                                         [$];
+  step_exp_t exp_steps                                                        [$];
+  eye_plan_t exp_plans                                                        [$];
+  mrr_exp_t  exp_mrr                                                          [$];
+  bit        abort_expected;  // an o_step_abort is due in the running step
+  bit        drain_check;  // the next command frame must find no read pending
+  event      first_cmd_seen;
+
+  // COMMAND GRANT, random delays, held while requested
+  int        gnt_delay;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      i_trn_gnt <= 1'b0;
+      gnt_delay <= $urandom_range(0, 6);
+    end else if (o_trn_req != i_trn_gnt) begin
+      if (gnt_delay == 0) begin
+        i_trn_gnt <= o_trn_req;
+        gnt_delay <= $urandom_range(0, 6);
+      end else begin
+        gnt_delay <= gnt_delay - 1;
+      end
+    end
+  end
+
+  // READ AND MRR BEATS
+  typedef struct {
+    longint     at;
+    logic [7:0] data;
+    bit         capture;
+    bit         is_read;
+  } beat_t;
+
+  beat_t beats  [NUM_LANES] [$];
+  int    pending[NUM_LANES];
+
+  function automatic bit reads_back();
+    foreach (pending[lane]) if (pending[lane] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit add_beat(int lane, beat_t beat);
+    int position;
+    foreach (beats[lane][index]) if (beats[lane][index].at == beat.at) return 1'b0;
+    position = beats[lane].size();
+    while (position > 0 && beats[lane][position-1].at > beat.at) position--;
+    beats[lane].insert(position, beat);
+    if (beat.is_read) pending[lane]++;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      i_rd_valid[lane]   <= 1'b0;
+      i_rd_capture[lane] <= 1'b0;
+      i_rd_ui0[lane]     <= 8'($urandom);
+      // A beat due in the next cycle is driven now.
+      if (beats[lane].size() != 0 && beats[lane][0].at == now + 1) begin
+        i_rd_valid[lane]   <= 1'b1;
+        i_rd_capture[lane] <= beats[lane][0].capture;
+        i_rd_ui0[lane]     <= beats[lane][0].data;
+        if (beats[lane][0].is_read) pending[lane]--;
+        void'(beats[lane].pop_front());
+      end
+      while (beats[lane].size() != 0 && beats[lane][0].at <= now) begin
+        fail($sformatf("beat on lane %0d scheduled in the past", lane));
+        void'(beats[lane].pop_front());
+      end
+      i_rd_pending[lane] <= pending[lane] != 0;
+    end
+  end
+
+  // EYE AND COMPARE STUBS
+  typedef enum int {
+    EYE_IDLE,
+    EYE_GAP,
+    EYE_START,
+    EYE_RESULT
+  } eye_state_e;
+
+  eye_state_e eye_state;
+  eye_plan_t  plan;
+  step_exp_t  step_now;
+  tbl_entry_t step_entry;
+  int         point_index;
+  int         eye_delay;
+  int         settle_now;
+  longint     req_at;
+  tag_t       tag_count;
+  int         bursts_due;
+  int         bursts_seen;
+  longint     last_read_at;
+  int         point_latency;
+  bit         point_issued;
+  bit         result_sent;
+
+  task automatic eye_on_step_start();
+    if (exp_steps.size() == 0 || exp_plans.size() == 0) begin
+      fail("unexpected o_step_start");
+      eye_state <= EYE_IDLE;
+      return;
+    end
+    step_now   = exp_steps.pop_front();
+    plan       = exp_plans.pop_front();
+    step_entry = model.table_copy[step_now.entry];
+    expect_eq(o_step.entry, step_now.entry, "step entry");
+    expect_eq(o_step.rank, step_now.rank, "step rank");
+    expect_eq(o_step.lane_mask, step_now.lane_mask, "step lane mask");
+    expect_eq(o_step.bursts, step_now.bursts, "step bursts");
+    expect_eq(o_step.pattern, step_now.pattern, "step pattern");
+    expect_eq(o_step.profile, step_now.profile, "step profile");
+    expect_eq(o_step.kind, STEP_RD_EYE, "step kind");
+    settle_now = cfg.profile[step_now.profile].settle;
+    if (settle_now < 4) settle_now = 4;
+    bursts_due  = (step_now.bursts == 0) ? 1 : int'(step_now.bursts);
+    point_index = 0;
+    eye_delay   = $urandom_range(0, 3);
+    eye_state <= EYE_GAP;
+    abort_expected = plan.abort_point != NO_POINT || plan.stray_point != NO_POINT
+                   || plan.lost_point != NO_POINT;
+  endtask
+
+  always @(posedge clk) begin
+    i_point_req   <= 1'b0;
+    i_step_done   <= 1'b0;
+    i_stray_read  <= 1'b0;
+    i_point_valid <= 1'b0;
+    if (!rst_n) begin
+      eye_state <= EYE_IDLE;
+      tag_count <= 8'($urandom);
+      abort_expected = 1'b0;
+      point_issued   = 1'b0;
+    end else begin
+      if (o_step_abort) begin
+        if (!abort_expected) fail("unexpected o_step_abort");
+        abort_expected = 1'b0;
+        drain_check    = 1'b1;
+        point_issued   = 1'b0;
+        eye_state <= EYE_IDLE;
+      end else if (o_step_start) begin
+        if (eye_state != EYE_IDLE) fail("o_step_start while a step runs");
+        eye_on_step_start();
+      end else begin
+        case (eye_state)
+          EYE_GAP: begin
+            if (eye_delay != 0) begin
+              eye_delay--;
+            end else if (point_index == plan.points) begin
+              i_step_done  <= 1'b1;
+              i_step_ok    <= plan.ok;
+              i_step_cause <= plan.ok ? CAUSE_NONE : plan.cause;
+              i_step_pin   <= plan.ok ? pin_t'($urandom) : pin_t'(plan.pin);
+              if (!plan.ok) drain_check = 1'b1;
+              eye_state <= EYE_IDLE;
+            end else begin
+              i_point_req <= 1'b1;
+              i_point_tag <= tag_count;
+              req_at       = now + 1;
+              bursts_seen  = 0;
+              point_issued = 1'b0;
+              result_sent  = 1'b0;
+              eye_state <= EYE_START;
+            end
+          end
+          EYE_START: begin
+            if (o_point_start) begin
+              expect_eq(now, req_at + settle_now + 1, "o_point_start cycle");
+              if (point_index == plan.stray_point) i_stray_read <= 1'b1;
+              if (point_index == plan.abort_point) begin
+                if (plan.abort_switch) eye_switches <= eye_switches + 1;
+                else eye_aborts <= eye_aborts + 1;
+              end
+              eye_state <= EYE_RESULT;
+            end
+          end
+          EYE_RESULT: begin
+            // Compare stub: one result once every read beat of the point is back.
+            if (point_issued && reads_back() && !result_sent && point_index != plan.lost_point
+                && point_index != plan.exact_point) begin
+              i_point_valid <= 1'b1;
+              result_sent = 1'b1;
+            end
+            if (point_issued && !result_sent && point_index == plan.exact_point
+                && now + 1 == last_read_at + RD_TIMEOUT) begin
+              if (!reads_back()) fail("exact-timeout point: beats still out");
+              i_point_valid <= 1'b1;
+              result_sent = 1'b1;
+            end
+            if (i_point_valid) begin
+              tag_count <= tag_count + 1'b1;
+              point_index++;
+              point_issued = 1'b0;
+              eye_delay    = $urandom_range(0, 4);
+              eye_state <= EYE_GAP;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // FRAME MONITOR
+  longint last_frame_at;
+  int     last_frame_wait;
+  bit     tbl_poke;
+
+  function automatic logic [NUM_CHANNELS-1:0] chans_of(lane_mask_t lanes);
+    logic [NUM_CHANNELS-1:0] chans;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      chans[channel] = lanes[2*channel] | lanes[2*channel+1];
+    end
+    return chans;
+  endfunction
+
+  task automatic check_cs(logic [NUM_CHANNELS-1:0] chans, int rank, logic [CS_W-1:0] cs);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int other = 0; other < NUM_RANKS; other++) begin
+        expect_eq(o_ca_cs[channel][other], (chans[channel] && other == rank) ? cs : 2'b00,
+                  $sformatf("CS channel %0d rank %0d", channel, other));
+      end
+    end
+  endtask
+
+  task automatic on_read_frame(longint at);
+    logic       [NUM_CHANNELS-1:0] chans;
+    lane_mask_t                    lanes;
+    chans = chans_of(step_now.lane_mask);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      lanes[2*channel]   = chans[channel];
+      lanes[2*channel+1] = chans[channel];
+    end
+    if (eye_state != EYE_START && eye_state != EYE_RESULT) begin
+      fail("read frame outside a point");
+      return;
+    end
+    if (bursts_seen == 0) begin
+      if (!o_point_start) fail("first read frame without o_point_start");
+      point_latency = $urandom_range(6, 24);
+    end else begin
+      expect_eq(at, last_read_at + 1, "read frames back to back");
+    end
+    if (bursts_seen >= bursts_due) fail("too many read frames in a point");
+    expect_eq(o_ca_valid, chans, "read frame channels");
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (chans[channel]) expect_eq(o_ca_frame[channel], step_entry.frame, "read frame bits");
+    end
+    check_cs(chans, step_now.rank, step_entry.cs_ck);
+    expect_eq(o_rd_issue.lane_mask, lanes, "read issue lanes");
+    expect_eq(o_rd_issue.tag, i_point_tag, "read issue tag");
+    expect_eq(o_rd_issue.last, bursts_seen == bursts_due - 1, "read issue last");
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lanes[lane]) begin
+        beat_t beat;
+        beat.at      = at + point_latency;
+        beat.data    = 8'($urandom);
+        beat.capture = 1'b0;
+        beat.is_read = 1'b1;
+        if (!add_beat(lane, beat)) fail("read beats collide");
+      end
+    end
+    bursts_seen++;
+    last_read_at = at;
+    if (bursts_seen == bursts_due) point_issued = 1'b1;
+  endtask
+
+  task automatic on_cmd_frame(longint at);
+    cmd_exp_t cmd;
+    if (exp_cmds.size() == 0) begin
+      fail($sformatf("unexpected command frame %h", o_ca_frame));
+      return;
+    end
+    cmd = exp_cmds.pop_front();
+    if (drain_check) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (pending[lane] != 0) fail("exit frame before the reads drained");
+      end
+      drain_check = 1'b0;
+    end
+    expect_eq(o_ca_valid, cmd.chans, $sformatf("entry %0d frame channels", cmd.entry));
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (cmd.chans[channel]) begin
+        expect_eq(o_ca_frame[channel], cmd.frame[channel], $sformatf(
+                  "entry %0d rank %0d channel %0d frame", cmd.entry, cmd.rank, channel));
+      end
+    end
+    check_cs(cmd.chans, cmd.rank, cmd.cs);
+    if (cmd.mrr && cmd.mrr_latency != MRR_DROP) begin
+      // Both lanes of every addressed channel answer in the same cycle.
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (cmd.chans[lane/2]) begin
+          beat_t beat;
+          beat.at      = at + cmd.mrr_latency;
+          beat.data    = 8'($urandom);
+          beat.capture = 1'b0;
+          beat.is_read = 1'b0;
+          if (!add_beat(lane, beat)) fail("MRR beats collide");
+          if (lane == cmd.mrr_lane && cmd.mrr_latency <= RD_TIMEOUT) begin
+            mrr_exp_t result;
+            result.data = beat.data;
+            result.dst  = cmd.mrr_dst;
+            exp_mrr.push_back(result);
+          end
+        end
+      end
+      // Decoys that must be ignored: a raw capture on the MRR lane, a beat on another lane.
+      if (cmd.mrr_latency > 2) begin
+        beat_t decoy;
+        decoy.at      = at + cmd.mrr_latency - 1;
+        decoy.data    = 8'($urandom);
+        decoy.capture = 1'b1;
+        decoy.is_read = 1'b0;
+        void'(add_beat(cmd.mrr_lane, decoy));
+        decoy.at      = at + 1;
+        decoy.capture = 1'b0;
+        void'(add_beat((cmd.mrr_lane + 1 + $urandom_range(0, 6)) % NUM_LANES, decoy));
+      end
+    end
+    if (cmd.abort_here) begin
+      if (model.abort_switch) cmd_switches <= cmd_switches + 1;
+      else cmd_aborts <= cmd_aborts + 1;
+    end
+    last_frame_wait = cmd.wait_cyc;
+    ->first_cmd_seen;
+  endtask
+
+  always @(posedge clk) begin
+    int asked;
+    int switched;
+    asked    = eye_aborts + cmd_aborts + test_aborts;
+    switched = eye_switches + cmd_switches;
+    i_abort <= asked != aborts_done;
+    aborts_done <= asked;
+    switches_done <= switched;
+    if (switched != switches_done || switch_hold) i_switch_abort <= 1'b1;
+    else if (!o_status.busy) i_switch_abort <= 1'b0;
+  end
+
+  logic trn_req_q;
+
+  always @(posedge clk) trn_req_q <= o_trn_req;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (o_ca_valid != '0) begin
+        longint at;
+        at = now;
+        if (!(o_trn_req && i_trn_gnt)) fail("frame without the bus");
+        if (at < last_frame_at + last_frame_wait + 1) begin
+          fail($sformatf(
+               "frame %0d cycles after the previous one, wait was %0d",
+               at - last_frame_at,
+               last_frame_wait
+               ));
+        end
+        last_frame_wait = 0;
+        if (o_rd_issue_valid) on_read_frame(at);
+        else on_cmd_frame(at);
+        last_frame_at = at;
+      end else if (o_rd_issue_valid) begin
+        fail("read issue without a frame");
+      end
+      if (o_mrr_valid) begin
+        if (exp_mrr.size() == 0) begin
+          fail("unexpected o_mrr_valid");
+        end else begin
+          mrr_exp_t result;
+          result = exp_mrr.pop_front();
+          expect_eq(o_mrr_data, result.data, "MRR data");
+          expect_eq(o_mrr_dst, result.dst, "MRR destination");
+        end
+      end
+      if ((o_done || o_error || o_sub_done || o_step_start || o_step_abort || o_point_start
+           || o_mrr_valid || o_tbl_ack || o_rd_issue_valid) && !o_busy) begin
+        fail("output pulse without o_busy");
+      end
+      if ((o_step_start || o_step_abort || o_point_start || o_rd_issue_valid)
+          && !o_search_active) begin
+        fail("search pulse without o_search_active");
+      end
+      if (o_trn_req && i_lp_active && !trn_req_q) fail("bus requested in low power");
+      if (o_wr_burst != '0 || o_raw_req != '0 || o_vref_set_done) fail("unbuilt outputs driven");
+    end
+  end
+
+  // TABLE PORT
+  task automatic tbl_access(bit write, int index, inout logic [TBL_W-1:0] data, input bit want_err);
+    int waited;
+    @(posedge clk);
+    i_tbl_req   <= 1'b1;
+    i_tbl_we    <= write;
+    i_tbl_addr  <= tbl_idx_t'(index);
+    i_tbl_wdata <= data;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!o_tbl_ack && waited < 20);
+    checks++;
+    if (!o_tbl_ack) fail("table access never acknowledged");
+    expect_eq(o_tbl_err, want_err, $sformatf("table error flag, entry %0d", index));
+    if (!write && !want_err) data = o_tbl_rdata;
+    i_tbl_req <= 1'b0;
+    if (write && !want_err) model.table_copy[index] = tbl_entry_t'(data);
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+  endtask
+
+  task automatic put(int index, tbl_entry_t entry);
+    logic [TBL_W-1:0] data;
+    data = entry;
+    tbl_access(1'b1, index, data, 1'b0);
+  endtask
+
+  task automatic check_entry(int index);
+    logic [TBL_W-1:0] data;
+    data = '0;
+    tbl_access(1'b0, index, data, 1'b0);
+    expect_eq(data == TBL_W'(model.table_copy[index]), 1, $sformatf("read back entry %0d", index));
+  endtask
+
+  // ENTRY MAKERS
+  function automatic ca_frame_t random_mask();
+    ca_frame_t mask;
+    mask = CA_FRAME_W'($urandom);
+    case ($urandom_range(
+        0, 3
+    ))
+      0: mask = mask & CA_FRAME_W'($urandom);
+      1: mask = mask | CA_FRAME_W'($urandom);
+      default: ;
+    endcase
+    return mask;
+  endfunction
+
+  function automatic tbl_entry_t make(logic [3:0] kind, logic [1:0] ranks, lane_mask_t lanes,
+                                      int wait_cyc);
+    tbl_entry_t entry;
+    entry           = tbl_entry_t'({$urandom, $urandom, $urandom, $urandom});
+    entry.kind      = kind;
+    entry.rank_mask = ranks;
+    entry.lane_mask = lanes;
+    entry.wait_cyc  = 16'(wait_cyc);
+    entry.dep_mask  = '0;
+    entry.op_src    = 3'($urandom_range(0, 4));
+    entry.aux       = random_mask();
+    entry.cs_ck     = 2'($urandom_range(1, 3));
+    return entry;
+  endfunction
+
+  function automatic lane_mask_t random_lanes();
+    lane_mask_t lanes;
+    do lanes = 8'($urandom); while (lanes == '0);
+    return lanes;
+  endfunction
+
+  function automatic tbl_entry_t random_command(int max_wait);
+    logic [3:0] kind;
+    case ($urandom_range(
+        0, 5
+    ))
+      0, 1, 2: kind = STEP_CMD;
+      3, 4:    kind = STEP_MRR;
+      default: kind = STEP_WAIT;
+    endcase
+    return make(kind, 2'($urandom_range(1, 3)), random_lanes(), $urandom_range(0, max_wait));
+  endfunction
+
+  function automatic tbl_entry_t search_entry(logic [1:0] ranks, int exit_index);
+    tbl_entry_t entry;
+    entry          = make(STEP_RD_EYE, ranks, random_lanes(), 0);
+    entry.bursts   = 4'($urandom_range(0, 5));
+    entry.profile  = 2'($urandom);
+    entry.exit_idx = tbl_idx_t'(exit_index);
+    return entry;
+  endfunction
+
+  // Exit sub-sequence at EXIT_BASE: command, wait, MRR, end.
+  task automatic put_exit(int min_wait);
+    put(EXIT_BASE, make(STEP_CMD, 2'b11, random_lanes(), min_wait + $urandom_range(0, 3)));
+    put(EXIT_BASE + 1, make(STEP_WAIT, 2'b00, 8'h00, $urandom_range(0, 5)));
+    put(EXIT_BASE + 2, make(STEP_MRR, 2'b01, random_lanes(), min_wait + $urandom_range(0, 3)));
+    put(EXIT_BASE + 3, make(STEP_END, 2'b00, 8'h00, 0));
+  endtask
+
+  // RUN CONTROL
+  typedef enum int {
+    RUN_START,
+    RUN_RESUME,
+    RUN_SUB
+  } run_kind_e;
+
+  logic [      3:0] last_cause;
+  int               last_entry;
+  int               last_pin;
+  int               resume_entry;
+  bit               aborted_now;
+  logic [DEP_W-1:0] passed_now;
+
+  function automatic void randomize_operands();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      i_trial_wvref[lane]     = 7'($urandom);
+      model.trial_wvref[lane] = i_trial_wvref[lane];
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        i_live_wvref[rank][lane]     = 7'($urandom);
+        model.live_wvref[rank][lane] = i_live_wvref[rank][lane];
+      end
+    end
+  endfunction
+
+  // Start a run, predict it with the model, wait for its end and check the outcome.
+  task automatic run(string name, run_kind_e kind, int index, bit poke_table = 1'b0,
+                     int side_sub = -1);
+    int waited;
+    int errors_before;
+    bit sub;
+    errors_before = errors;
+    sub           = kind == RUN_SUB;
+    if (kind == RUN_RESUME && !aborted_now) begin
+      // Only reachable in a build whose ranks left the planned abort out.
+      $display("%-28s skipped, nothing to resume", name);
+      return;
+    end
+    if (kind == RUN_RESUME) index = resume_entry;
+    run_id++;
+    randomize_operands();
+    model.run(index, sub, (kind == RUN_START) ? '0 : passed_now, aborted_now);
+    exp_cmds  = model.cmds;
+    exp_steps = model.steps;
+    exp_plans = model.used_plans;
+    exp_mrr.delete();
+    drain_check = 1'b0;
+
+    if (poke_table) begin
+      fork
+        begin
+          logic [TBL_W-1:0] junk;
+          int               mine;
+          mine = run_id;
+          @first_cmd_seen;
+          if (mine == run_id) begin
+            junk = {$urandom, $urandom, $urandom, $urandom};
+            tbl_access(1'b1, 5, junk, 1'b1);
+            tbl_access(1'b0, 6, junk, 1'b1);
+          end
+        end
+      join_none
+    end
+
+    @(posedge clk);
+    case (kind)
+      RUN_START: begin
+        cfg.start_idx <= tbl_idx_t'(index);
+        i_start       <= 1'b1;
+        if (side_sub >= 0) begin
+          i_sub_req <= 1'b1;
+          i_sub_idx <= tbl_idx_t'(side_sub);
+        end
+      end
+      RUN_RESUME: i_resume <= 1'b1;
+      default: begin
+        i_sub_req <= 1'b1;
+        i_sub_idx <= tbl_idx_t'(index);
+      end
+    endcase
+    @(posedge clk);
+    i_start  <= 1'b0;
+    i_resume <= 1'b0;
+
+    waited = 0;
+    while (!(o_done || o_error || o_sub_done) && waited < RUN_LIMIT) begin
+      // A second start in mid-run must be ignored.
+      if (waited == 7 && o_trn_req) i_start <= 1'b1;
+      if (waited == 8) i_start <= 1'b0;
+      @(posedge clk);
+      waited++;
+    end
+    i_start <= 1'b0;
+    if (waited >= RUN_LIMIT) begin
+      fail($sformatf("%s: run did not end", name));
+    end else begin
+      expect_eq(o_done, !sub && !model.failed, {name, ": o_done"});
+      expect_eq(o_error, model.failed, {name, ": o_error"});
+      expect_eq(o_sub_done, sub, {name, ": o_sub_done"});
+      expect_eq(o_status.busy, 0, {name, ": busy at the end pulse"});
+      expect_eq(i_trn_gnt, 0, {name, ": grant still up at the end pulse"});
+      if (model.failed) begin
+        last_cause = model.cause;
+        last_entry = model.err_entry;
+        last_pin   = model.err_pin;
+      end else if (!sub) begin
+        last_cause = CAUSE_NONE;
+        last_entry = 0;
+        last_pin   = 0;
+      end
+      if (model.aborted && !sub) resume_entry = model.resume_entry;
+      aborted_now = model.aborted;
+      passed_now  = model.passed;
+      expect_eq(o_status.err_cause, last_cause, {name, ": err_cause"});
+      expect_eq(o_status.err_entry, last_entry, {name, ": err_entry"});
+      expect_eq(o_status.err_pin, last_pin, {name, ": err_pin"});
+      expect_eq(o_status.passed, passed_now, {name, ": passed"});
+      expect_eq(o_status.aborted, aborted_now, {name, ": aborted"});
+    end
+    if (sub) i_sub_req <= 1'b0;
+
+    // A request that lost to the start runs once the sequencer is idle again.
+    if (side_sub >= 0) begin
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!o_sub_done && waited < 200);
+      expect_eq(o_sub_done, 1, {name, ": waiting sub-sequence served"});
+      expect_eq(o_error, 0, {name, ": waiting sub-sequence error"});
+      i_sub_req <= 1'b0;
+    end
+
+    // Let late beats land, then check nothing was left over.
+    repeat (RD_TIMEOUT + 30) @(posedge clk);
+    expect_eq(exp_cmds.size(), 0, {name, ": command frames missing"});
+    expect_eq(exp_steps.size(), 0, {name, ": steps missing"});
+    expect_eq(exp_mrr.size(), 0, {name, ": MRR results missing"});
+    expect_eq(o_trn_req, 0, {name, ": bus still requested"});
+    if (eye_state != EYE_IDLE) fail({name, ": eye stub left in a step"});
+    model.abort_after_cmd = 0;
+    model.abort_switch    = 1'b0;
+    model.eye_plans.delete();
+    model.mrr_latency.delete();
+    $display("%-28s %s (%0d cycles)", name, (errors == errors_before) ? "ok" : "FAILED", waited);
+  endtask
+
+  // TESTS
+  initial begin
+    tbl_entry_t entry;
+    eye_plan_t  eye;
+    int         base;
+
+    model          = new(NUM_RANKS, RD_TIMEOUT);
+    rst_n          = 1'b0;
+    cfg            = '0;
+    cfg.rd_timeout = 16'(RD_TIMEOUT);
+    for (int profile = 0; profile < NUM_PROFILES; profile++) begin
+      cfg.profile[profile].settle = 8'($urandom_range(0, 12));
+    end
+    i_start       = 1'b0;
+    i_resume      = 1'b0;
+    i_sub_req     = 1'b0;
+    i_sub_idx     = '0;
+    i_tbl_req     = 1'b0;
+    i_tbl_we      = 1'b0;
+    i_tbl_addr    = '0;
+    i_tbl_wdata   = '0;
+    i_lp_active   = 1'b0;
+    i_step_ok     = 1'b0;
+    i_step_cause  = '0;
+    i_step_pin    = '0;
+    i_point_tag   = '0;
+    last_frame_at = -100;
+    last_cause    = CAUSE_NONE;
+    last_entry    = 0;
+    last_pin      = 0;
+    aborted_now   = 1'b0;
+    passed_now    = '0;
+    resume_entry  = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) pending[lane] = 0;
+    repeat ($urandom_range(3, 8)) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Table load and read back. Every entry starts as an END.
+    for (int index = 0; index < TBL_DEPTH; index++) begin
+      put(index, make(STEP_END, 2'b00, 8'h00, 0));
+    end
+    for (int trial = 0; trial < 12; trial++) begin
+      int index;
+      index = $urandom_range(0, TBL_DEPTH - 1);
+      put(index, random_command(6));
+      check_entry(index);
+    end
+    check_entry(0);
+    check_entry(TBL_DEPTH - 1);
+
+    // Random command sequences with deposits and MRR captures
+    for (int trial = 0; trial < 16; trial++) begin
+      int count;
+      base  = $urandom_range(8, 60);
+      count = $urandom_range(2, 10);
+      for (int step = 0; step < count; step++) put(base + step, random_command(6));
+      put(base + count, make(STEP_END, 2'b00, 8'h00, 0));
+      run($sformatf("commands %0d", trial), RUN_START, base, trial % 4 == 1);
+    end
+    check_entry(5);
+    check_entry(6);
+
+    // MRR capture at the timeout edge, one cycle late, and never
+    base = 20;
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 2));
+    put(base + 1, make(STEP_MRR, 2'b11, random_lanes(), 1));
+    put(base + 2, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(base + 3, make(STEP_END, 2'b00, 8'h00, 0));
+    model.mrr_latency.push_back(RD_TIMEOUT);
+    model.mrr_latency.push_back(RD_TIMEOUT);
+    run("mrr at timeout edge", RUN_START, base);
+    model.mrr_latency.push_back(5);
+    model.mrr_latency.push_back(RD_TIMEOUT + 1);
+    run("mrr one cycle late", RUN_START, base);
+    model.mrr_latency.push_back(MRR_DROP);
+    run("mrr never answered", RUN_START, base);
+
+    // Read eye: two search entries, the second depending on the first
+    put_exit(0);
+    base = 10;
+    put(base, random_command(4));
+    put(base + 1, search_entry(2'b11, EXIT_BASE));
+    put(base + 2, random_command(4));
+    entry          = search_entry(2'($urandom_range(1, 3)), EXIT_BASE);
+    entry.dep_mask = 6'(1 << DEP_RD_EYE);
+    put(base + 3, entry);
+    put(base + 4, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 4; trial++) begin
+      for (int step = 0; step < 4; step++) begin
+        eye = plan_pass($urandom_range(1, 4));
+        if (trial == 1 && step == 0) eye.exact_point = 0;
+        model.eye_plans.push_back(eye);
+      end
+      put(base + 1, search_entry(2'b11, EXIT_BASE));
+      run($sformatf("read eye %0d", trial), RUN_START, base, trial == 2);
+    end
+
+    // Unmet dependency
+    entry          = search_entry(2'b11, EXIT_BASE);
+    entry.dep_mask = 6'(1 << DEP_GATE);
+    put(base + 1, entry);
+    run("dependency unmet", RUN_START, base);
+    put(base + 1, search_entry(2'b11, EXIT_BASE));
+
+    // Search failures: no window on rank 1, bad profile, lost result, stray read
+    model.eye_plans.push_back(plan_pass(2));
+    eye       = plan_pass(3);
+    eye.ok    = 1'b0;
+    eye.cause = CAUSE_NO_WINDOW;
+    eye.pin   = 37;
+    model.eye_plans.push_back(eye);
+    run("no window", RUN_START, base);
+
+    eye       = plan_pass(0);
+    eye.ok    = 1'b0;
+    eye.cause = CAUSE_PROFILE;
+    eye.pin   = 5;
+    model.eye_plans.push_back(eye);
+    run("bad profile", RUN_START, base);
+
+    eye            = plan_pass(3);
+    eye.lost_point = 1;
+    model.eye_plans.push_back(eye);
+    run("read timeout", RUN_START, base);
+
+    eye             = plan_pass(3);
+    eye.stray_point = 0;
+    model.eye_plans.push_back(eye);
+    run("stray read", RUN_START, base);
+
+    // Firmware abort in a search step, then resume from that entry
+    model.eye_plans.push_back(plan_pass(1));
+    eye             = plan_pass(3);
+    eye.abort_point = 1;
+    model.eye_plans.push_back(eye);
+    run("abort in search", RUN_START, base);
+    run("resume after abort", RUN_RESUME, 0);
+
+    // Switch abort in a search step
+    eye              = plan_pass(4);
+    eye.abort_point  = 2;
+    eye.abort_switch = 1'b1;
+    model.eye_plans.push_back(eye);
+    model.abort_switch = 1'b1;
+    run("switch abort in search", RUN_START, base);
+    run("resume after switch", RUN_RESUME, 0);
+
+    // Aborts in command entries and inside the exit sub-sequence
+    put_exit(2);
+    base = 30;
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 3));
+    put(base + 1, make(STEP_MRR, 2'b11, random_lanes(), 2));
+    put(base + 2, make(STEP_CMD, 2'b11, random_lanes(), 4));
+    put(base + 3, search_entry(2'b01, EXIT_BASE));
+    put(base + 4, make(STEP_CMD, 2'b10, random_lanes(), 2));
+    put(base + 5, make(STEP_END, 2'b00, 8'h00, 0));
+    model.abort_after_cmd = 3;
+    model.abort_switch    = 1'b1;
+    run("switch abort in commands", RUN_START, base);
+    run("resume in commands", RUN_RESUME, 0);
+    model.abort_after_cmd = 7;
+    run("abort in exit", RUN_START, base);
+    run("resume after exit abort", RUN_RESUME, 0);
+
+    // Illegal and unsupported entries
+    base = 40;
+    put(base, make(STEP_CMD, 2'b01, random_lanes(), 1));
+    put(base + 1, make(4'd13, 2'b01, random_lanes(), 0));
+    run("illegal kind", RUN_START, base);
+    entry        = make(STEP_CMD, 2'b11, random_lanes(), 0);
+    entry.op_src = 3'd6;
+    put(base + 1, entry);
+    run("illegal operand", RUN_START, base);
+    put(base + 1, make(STEP_SAVE, 2'b01, random_lanes(), 0));
+    run("unsupported kind", RUN_START, base);
+    for (int index = TBL_DEPTH - 3; index < TBL_DEPTH; index++) put(index, random_command(3));
+    run("past the last entry", RUN_START, TBL_DEPTH - 3);
+    put(base + 1, search_entry(2'b11, 110));
+    put(base + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    put(110, make(STEP_CMD, 2'b01, random_lanes(), 1));
+    put(111, search_entry(2'b01, 110));
+    put(112, make(STEP_END, 2'b00, 8'h00, 0));
+    run("illegal in exit", RUN_START, base);
+
+    // Requested sub-sequences
+    base = 70;
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 2));
+    put(base + 1, make(STEP_MRR, 2'b11, random_lanes(), 0));
+    put(base + 2, make(STEP_WAIT, 2'b00, 8'h00, 9));
+    put(base + 3, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(base + 4, make(STEP_END, 2'b00, 8'h00, 0));
+    run("sub-sequence", RUN_SUB, base, 1'b1);
+    put(base + 10, make(STEP_END, 2'b00, 8'h00, 0));
+    run("start and sub together", RUN_START, base, 1'b0, base + 10);
+    model.abort_after_cmd = 2;
+    run("sub-sequence abort", RUN_SUB, base);
+    put(base + 2, search_entry(2'b01, EXIT_BASE));
+    run("sub-sequence illegal", RUN_SUB, base);
+
+    // Requests that must be ignored
+    i_lp_active <= 1'b1;
+    @(posedge clk);
+    i_start <= 1'b1;
+    @(posedge clk);
+    i_start <= 1'b0;
+    test_aborts <= test_aborts + 1;
+    repeat (6) @(posedge clk);
+    expect_eq(o_status.busy, 0, "start ignored in low power");
+    expect_eq(o_trn_req, 0, "no bus request in low power");
+    i_lp_active <= 1'b0;
+    switch_hold = 1'b1;
+    @(posedge clk);
+    i_start <= 1'b1;
+    @(posedge clk);
+    i_start <= 1'b0;
+    repeat (2) @(posedge clk);
+    switch_hold = 1'b0;
+    repeat (6) @(posedge clk);
+    expect_eq(o_status.busy, 0, "start ignored during a switch abort");
+    expect_eq(o_status.err_cause, last_cause, "idle abort left the cause alone");
+    expect_eq(o_status.aborted, aborted_now, "idle abort left the flag alone");
+    i_resume <= 1'b1;
+    @(posedge clk);
+    i_resume <= 1'b0;
+    repeat (6) @(posedge clk);
+    expect_eq(o_status.busy, 0, "resume ignored when not aborted");
+
+    if (errors == 0 && checks > 500) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      if (checks <= 500) fail($sformatf("only %0d checks ran", checks));
+      foreach (reasons[index]) $display("  %s", reasons[index]);
+      $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #2_000_000;
+    $display("TEST FAILED (watchdog)");
+    $finish;
+  end
+
+endmodule
