@@ -1,0 +1,93 @@
+Formal proof of thn_apply
+=========================
+
+We prove the update rules of thn_apply with SymbiYosys. The harness
+(``formal/thn_apply_fv.sv``) instantiates the unit, drives its inputs
+freely within the controller's handshake rules, and states every property
+as an immediate assertion. ``make formal`` runs the proof and fails when
+a property fails, when the induction does not close, or when the run
+exceeds 20 minutes.
+
+Setup
+-----
+
+* Size: one rank, per-bit deskew on.
+* Engine: smtbmc with yices, k-induction of depth 4. Both the base case
+  and the induction step pass, so the result is a full proof, not a
+  bounded one. The run takes about 90 seconds.
+* Reset is applied in the first cycle only. The properties are checked
+  from the third cycle, once the harness history registers are filled.
+
+Inputs are free except for the following.
+
+* The trial override is off (``en`` = 0). The override path is covered
+  by simulation.
+* Tracking requests and commit data (code, left and right margin) are
+  free on pins 0 and 1 and zero on the other 70 pins. Commit target, lane
+  mask, ``i_bus_held``, ``i_seq_busy``, ``i_lp_active`` and the set point
+  of a controller update are free.
+* The guard band is held constant. The batching age is 0 to 3 cycles and
+  the window bounds and update type are free.
+* ``i_phyupd_ack`` rises only while ``o_phyupd_req`` is high, is held
+  while the request stays up, and is not raised while ``i_ctrlupd_req``
+  is high.
+* ``i_ctrlupd_req`` is held, with a stable set point, until
+  ``o_ctrlupd_ack`` has dropped.
+* ``i_commit`` is high only while ``i_bus_held`` is high.
+
+Properties
+----------
+
+The same rules are checked in simulation by concurrent assertions in the
+RTL. The harness keeps its own copy of the absolute window edges of pins
+0 and 1, set at each commit, and checks the guard band against it. The
+RTL assertion checks the window in the margin form that the store uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Property
+     - Assertion in the RTL
+   * - A read or write code changes only in the cycle after a commit
+       while the bus is held, a PHY-update grant or the first cycle of a
+       controller-update acknowledge.
+     - ``thn_live_stable``, ``thn_apply_codes_in_window``
+   * - In a window every code moves by at most one, and all of them in the
+       same cycle.
+     - ``thn_window_one_step``, ``thn_ctrl_one_commit``
+   * - A step leaves the code inside its pin's window less the guard band
+       on both sides (pins 0 and 1).
+     - ``thn_window_guard``
+   * - ``o_phyupd_req`` is low in the cycle after the grant, and at most
+       4 cycles after it. ``o_ctrlupd_ack`` is high for at most 4 cycles.
+     - ``thn_apply_phyupd_drop``, ``thn_apply_ctrlupd_drop``
+   * - ``o_phyupd_req`` never drops before its acknowledge.
+     - ``thn_apply_phyupd_held``
+   * - ``o_ctrlupd_ack`` never rises in a cycle after ``i_phyupd_ack``,
+       ``i_seq_busy`` or ``i_bus_held`` was high.
+     - ``thn_apply_ctrlupd_raise``
+   * - ``o_phyupd_req`` never rises in a cycle after ``i_phyupd_ack``,
+       ``i_lp_active`` or ``i_seq_busy`` was high.
+     - ``thn_apply_phyupd_raise``
+
+Induction invariants
+--------------------
+
+Induction closes with a few invariants of the reachable state, which are
+proved along with the properties.
+
+* The request and acknowledge registers match their state machines, and
+  the unused state encodings are never reached.
+* The override stages hold no hit while the override is off, so the code
+  ports equal the live codes.
+* For pins 0 and 1 the harness edges equal the live code less the left
+  distance and plus the right distance, and the two distances add up to
+  at most 254.
+
+Not covered
+-----------
+
+The result readout, the override path, the minimal build, the second
+rank and a guard band that changes under traffic are left to the unit
+testbench.

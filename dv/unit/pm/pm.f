@@ -1,0 +1,4 @@
+rtl/thn_pkg.sv
+rtl/thn_clkgate.sv
+rtl/thn_pm.sv
+dv/unit/pm/tb_pm.sv

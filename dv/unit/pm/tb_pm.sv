@@ -1,0 +1,357 @@
+// Unit testbench of thn_pm: clock-gate enables, gated edges and the low-power handshake.
+module tb_pm;
+  import thn_pkg::*;
+
+  localparam int NUM_GATES = 4;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic             rst_n;
+  logic             scan_mode;
+  cfg_t             cfg;
+  logic             seq_wake;
+  logic             seq_busy;
+  logic             search_active;
+  logic             eye_busy;
+  lane_mask_t       rd_pending;
+  logic             clk_seq;
+  logic             clk_pat;
+  logic             clk_cmp;
+  logic             clk_eye;
+  logic       [5:0] clk_en;
+  logic             lp_req;
+  logic       [3:0] lp_wakeup;
+  logic             lp_ack;
+  logic             lp_active;
+  logic             upd_busy;
+  logic             bus_held;
+  logic             seq_running;
+
+  thn_pm dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_scan_mode    (scan_mode),
+      .i_cfg          (cfg),
+      .i_seq_wake     (seq_wake),
+      .i_seq_busy     (seq_busy),
+      .i_search_active(search_active),
+      .i_eye_busy     (eye_busy),
+      .i_rd_pending   (rd_pending),
+      .o_clk_seq      (clk_seq),
+      .o_clk_pat      (clk_pat),
+      .o_clk_cmp      (clk_cmp),
+      .o_clk_eye      (clk_eye),
+      .o_clk_en       (clk_en),
+      .i_lp_req       (lp_req),
+      .i_lp_wakeup    (lp_wakeup),
+      .o_lp_ack       (lp_ack),
+      .o_lp_active    (lp_active),
+      .i_upd_busy     (upd_busy),
+      .i_bus_held     (bus_held),
+      .i_seq_running  (seq_running)
+  );
+
+  // GATED EDGE COUNTERS
+  int edges[NUM_GATES];
+  always @(posedge clk_seq) edges[0]++;
+  always @(posedge clk_pat) edges[1]++;
+  always @(posedge clk_cmp) edges[2]++;
+  always @(posedge clk_eye) edges[3]++;
+
+  // REFERENCE MODEL
+  localparam int LP_WAIT_LOW = 0;
+  localparam int LP_IDLE = 1;
+  localparam int LP_HOLD = 2;
+  localparam int LP_ACK = 3;
+
+  class pm_model;
+    bit reason_prev[NUM_GATES];
+    int lp_state;
+    bit ack;
+    bit active;
+
+    function void reset();
+      foreach (reason_prev[g]) reason_prev[g] = 0;
+      lp_state = LP_WAIT_LOW;
+      ack = 0;
+      active = 0;
+    endfunction
+
+    // Enable of every gate in this cycle, before the model advances
+    function bit enable(int gate, bit reason[NUM_GATES], bit in_reset);
+      return reason[gate] || reason_prev[gate] || in_reset;
+    endfunction
+
+    function void cycle(bit reason[NUM_GATES], bit in_reset, bit request, bit busy);
+      if (in_reset) begin
+        reset();
+        return;
+      end
+      foreach (reason_prev[g]) reason_prev[g] = reason[g];
+      case (lp_state)
+        LP_WAIT_LOW: if (!request) lp_state = LP_IDLE;
+        LP_IDLE:
+        if (request) begin
+          lp_state = LP_HOLD;
+          active   = 1;
+        end
+        LP_HOLD:
+        if (!request) begin
+          lp_state = LP_IDLE;
+          active   = 0;
+        end else if (!busy) begin
+          lp_state = LP_ACK;
+          ack      = 1;
+        end
+        default:
+        if (!request) begin
+          lp_state = LP_IDLE;
+          ack      = 0;
+          active   = 0;
+        end
+      endcase
+    endfunction
+  endclass
+
+  pm_model model = new();
+
+  // COUNTERS
+  int errors = 0;
+  int cycle_count = 0;
+  int acks = 0;
+  int delayed_acks = 0;
+  int gated_cycles[NUM_GATES];
+  int open_cycles[NUM_GATES];
+  int resets_with_request = 0;
+  int scan_cycles = 0;
+  bit running = 1'b0;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("[%0t] TEST FAILED: %s", $time, what);
+  endtask
+
+  // ENVIRONMENT
+  int work_rate = 20;  // per mille per cycle, new work for one unit
+  int lp_rate = 4;
+  int scan_rate = 0;
+  int ctrl_state = 0;
+  int ctrl_count = 0;
+  int seq_count = 0;
+  int search_count = 0;
+  int pending_count = 0;
+  int eye_count = 0;
+  int upd_count = 0;
+  int bus_count = 0;
+  bit lp_active_seen = 1'b0;
+  bit expect_edge[NUM_GATES];
+  int edges_seen[NUM_GATES];
+  bit reason[NUM_GATES];
+  bit busy_wait = 1'b0;
+
+  function automatic bit start_work();
+    return !lp_active_seen && int'($urandom_range(0, 999)) < work_rate;
+  endfunction
+
+  // Units start new work only when o_lp_active was low in the last cycle
+  task automatic drive_units();
+    seq_wake = 1'b0;
+    if (start_work()) seq_wake = 1'b1;
+    if (seq_count > 0) seq_count--;
+    else if (seq_wake && $urandom_range(0, 1) == 0) seq_count = $urandom_range(1, 30);
+    seq_busy    = seq_count > 0;
+    seq_running = seq_busy;
+
+    if (bus_count > 0) bus_count--;
+    else if (seq_busy && !lp_active_seen && $urandom_range(0, 3) == 0)
+      bus_count = $urandom_range(1, 20);
+    bus_held = bus_count > 0;
+
+    if (search_count > 0) search_count--;
+    else if (bus_held && !lp_active_seen && $urandom_range(0, 3) == 0)
+      search_count = $urandom_range(1, 25);
+    search_active = search_count > 0;
+
+    if (search_active && $urandom_range(0, 3) == 0) pending_count = $urandom_range(1, 8);
+    else if (pending_count > 0) pending_count--;
+    rd_pending = pending_count > 0 ? lane_mask_t'($urandom_range(1, 255)) : '0;
+
+    if (search_active && $urandom_range(0, 3) == 0) eye_count = $urandom_range(1, 4);
+    else if (eye_count > 0) eye_count--;
+    eye_busy = eye_count > 0;
+
+    if (upd_count > 0) upd_count--;
+    else if (start_work()) upd_count = $urandom_range(1, 12);
+    upd_busy = upd_count > 0;
+
+    if (int'($urandom_range(0, 999)) < scan_rate) scan_mode = !scan_mode;
+  endtask
+
+  // The controller holds the request until it has seen the acknowledge
+  // A request still up when the core is reset is dropped, and none is raised during reset
+  task automatic drive_controller();
+    if (!rst_n && ctrl_state == 1) begin
+      ctrl_count = $urandom_range(0, 30);
+      ctrl_state = 2;
+    end
+    case (ctrl_state)
+      0:
+      if (rst_n && !lp_ack && int'($urandom_range(0, 999)) < lp_rate) begin
+        lp_req = 1'b1;
+        lp_wakeup = 4'($urandom());
+        busy_wait = seq_running || bus_held || upd_busy;
+        ctrl_state = 1;
+      end
+      1:
+      if (lp_ack) begin
+        ctrl_count = $urandom_range(0, 30);
+        ctrl_state = 2;
+      end
+      2: begin
+        if (ctrl_count == 0) begin
+          lp_req = 1'b0;
+          ctrl_state = 3;
+        end else begin
+          ctrl_count--;
+        end
+      end
+      default: if (!lp_ack) ctrl_state = 0;
+    endcase
+  endtask
+
+  task automatic check_registers();
+    if (lp_ack !== model.ack) fail($sformatf("o_lp_ack %0b, model %0b", lp_ack, model.ack));
+    if (lp_active !== model.active)
+      fail($sformatf("o_lp_active %0b, model %0b", lp_active, model.active));
+    for (int g = 0; g < NUM_GATES; g++) begin
+      int count = edges[g] - edges_seen[g];
+      edges_seen[g] = edges[g];
+      if (count != int'(expect_edge[g]))
+        fail($sformatf("gate %0d gave %0d edges, expected %0b", g, count, expect_edge[g]));
+    end
+  endtask
+
+  task automatic check_enables();
+    for (int g = 0; g < NUM_GATES; g++) begin
+      bit want = model.enable(g, reason, !rst_n);
+      if (clk_en[g] !== want) fail($sformatf("o_clk_en[%0d] %0b, model %0b", g, clk_en[g], want));
+      expect_edge[g] = want || scan_mode;
+      if (!want) gated_cycles[g]++;
+      else open_cycles[g]++;
+    end
+    if (clk_en[5:4] !== 2'b00) fail("o_clk_en[5:4] not zero");
+  endtask
+
+  always @(negedge clk) begin
+    if (running) begin
+      automatic bit was_ack = lp_ack;
+      check_registers();
+      lp_active_seen = lp_active;
+      drive_units();
+      drive_controller();
+      reason[0] = seq_wake || seq_busy;
+      reason[1] = search_active;
+      reason[2] = search_active || (|rd_pending);
+      reason[3] = search_active || eye_busy;
+      #1;
+      check_enables();
+      if (lp_ack && (seq_running || bus_held || upd_busy))
+        fail("low power acknowledged while training or an update runs");
+      if (scan_mode) scan_cycles++;
+      model.cycle(reason, !rst_n, lp_req, seq_running || bus_held || upd_busy);
+      if (model.ack && !was_ack) begin
+        acks++;
+        if (busy_wait) delayed_acks++;
+      end
+      cycle_count++;
+    end
+  end
+
+  // SEQUENCES
+  task automatic apply_reset(int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    cfg = '0;
+    rst_n = 1'b0;
+    scan_mode = 1'b0;
+    seq_wake = 1'b0;
+    seq_busy = 1'b0;
+    search_active = 1'b0;
+    eye_busy = 1'b0;
+    rd_pending = '0;
+    lp_req = 1'b0;
+    lp_wakeup = '0;
+    upd_busy = 1'b0;
+    bus_held = 1'b0;
+    seq_running = 1'b0;
+    foreach (edges_seen[g]) begin
+      edges_seen[g]   = 0;
+      expect_edge[g]  = 1'b1;
+      gated_cycles[g] = 0;
+      open_cycles[g]  = 0;
+    end
+    model.reset();
+    @(negedge clk);
+    running = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("case: random work and low-power requests");
+    repeat (20000) @(negedge clk);
+
+    $display("case: core reset with the low-power request held");
+    for (int i = 0; i < 20; i++) begin
+      for (int wait_count = 0; !lp_ack; wait_count++) begin
+        if (wait_count == 20000) begin
+          $display("TEST FAILED: no low-power acknowledge to reset under");
+          $finish;
+        end
+        @(negedge clk);
+      end
+      apply_reset($urandom_range(1, 5));
+      resets_with_request++;
+      repeat ($urandom_range(0, 40)) @(negedge clk);
+    end
+
+    $display("case: reset in mid-traffic");
+    for (int i = 0; i < 20; i++) begin
+      repeat ($urandom_range(5, 200)) @(negedge clk);
+      apply_reset($urandom_range(1, 3));
+    end
+
+    $display("case: scan mode");
+    scan_rate = 50;
+    repeat (5000) @(negedge clk);
+    scan_rate = 0;
+    scan_mode = 1'b0;
+
+    $display("case: idle gates");
+    work_rate = 0;
+    lp_rate   = 0;
+    repeat (200) @(negedge clk);
+    for (int g = 0; g < NUM_GATES; g++) begin
+      if (clk_en[g] !== 1'b0) fail($sformatf("gate %0d open with no work", g));
+    end
+
+    $display("cycles %0d, low-power acks %0d (%0d after waiting for work), resets with request %0d",
+             cycle_count, acks, delayed_acks, resets_with_request);
+    for (int g = 0; g < NUM_GATES; g++)
+    $display("gate %0d closed %0d cycles, open %0d", g, gated_cycles[g], open_cycles[g]);
+    if (acks < 50 || delayed_acks < 10 || scan_cycles < 1000)
+      fail("too few handshakes or scan cycles");
+    for (int g = 0; g < NUM_GATES; g++) begin
+      if (gated_cycles[g] < 1000 || open_cycles[g] < 1000)
+        fail("a gate was not exercised both ways");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

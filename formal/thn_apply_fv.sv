@@ -1,0 +1,322 @@
+// Formal harness of thn_apply at one rank, with tracking and commits on the first pins of lane 0.
+module thn_apply_fv
+  import thn_pkg::*;
+#(
+    parameter int MOVING_PINS = 2
+) (
+    input logic                              i_clk,
+    input logic                              i_commit,
+    input logic       [            2:0]      i_commit_target,
+    input lane_mask_t                        i_commit_lanes,
+    input code_t      [MOVING_PINS-1:0]      i_commit_code,
+    input margin_t    [MOVING_PINS-1:0]      i_commit_left,
+    input margin_t    [MOVING_PINS-1:0]      i_commit_right,
+    input logic                              i_bus_held,
+    input logic                              i_seq_busy,
+    input logic                              i_lp_active,
+    input logic                              i_trk_valid,
+    input logic                              i_trk_wr,
+    input logic       [MOVING_PINS-1:0]      i_trk_up,
+    input logic       [MOVING_PINS-1:0]      i_trk_down,
+    input logic                              i_phyupd_ack,
+    input logic                              i_ctrlupd_req,
+    input fsp_t                              i_ctrlupd_fsp,
+    input logic       [            5:0]      i_guard,
+    input logic       [            1:0]      i_upd_age,
+    input logic       [            1:0]      i_upd_type,
+    input logic       [            3:0][7:0] i_upd_bound
+);
+
+  localparam int NUM_KINDS = 2;
+  localparam int EDGE_W = 12;
+  localparam int MAX_HOLD = 4;
+
+  // RESET IN THE FIRST CYCLE, HISTORY VALID FROM THE THIRD
+  logic init = 1'b1;
+  logic armed = 1'b0;
+  always_ff @(posedge i_clk) begin
+    init  <= 1'b0;
+    armed <= !init;
+  end
+
+  // DUT
+  cfg_t                                      cfg;
+  override_t                                 override;
+  commit_t                                   commit_data;
+  pin_mask_t                                 trk_up;
+  pin_mask_t                                 trk_down;
+  logic                                      phyupd_req;
+  logic      [        1:0]                   phyupd_type;
+  logic                                      ctrlupd_ack;
+  logic                                      switch_abort;
+  fsp_t                                      live_fsp;
+  logic      [NUM_FSP-1:0]                   fsp_valid;
+  logic                                      upd_busy;
+  logic                                      remeasure_req;
+  logic                                      retrain_req;
+  code_t     [        0:0][    NUM_PINS-1:0] rd_code;
+  code_t     [        0:0][    NUM_PINS-1:0] wr_code;
+  vref_t     [        0:0][   NUM_LANES-1:0] rd_vref;
+  code_t     [        0:0][   NUM_LANES-1:0] gate_code;
+  rdlat_t    [        0:0][   NUM_LANES-1:0] rd_lat;
+  code_t     [        0:0][   NUM_LANES-1:0] wck_code;
+  code_t     [        0:0][NUM_CHANNELS-1:0] ca_code;
+  vref_t     [        0:0][   NUM_LANES-1:0] wr_vref;
+  res_t                                      res;
+  logic                                      cfg_error;
+  logic                                      fsp_untrained;
+
+  always_comb begin
+    cfg                   = '0;
+    cfg.guard             = i_guard;
+    cfg.upd_age           = 16'(i_upd_age);
+    cfg.upd_type          = i_upd_type;
+    cfg.upd_bound         = i_upd_bound;
+
+    override              = '0;
+
+    commit_data           = '0;
+    commit_data.target    = i_commit_target;
+    commit_data.lane_mask = i_commit_lanes;
+    for (int pin = 0; pin < MOVING_PINS; pin++) begin
+      commit_data.code[pin]      = i_commit_code[pin];
+      commit_data.win_left[pin]  = i_commit_left[pin];
+      commit_data.win_right[pin] = i_commit_right[pin];
+    end
+
+    trk_up   = '0;
+    trk_down = '0;
+    for (int pin = 0; pin < MOVING_PINS; pin++) begin
+      trk_up[pin]   = i_trk_up[pin];
+      trk_down[pin] = i_trk_down[pin];
+    end
+  end
+
+  thn_apply #(
+      .NUM_RANKS     (1),
+      .PER_BIT_DESKEW(1'b1)
+  ) u_apply (
+      .i_clk          (i_clk),
+      .i_rst_n        (!init),
+      .i_cfg          (cfg),
+      .i_override     (override),
+      .i_commit       (i_commit),
+      .i_commit_data  (commit_data),
+      .i_bus_held     (i_bus_held),
+      .i_seq_busy     (i_seq_busy),
+      .i_lp_active    (i_lp_active),
+      .i_trk_valid    (i_trk_valid),
+      .i_trk_rank     ('0),
+      .i_trk_wr       (i_trk_wr),
+      .i_trk_up       (trk_up),
+      .i_trk_down     (trk_down),
+      .o_remeasure_req(remeasure_req),
+      .o_retrain_req  (retrain_req),
+      .o_phyupd_req   (phyupd_req),
+      .o_phyupd_type  (phyupd_type),
+      .i_phyupd_ack   (i_phyupd_ack),
+      .i_ctrlupd_req  (i_ctrlupd_req),
+      .i_ctrlupd_fsp  (i_ctrlupd_fsp),
+      .o_ctrlupd_ack  (ctrlupd_ack),
+      .o_switch_abort (switch_abort),
+      .o_live_fsp     (live_fsp),
+      .o_fsp_valid    (fsp_valid),
+      .o_upd_busy     (upd_busy),
+      .o_rd_code      (rd_code),
+      .o_wr_code      (wr_code),
+      .o_rd_vref      (rd_vref),
+      .o_gate_code    (gate_code),
+      .o_rd_lat       (rd_lat),
+      .o_wck_code     (wck_code),
+      .o_ca_code      (ca_code),
+      .o_wr_vref      (wr_vref),
+      .i_res_sel      ('0),
+      .o_res          (res),
+      .o_cfg_error    (cfg_error),
+      .o_fsp_untrained(fsp_untrained)
+  );
+
+  // HISTORY
+  logic phyupd_req_q;
+  logic phyupd_ack_q;
+  logic ctrlupd_ack_q;
+  logic ctrlupd_req_q;
+  fsp_t ctrlupd_fsp_q;
+  logic ctrl_open_q;  // request up, acknowledge not yet dropped
+  logic seq_busy_q;
+  logic bus_held_q;
+  logic lp_active_q;
+  logic [5:0] guard_q;
+  code_t [NUM_KINDS-1:0][NUM_PINS-1:0] code_q;
+  logic event_q;
+  logic window_q;
+  logic [2:0] grant_age;
+  logic [2:0] ack_age;
+  logic signed [NUM_KINDS-1:0][MOVING_PINS-1:0][EDGE_W-1:0] left_edge;
+  logic signed [NUM_KINDS-1:0][MOVING_PINS-1:0][EDGE_W-1:0] right_edge;
+
+  logic commit_event;
+  logic grant_event;
+  logic ack_event;
+
+  assign commit_event = i_commit && i_bus_held;
+  assign grant_event  = phyupd_req && i_phyupd_ack && !(phyupd_req_q && phyupd_ack_q);
+  assign ack_event    = ctrlupd_ack && !ctrlupd_ack_q;
+
+  always_ff @(posedge i_clk) begin
+    phyupd_req_q  <= phyupd_req;
+    phyupd_ack_q  <= i_phyupd_ack;
+    ctrlupd_ack_q <= ctrlupd_ack;
+    ctrlupd_req_q <= i_ctrlupd_req;
+    ctrlupd_fsp_q <= i_ctrlupd_fsp;
+    seq_busy_q    <= i_seq_busy;
+    bus_held_q    <= i_bus_held;
+    lp_active_q   <= i_lp_active;
+    guard_q       <= i_guard;
+    code_q[0]     <= rd_code[0];
+    code_q[1]     <= wr_code[0];
+    event_q       <= commit_event || grant_event || ack_event;
+    window_q      <= (grant_event || ack_event) && !commit_event;
+
+    if (init || (ctrlupd_ack_q && !ctrlupd_ack)) ctrl_open_q <= 1'b0;
+    else if (i_ctrlupd_req) ctrl_open_q <= 1'b1;
+
+    if (init || !phyupd_req) grant_age <= '0;
+    else if (grant_event || grant_age != '0) grant_age <= grant_age + 1'b1;
+
+    if (init || !ctrlupd_ack) ack_age <= '0;
+    else ack_age <= ack_age + 1'b1;
+  end
+
+  // Shadow of the absolute window edges of the moving pins
+  always_ff @(posedge i_clk) begin
+    for (int kind = 0; kind < NUM_KINDS; kind++) begin
+      for (int pin = 0; pin < MOVING_PINS; pin++) begin
+        if (init) begin
+          left_edge[kind][pin]  <= '0;
+          right_edge[kind][pin] <= '0;
+        end else if (commit_event && i_commit_lanes[0]
+                     && i_commit_target == (kind == 0 ? TGT_RD : TGT_WR)) begin
+          left_edge[kind][pin]  <= EDGE_W'(i_commit_code[pin]) - EDGE_W'(i_commit_left[pin]);
+          right_edge[kind][pin] <= EDGE_W'(i_commit_code[pin]) + EDGE_W'(i_commit_right[pin]);
+        end
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  always_comb begin
+    if (!init) begin
+      // DFI PHY update: acknowledge only under a request, held while it stays up,
+      // and never raised while the controller's own update request is up
+      assume (!i_phyupd_ack || phyupd_ack_q || phyupd_req);
+      assume (!(phyupd_ack_q && phyupd_req_q) || i_phyupd_ack);
+      assume (!(i_phyupd_ack && !phyupd_ack_q) || !i_ctrlupd_req);
+
+      // DFI controller update: held with a stable set point until the acknowledge dropped
+      assume (!ctrl_open_q || i_ctrlupd_req);
+      assume (!(ctrlupd_req_q && i_ctrlupd_req) || i_ctrlupd_fsp == ctrlupd_fsp_q);
+
+      // Commits only while the bus is held, and a fixed guard band
+      assume (!i_commit || i_bus_held);
+      assume (i_guard == guard_q);
+    end
+  end
+
+  // PROPERTIES
+  always @(posedge i_clk) begin
+    if (armed) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        // a: codes change only after a commit, a grant or an acknowledge
+        assert (event_q || (rd_code[0][pin] == code_q[0][pin] && wr_code[0][pin] == code_q[1][pin]));
+
+        // b, c: a window moves a code by at most one, in its first cycle
+        assert (!window_q || rd_code[0][pin] == code_q[0][pin]
+                || rd_code[0][pin] == code_q[0][pin] + 1'b1 || rd_code[0][pin] == code_q[0][pin] - 1'b1);
+        assert (!window_q || wr_code[0][pin] == code_q[1][pin]
+                || wr_code[0][pin] == code_q[1][pin] + 1'b1 || wr_code[0][pin] == code_q[1][pin] - 1'b1);
+      end
+
+      // f: a step keeps the code inside its guarded window
+      for (int pin = 0; pin < MOVING_PINS; pin++) begin
+        assert (!window_q || rd_code[0][pin] == code_q[0][pin] || ($signed(
+            {2'b00, rd_code[0][pin]}
+        ) >= $signed(
+            left_edge[0][pin]
+        ) + $signed(
+            {6'd0, guard_q}
+        ) && $signed(
+            {2'b00, rd_code[0][pin]}
+        ) <= $signed(
+            right_edge[0][pin]
+        ) - $signed(
+            {6'd0, guard_q}
+        )));
+        assert (!window_q || wr_code[0][pin] == code_q[1][pin] || ($signed(
+            {2'b00, wr_code[0][pin]}
+        ) >= $signed(
+            left_edge[1][pin]
+        ) + $signed(
+            {6'd0, guard_q}
+        ) && $signed(
+            {2'b00, wr_code[0][pin]}
+        ) <= $signed(
+            right_edge[1][pin]
+        ) - $signed(
+            {6'd0, guard_q}
+        )));
+      end
+
+      // d: the request and the acknowledge drop within 4 cycles of the grant
+      assert (grant_age <= 3'(MAX_HOLD));
+      assert (ack_age <= 3'(MAX_HOLD));
+
+      // d, as built: both drop in the cycle after the grant
+      assert (grant_age == '0 || !phyupd_req);
+      assert (ack_age == '0 || !ctrlupd_ack);
+
+      // e: the request never drops before its acknowledge
+      assert (!(phyupd_req_q && !phyupd_ack_q) || phyupd_req);
+
+      // No acknowledge inside an open PHY-update window or during training
+      assert (!ack_event || (!phyupd_ack_q && !seq_busy_q && !bus_held_q));
+
+      // No request under an acknowledge, in low power or during training
+      assert (!(phyupd_req && !phyupd_req_q) || (!phyupd_ack_q && !lp_active_q && !seq_busy_q));
+    end
+  end
+
+  // INDUCTION INVARIANTS
+  // State that every reachable state satisfies, stated so k-induction closes.
+  always @(posedge i_clk) begin
+    if (armed) begin
+      assert (u_apply.u_ctrl.phyupd_req_r == (u_apply.u_ctrl.pu_state_r == 2'd1));
+      assert (u_apply.u_ctrl.pu_state_r != 2'd3);
+      assert (u_apply.u_ctrl.ctrlupd_ack_r == (u_apply.u_ctrl.cu_state_r == 2'd1));
+      assert (u_apply.u_ctrl.cu_state_r != 2'd3);
+      assert (!u_apply.u_ovr.en_r);
+      assert (u_apply.u_ovr.hit_r == '0);
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        assert (rd_code[0][pin] == u_apply.u_store.code_r[0][0][pin]);
+        assert (wr_code[0][pin] == u_apply.u_store.code_r[0][1][pin]);
+      end
+      for (int kind = 0; kind < NUM_KINDS; kind++) begin
+        for (int pin = 0; pin < MOVING_PINS; pin++) begin
+          assert (left_edge[kind][pin] == $signed(
+              {2'b00, u_apply.u_store.code_r[0][kind][pin]}
+          ) - $signed(
+              {4'd0, u_apply.u_store.left_r[0][kind][pin]}
+          ));
+          assert (right_edge[kind][pin] == $signed(
+              {2'b00, u_apply.u_store.code_r[0][kind][pin]}
+          ) + $signed(
+              {4'd0, u_apply.u_store.right_r[0][kind][pin]}
+          ));
+          assert ({1'b0, u_apply.u_store.left_r[0][kind][pin]}
+                  + {1'b0, u_apply.u_store.right_r[0][kind][pin]} <= 9'd254);
+        end
+      end
+    end
+  end
+
+endmodule

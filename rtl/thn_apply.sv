@@ -1,0 +1,256 @@
+// Live PHY codes, trial override, batched updates and set-point switch handshake.
+module thn_apply
+  import thn_pkg::*;
+#(
+    parameter int NUM_RANKS = 2,
+    parameter bit PER_BIT_DESKEW = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+
+    // Training
+    input override_t i_override,
+    input logic      i_commit,
+    input commit_t   i_commit_data,
+    input logic      i_bus_held,
+    input logic      i_seq_busy,
+    input logic      i_lp_active,
+
+    // Tracking steps, one request covers a set of pins of one rank
+    input  logic      i_trk_valid,
+    input  rank_t     i_trk_rank,
+    input  logic      i_trk_wr,
+    input  pin_mask_t i_trk_up,
+    input  pin_mask_t i_trk_down,
+    output logic      o_remeasure_req,
+    output logic      o_retrain_req,
+
+    // PHY update
+    output logic       o_phyupd_req,
+    output logic [1:0] o_phyupd_type,
+    input  logic       i_phyupd_ack,
+
+    // Controller update and set-point switch
+    input  logic               i_ctrlupd_req,
+    input  fsp_t               i_ctrlupd_fsp,
+    output logic               o_ctrlupd_ack,
+    output logic               o_switch_abort,
+    output fsp_t               o_live_fsp,
+    output logic [NUM_FSP-1:0] o_fsp_valid,
+    output logic               o_upd_busy,
+
+    // Codes to the PHY
+    output code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] o_rd_code,
+    output code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] o_wr_code,
+    output vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] o_rd_vref,
+    output code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] o_gate_code,
+    output rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0] o_rd_lat,
+    output code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] o_wck_code,
+    output code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] o_ca_code,
+    output vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] o_wr_vref,
+
+    // Result readout and events
+    input  res_sel_t i_res_sel,
+    output res_t     o_res,
+    output logic     o_cfg_error,
+    output logic     o_fsp_untrained
+);
+
+  localparam int NUM_KINDS = 2;
+  localparam int NUM_TARGETS = 6;
+  localparam int SPAN_W = MARGIN_W + 1;
+
+  // INTERCONNECT
+  logic                                                                   commit;
+  logic                                                                   trk_step;
+  logic                                                                   window;
+  logic                                                                   discard;
+  logic   [NUM_LANES-1:0][    NUM_RANKS-1:0][NUM_TARGETS-1:0]             ovr_hit;
+  code_t  [NUM_LANES-1:0][PINS_PER_LANE-1:0]                              ovr_code;
+  vref_t  [NUM_LANES-1:0]                                                 ovr_vref;
+  code_t  [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0]             live_code;
+  logic   [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0][SPAN_W-1:0] live_left;
+  logic   [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0][SPAN_W-1:0] live_right;
+  logic   [NUM_RANKS-1:0][     NUM_PINS-1:0]                              live_two_region;
+  vref_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                              live_rd_vref;
+  code_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                              live_gate_code;
+  rdlat_t [NUM_RANKS-1:0][    NUM_LANES-1:0]                              live_rd_lat;
+  code_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                              live_wck_code;
+  code_t  [NUM_RANKS-1:0][ NUM_CHANNELS-1:0]                              live_ca_code;
+
+  // A commit counts only while training holds the bus
+  assign commit = i_commit && i_bus_held;
+
+  // HANDSHAKES
+  thn_apply_ctrl u_ctrl (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_upd_age      (i_cfg.upd_age),
+      .i_upd_bound    (i_cfg.upd_bound),
+      .i_upd_type     (i_cfg.upd_type),
+      .i_trk_step     (trk_step),
+      .i_seq_busy     (i_seq_busy),
+      .i_bus_held     (i_bus_held),
+      .i_lp_active    (i_lp_active),
+      .o_phyupd_req   (o_phyupd_req),
+      .o_phyupd_type  (o_phyupd_type),
+      .i_phyupd_ack   (i_phyupd_ack),
+      .i_ctrlupd_req  (i_ctrlupd_req),
+      .i_ctrlupd_fsp  (i_ctrlupd_fsp),
+      .o_ctrlupd_ack  (o_ctrlupd_ack),
+      .o_switch_abort (o_switch_abort),
+      .o_live_fsp     (o_live_fsp),
+      .o_fsp_valid    (o_fsp_valid),
+      .o_upd_busy     (o_upd_busy),
+      .o_window       (window),
+      .o_discard      (discard),
+      .o_cfg_error    (o_cfg_error),
+      .o_fsp_untrained(o_fsp_untrained)
+  );
+
+  // TRIAL OVERRIDE
+  thn_apply_ovr #(
+      .NUM_RANKS     (NUM_RANKS),
+      .PER_BIT_DESKEW(PER_BIT_DESKEW)
+  ) u_ovr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_override(i_override),
+      .o_hit     (ovr_hit),
+      .o_code    (ovr_code),
+      .o_vref    (ovr_vref)
+  );
+
+  // LIVE STATE
+  thn_apply_store #(
+      .NUM_RANKS     (NUM_RANKS),
+      .PER_BIT_DESKEW(PER_BIT_DESKEW)
+  ) u_store (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_guard          (i_cfg.guard),
+      .i_commit         (commit),
+      .i_commit_data    (i_commit_data),
+      .i_trk_valid      (i_trk_valid),
+      .i_trk_rank       (i_trk_rank),
+      .i_trk_wr         (i_trk_wr),
+      .i_trk_up         (i_trk_up),
+      .i_trk_down       (i_trk_down),
+      .o_trk_step       (trk_step),
+      .i_window         (window),
+      .i_discard        (discard),
+      .o_remeasure_req  (o_remeasure_req),
+      .o_retrain_req    (o_retrain_req),
+      .i_ovr_hit        (ovr_hit),
+      .i_ovr_code       (ovr_code),
+      .i_ovr_vref       (ovr_vref),
+      .o_rd_code        (o_rd_code),
+      .o_wr_code        (o_wr_code),
+      .o_rd_vref        (o_rd_vref),
+      .o_gate_code      (o_gate_code),
+      .o_rd_lat         (o_rd_lat),
+      .o_wck_code       (o_wck_code),
+      .o_ca_code        (o_ca_code),
+      .o_wr_vref        (o_wr_vref),
+      .o_live_code      (live_code),
+      .o_live_left      (live_left),
+      .o_live_right     (live_right),
+      .o_live_two_region(live_two_region),
+      .o_live_rd_vref   (live_rd_vref),
+      .o_live_gate_code (live_gate_code),
+      .o_live_rd_lat    (live_rd_lat),
+      .o_live_wck_code  (live_wck_code),
+      .o_live_ca_code   (live_ca_code)
+  );
+
+  // RESULT READOUT
+  thn_apply_res #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_res (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_res_sel   (i_res_sel),
+      .i_code      (live_code),
+      .i_left      (live_left),
+      .i_right     (live_right),
+      .i_two_region(live_two_region),
+      .i_rd_vref   (live_rd_vref),
+      .i_wr_vref   (o_wr_vref),
+      .i_gate_code (live_gate_code),
+      .i_rd_lat    (live_rd_lat),
+      .i_wck_code  (live_wck_code),
+      .i_ca_code   (live_ca_code),
+      .o_res       (o_res)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  thn_apply_commit_needs_bus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> i_bus_held)
+  else $error("thn_apply: commit while the bus is not held, ignored");
+
+  thn_apply_codes_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !commit && !window && !discard |=> $stable(
+      live_code
+  ) && $stable(
+      live_left
+  ) && $stable(
+      live_right
+  ) && $stable(
+      o_wr_vref
+  ) && $stable(
+      live_rd_vref
+  ))
+  else $error("thn_apply: live state changed outside a commit, grant or switch");
+
+  thn_apply_phyupd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_phyupd_req && !i_phyupd_ack |=> o_phyupd_req)
+  else $error("thn_apply: o_phyupd_req dropped before its acknowledge");
+
+  thn_apply_phyupd_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_phyupd_req && i_phyupd_ack |-> ##[1:4] !o_phyupd_req)
+  else $error("thn_apply: o_phyupd_req held more than 4 cycles after the grant");
+
+  thn_apply_phyupd_raise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_phyupd_req
+  ) |-> !$past(
+      i_phyupd_ack
+  ) && !$past(
+      i_lp_active
+  ) && !$past(
+      i_seq_busy
+  ))
+  else $error("thn_apply: o_phyupd_req raised under an acknowledge, low power or training");
+
+  thn_apply_ctrlupd_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_ctrlupd_ack
+  ) |-> ##[1:4] !o_ctrlupd_ack)
+  else $error("thn_apply: o_ctrlupd_ack held more than 4 cycles");
+
+  thn_apply_ctrlupd_raise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_ctrlupd_ack
+  ) |-> $past(
+      i_ctrlupd_req
+  ) && !$past(
+      i_phyupd_ack
+  ) && !$past(
+      i_seq_busy
+  ) && !$past(
+      i_bus_held
+  ))
+  else $error("thn_apply: o_ctrlupd_ack raised in a window or during training");
+
+  thn_apply_window_in_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    window |-> (o_phyupd_req && i_phyupd_ack) || o_ctrlupd_ack)
+  else $error("thn_apply: pending steps applied outside a granted window");
+`endif
+
+endmodule

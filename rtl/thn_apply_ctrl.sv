@@ -1,0 +1,278 @@
+// PHY-update batching, controller-update grants and the set-point switch.
+module thn_apply_ctrl
+  import thn_pkg::*;
+(
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic [15:0]      i_upd_age,
+    input logic [ 3:0][7:0] i_upd_bound,
+    input logic [ 1:0]      i_upd_type,
+
+    // Activity that holds off the handshakes
+    input logic i_trk_step,
+    input logic i_seq_busy,
+    input logic i_bus_held,
+    input logic i_lp_active,
+
+    // PHY update
+    output logic       o_phyupd_req,
+    output logic [1:0] o_phyupd_type,
+    input  logic       i_phyupd_ack,
+
+    // Controller update and set-point switch
+    input  logic               i_ctrlupd_req,
+    input  fsp_t               i_ctrlupd_fsp,
+    output logic               o_ctrlupd_ack,
+    output logic               o_switch_abort,
+    output fsp_t               o_live_fsp,
+    output logic [NUM_FSP-1:0] o_fsp_valid,
+    output logic               o_upd_busy,
+
+    // Commit controls and events
+    output logic o_window,
+    output logic o_discard,
+    output logic o_cfg_error,
+    output logic o_fsp_untrained
+);
+
+  // STATES
+  localparam logic [1:0] PU_IDLE = 2'd0;
+  localparam logic [1:0] PU_REQ = 2'd1;
+  localparam logic [1:0] PU_DONE = 2'd2;
+
+  localparam logic [1:0] CU_IDLE = 2'd0;
+  localparam logic [1:0] CU_ACK = 2'd1;
+  localparam logic [1:0] CU_DONE = 2'd2;
+
+  localparam logic [7:0] BOUND_MIN = 8'd4;  // cycles from the grant to the drop, with margin
+  localparam int AGE_W = 16;
+
+  logic [      1:0] pu_state_r;
+  logic [      1:0] pu_state_nxt;
+  logic             phyupd_req_r;
+  logic             phyupd_req_nxt;
+  logic [      1:0] phyupd_type_r;
+  logic [      1:0] phyupd_type_nxt;
+  logic [      1:0] cu_state_r;
+  logic [      1:0] cu_state_nxt;
+  logic             ctrlupd_ack_r;
+  logic             ctrlupd_ack_nxt;
+  logic             switch_r;
+  logic             switch_nxt;
+  fsp_t             target_fsp_r;
+  fsp_t             target_fsp_nxt;
+  logic             abort_r;
+  logic             abort_nxt;
+  fsp_t             live_fsp_r;
+  fsp_t             live_fsp_nxt;
+  logic             untrained_r;
+  logic             untrained_nxt;
+  logic             batch_r;
+  logic             batch_nxt;
+  logic [AGE_W-1:0] age_r;
+  logic [AGE_W-1:0] age_nxt;
+  logic             err_sent_r;
+  logic             err_sent_nxt;
+  logic [      9:0] err_key_r;
+  logic [      9:0] err_key_nxt;
+  logic             cfg_error_r;
+  logic             cfg_error_nxt;
+
+  logic             grant;
+  logic             ctrl_commit;
+  logic             switch_commit;
+  logic             due;
+  logic             bound_ok;
+  logic [      9:0] cfg_key;
+  logic             raise_ok;
+  logic             ctrl_blocked;
+  logic             same_fsp;
+
+  // Set-point store not built, so no set point is trained
+  assign o_fsp_valid   = '0;
+
+  // GRANT EVENTS
+  assign grant         = pu_state_r == PU_REQ && i_phyupd_ack;
+  assign ctrl_commit   = cu_state_r == CU_ACK && !switch_r;
+  assign switch_commit = cu_state_r == CU_ACK && switch_r;
+
+  // BATCH AGE
+  always_comb begin
+    batch_nxt = batch_r;
+    age_nxt   = age_r;
+    if (grant || ctrl_commit || switch_commit) begin
+      batch_nxt = i_trk_step;
+      age_nxt   = '0;
+    end else if (!batch_r) begin
+      batch_nxt = i_trk_step;
+      age_nxt   = '0;
+    end else if (age_r != '1) begin
+      age_nxt = age_r + 1'b1;
+    end
+  end
+
+  assign due = batch_r && age_r >= i_upd_age;
+
+  // WINDOW BOUND CHECK
+  assign cfg_key = {i_upd_type, i_upd_bound[i_upd_type]};
+  assign bound_ok = i_upd_bound[i_upd_type] >= BOUND_MIN;
+  assign raise_ok = pu_state_r == PU_IDLE && due && !i_phyupd_ack && !i_lp_active && !i_seq_busy
+      && !i_bus_held && cu_state_r == CU_IDLE && !i_ctrlupd_req;
+
+  // One error per batch. A changed type or bound is checked again.
+  always_comb begin
+    err_sent_nxt  = err_sent_r;
+    err_key_nxt   = err_key_r;
+    cfg_error_nxt = 1'b0;
+    if (grant || ctrl_commit || switch_commit || !batch_r) begin
+      err_sent_nxt = 1'b0;
+    end else if (err_sent_r && cfg_key != err_key_r) begin
+      err_sent_nxt = 1'b0;
+    end else if (raise_ok && !bound_ok && !err_sent_r) begin
+      err_sent_nxt  = 1'b1;
+      err_key_nxt   = cfg_key;
+      cfg_error_nxt = 1'b1;
+    end
+  end
+
+  // PHY UPDATE
+  always_comb begin
+    pu_state_nxt    = pu_state_r;
+    phyupd_req_nxt  = phyupd_req_r;
+    phyupd_type_nxt = phyupd_type_r;
+    case (pu_state_r)
+      PU_IDLE: begin
+        if (raise_ok && bound_ok) begin
+          pu_state_nxt    = PU_REQ;
+          phyupd_req_nxt  = 1'b1;
+          phyupd_type_nxt = i_upd_type;
+        end
+      end
+      PU_REQ: begin
+        if (i_phyupd_ack) begin
+          pu_state_nxt   = PU_DONE;
+          phyupd_req_nxt = 1'b0;
+        end
+      end
+      default: begin
+        if (!i_phyupd_ack) begin
+          pu_state_nxt = PU_IDLE;
+        end
+      end
+    endcase
+  end
+
+  // CONTROLLER UPDATE AND SWITCH
+  assign same_fsp = i_ctrlupd_fsp == live_fsp_r;
+  assign ctrl_blocked = i_phyupd_ack || pu_state_r == PU_DONE || i_seq_busy || i_bus_held
+      || i_lp_active;
+
+  always_comb begin
+    cu_state_nxt    = cu_state_r;
+    ctrlupd_ack_nxt = ctrlupd_ack_r;
+    switch_nxt      = switch_r;
+    target_fsp_nxt  = target_fsp_r;
+    abort_nxt       = 1'b0;
+    live_fsp_nxt    = live_fsp_r;
+    untrained_nxt   = 1'b0;
+    case (cu_state_r)
+      CU_IDLE: begin
+        if (i_ctrlupd_req && !ctrl_blocked) begin
+          cu_state_nxt    = CU_ACK;
+          ctrlupd_ack_nxt = 1'b1;
+          switch_nxt      = !same_fsp;
+          target_fsp_nxt  = i_ctrlupd_fsp;
+          untrained_nxt   = !same_fsp && !o_fsp_valid[i_ctrlupd_fsp];
+        end else begin
+          abort_nxt = i_ctrlupd_req && !same_fsp && i_seq_busy;
+        end
+      end
+      CU_ACK: begin
+        cu_state_nxt    = CU_DONE;
+        ctrlupd_ack_nxt = 1'b0;
+        if (switch_r) begin
+          live_fsp_nxt = target_fsp_r;
+        end
+      end
+      default: begin
+        if (!i_ctrlupd_req) begin
+          cu_state_nxt = CU_IDLE;
+        end
+      end
+    endcase
+  end
+
+  // REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pu_state_r    <= PU_IDLE;
+      phyupd_req_r  <= 1'b0;
+      phyupd_type_r <= '0;
+      cu_state_r    <= CU_IDLE;
+      ctrlupd_ack_r <= 1'b0;
+      switch_r      <= 1'b0;
+      target_fsp_r  <= '0;
+      abort_r       <= 1'b0;
+      live_fsp_r    <= '0;
+      untrained_r   <= 1'b0;
+      batch_r       <= 1'b0;
+      age_r         <= '0;
+      err_sent_r    <= 1'b0;
+      err_key_r     <= '0;
+      cfg_error_r   <= 1'b0;
+    end else begin
+      pu_state_r    <= pu_state_nxt;
+      phyupd_req_r  <= phyupd_req_nxt;
+      phyupd_type_r <= phyupd_type_nxt;
+      cu_state_r    <= cu_state_nxt;
+      ctrlupd_ack_r <= ctrlupd_ack_nxt;
+      switch_r      <= switch_nxt;
+      target_fsp_r  <= target_fsp_nxt;
+      abort_r       <= abort_nxt;
+      live_fsp_r    <= live_fsp_nxt;
+      untrained_r   <= untrained_nxt;
+      batch_r       <= batch_nxt;
+      age_r         <= age_nxt;
+      err_sent_r    <= err_sent_nxt;
+      err_key_r     <= err_key_nxt;
+      cfg_error_r   <= cfg_error_nxt;
+    end
+  end
+
+  // OUTPUTS
+  assign o_phyupd_req    = phyupd_req_r;
+  assign o_phyupd_type   = phyupd_type_r;
+  assign o_ctrlupd_ack   = ctrlupd_ack_r;
+  assign o_switch_abort  = abort_r;
+  assign o_live_fsp      = live_fsp_r;
+  assign o_upd_busy      = pu_state_r != PU_IDLE || cu_state_r != CU_IDLE || abort_r;
+  assign o_window        = grant || ctrl_commit;
+  assign o_discard       = switch_commit;
+  assign o_cfg_error     = cfg_error_r;
+  assign o_fsp_untrained = untrained_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  thn_ctrl_req_matches_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phyupd_req_r == (pu_state_r == PU_REQ))
+  else $error("thn_apply_ctrl: o_phyupd_req out of step with its state");
+
+  thn_ctrl_ack_matches_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrlupd_ack_r == (cu_state_r == CU_ACK))
+  else $error("thn_apply_ctrl: o_ctrlupd_ack out of step with its state");
+
+  thn_ctrl_one_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_window || o_discard |=> !o_window && !o_discard)
+  else $error("thn_apply_ctrl: two commit cycles in a row");
+
+  thn_ctrl_type_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phyupd_req_r && $past(
+      phyupd_req_r
+  ) |-> $stable(
+      phyupd_type_r
+  ))
+  else $error("thn_apply_ctrl: o_phyupd_type changed under the request");
+`endif
+
+endmodule
