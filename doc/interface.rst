@@ -110,9 +110,13 @@ low for at least 4 cycles of ``i_clk`` and 4 cycles of ``i_pclk`` (while
 block leaves reset 2 cycles after ``i_rst_n`` rises.
 
 Core reset alone
-   Every code, register and state machine returns to its reset value. Any
-   APB access that is in flight, or that starts while the APB side sees
-   the core in reset, completes with PSLVERR and has no effect. A core
+   Every code, register and state machine returns to its reset value,
+   including the table-window staging register. An APB access that starts
+   while the APB side sees the core in reset completes with PSLVERR, reads
+   0 and has no effect. An access in flight when the core reset starts
+   completes normally if the core had already carried it out, and
+   otherwise with PSLVERR and no effect. A table entry is never partly
+   written. A core
    reset is not an abort: codes go to their reset values, not to the last
    committed set.
 
@@ -321,7 +325,9 @@ Register map
 
 Offsets are in bytes. An access to an unmapped or misaligned address
 completes with PSLVERR, has no effect and reads 0. A write to a read-only
-register completes with PSLVERR and has no effect. Reset values are in
+register completes with PSLVERR and has no effect. A refused write is
+refused whatever its PSTRB, and every write and every refused access
+returns PRDATA 0. Reset values are in
 brackets. RW1C is write-one-to-clear, WO reads as 0.
 
 .. list-table::
@@ -500,7 +506,8 @@ Table window
    A write of words 0 to 2 of an entry goes to a 128-bit staging register
    (PSTRB applies). A write of word 3 merges it into the staging register
    and writes the whole staged entry into the table. Firmware therefore
-   writes the four words of an entry in order, word 3 last. A read of any
+   writes the four words of an entry in order, word 3 last. A refused
+   word-3 write leaves the staging register unchanged. A read of any
    word reads the entry from the table. While a sequence or sub-sequence
    runs, every table access completes with PSLVERR and has no effect.
 
@@ -537,7 +544,7 @@ Interrupts
      - FSP_UNTRAINED
      - a set-point switch made an untrained FSP live
 
-``o_intr[n]`` is INTR_STATE[n] and INTR_ENABLE[n], registered. An event
+``o_intr[n]`` is INTR_STATE[n] and INTR_ENABLE[n]. An event
 and a clearing write of the same bit in the same cycle leave the bit set.
 
 Sequence table
@@ -574,7 +581,7 @@ Each entry is 128 bits, read by firmware and written as four 32-bit words.
        6 walking zero, 7 fixed, 8 address
    * - 27:24
      - bursts
-     - bursts per measurement point, 0 counts as 1
+     - bursts per measurement point (1 to 15), 0 counts as 1
    * - 29:28
      - profile
      - search profile index
@@ -711,6 +718,10 @@ Sub-sequences
    sub-sequence. Any other kind ends it at once with the step error
    ILLEGAL.
 
+Empty lane mask
+   A search step with an empty lane mask stops the sequence with the step
+   error ILLEGAL before anything is issued.
+
 Dependencies
    A search step whose dependency mask is not a subset of the passed-step
    record stops the sequence with the step error DEP_UNMET before anything
@@ -802,7 +813,7 @@ Search order
    #. Fine Vref pass, when the Vref step is above 1: rows at each lane's
       best coarse Vref plus k, for k from -(step-1) to step-1 without 0,
       ascending. A lane for which the value falls outside 0 to 127 is
-      measured at its best Vref and its result ignored. A fine row
+      measured at its best Vref so far and its result ignored. A fine row
       replaces a lane's best row only when its score is strictly higher.
    #. A lane whose best score is 0 fails the step (NO_WINDOW, with the
       lane's lowest pin that never passed).
@@ -845,7 +856,8 @@ Example
 
 Timing of trial codes
    A trial code reaches the code ports 3 cycles after the search unit
-   sets it. Trial codes are driven only while the block holds the bus.
+   sets it. Trial codes are per pin in both builds, because the fine
+   delay pass scans each pin around its own edges. Trial codes are driven only while the block holds the bus.
    When the step ends, passes, fails or is aborted, the ports show the live
    codes again.
 
@@ -891,8 +903,9 @@ The expected stream of a lane advances on each of the lane's read beats,
 so the compare stays aligned with each lane's own return.
 
 Error counters
-   Each pin counts its failing bursts, saturating at 65535, from START to
-   the next START.
+   Each pin counts its failing bursts, saturating at 65535. START and
+   RESUME clear the counters, and also forget any training read that never
+   returned.
 
 Live codes and updates
 ----------------------
