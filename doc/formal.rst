@@ -59,14 +59,21 @@ RTL assertion checks the window in the margin form that the store uses.
    * - A step leaves the code inside its pin's window less the guard band
        on both sides (pins 0 and 1).
      - ``thn_window_guard``
-   * - ``o_phyupd_req`` is low in the cycle after the grant, and at most
-       4 cycles after it. ``o_ctrlupd_ack`` is high for at most 4 cycles.
+   * - ``o_phyupd_req`` stays high in the cycle after the grant and is low
+       two cycles after it. ``o_ctrlupd_ack`` is high for exactly two
+       cycles. Both are within the 4-cycle bound.
      - ``thn_apply_phyupd_drop``, ``thn_apply_ctrlupd_drop``
+   * - A code moved by a window shows at the ports while ``o_phyupd_req``
+       and ``i_phyupd_ack`` are both high, or while ``o_ctrlupd_ack`` is
+       high.
+     - ``thn_apply_codes_show_in_window``
    * - ``o_phyupd_req`` never drops before its acknowledge.
      - ``thn_apply_phyupd_held``
-   * - ``o_ctrlupd_ack`` never rises in a cycle after ``i_phyupd_ack``,
-       ``i_seq_busy`` or ``i_bus_held`` was high.
-     - ``thn_apply_ctrlupd_raise``
+   * - ``o_ctrlupd_ack`` never rises in a cycle after ``i_phyupd_ack`` or
+       ``i_bus_held`` was high. ``i_seq_busy`` alone does not hold it off,
+       because a bus request that waits for its grant does not hold the
+       bus.
+     - ``thn_apply_ctrlupd_raise``, ``thn_ctrl_ack_not_on_held_bus``
    * - ``o_phyupd_req`` never rises in a cycle after ``i_phyupd_ack``,
        ``i_lp_active`` or ``i_seq_busy`` was high.
      - ``thn_apply_phyupd_raise``
@@ -78,7 +85,8 @@ Induction closes with a few invariants of the reachable state, which are
 proved along with the properties.
 
 * The request and acknowledge registers match their state machines, and
-  the unused state encodings are never reached.
+  the grant and acknowledge states agree with the harness counters of
+  cycles since the grant.
 * The override stages hold no hit while the override is off, so the code
   ports equal the live codes.
 * For pins 0 and 1 the harness edges equal the live code less the left

@@ -943,10 +943,11 @@ Grant
 Controller update
    A controller update for the live FSP is acknowledged when training does
    not hold a granted bus, no PHY-update window is open and no low-power
-   request is acknowledged. It is acknowledged even while ``o_phyupd_req`` is waiting
-   for its own acknowledge, because a DFI controller does not acknowledge
-   a PHY update while its own request is up. The pending steps are applied
-   in its grant cycle, and the acknowledge drops in the next cycle.
+   request is acknowledged. It is acknowledged even while ``o_phyupd_req``
+   is waiting for its own acknowledge, because a DFI controller does not
+   acknowledge a PHY update while its own request is up. The pending steps
+   are applied in its grant cycle, and the acknowledge stays high for
+   exactly two cycles, so the new codes show while it is high.
    ``o_phyupd_req`` stays up. The window it later opens applies whatever is
    pending then, possibly nothing.
 
@@ -958,10 +959,11 @@ Set-point switch
    codes and the old DRAM write Vref, and releases the bus. Only then does
    it raise ``o_ctrlupd_ack``. When the block's bus request is still
    waiting for its grant, the switch is acknowledged at once, and the
-   sequence is aborted with ABORT_FSP without issuing a frame. In the grant cycle the pending steps are discarded
-   and the target becomes the live FSP. The set-point store is not built
-   yet, so every FSP is untrained: the live codes stay, FSP_UNTRAINED is
-   set, and the acknowledge drops in the next cycle.
+   sequence is aborted with ABORT_FSP without issuing a frame. In the grant
+   cycle the pending steps are discarded and the target becomes the live
+   FSP. The set-point store is not built yet, so every FSP is untrained:
+   the live codes stay, FSP_UNTRAINED is set, and the acknowledge drops two
+   cycles after it rose.
 
 Low power
 ---------

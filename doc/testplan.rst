@@ -105,6 +105,20 @@ cover it. A test marked "planned" does not exist yet.
        million cycles with no read error, a fine code carried across a UI
        boundary.
      - planned (tracking not built)
+   * - set_point_integrity
+     - FSP0 and FSP1 trained, a plain core reset, then a switch: the stored
+       rows of FSP0 must not be overwritten by reset codes, and a later
+       switch back restores the trained codes. A core reset in the middle
+       of a save. A retrain of FSP0 aborted after its leveling commit: the
+       stored FSP0 codes come back live before the exit sub-sequence and
+       are never overwritten by the mix. An APB write during a retention
+       restore is refused and the restored lock holds.
+     - planned (set-point store not built)
+   * - owed_oscillator_step
+     - A step owed by the oscillator is discarded by a switch before its
+       window. On return to the set point the step is owed again, so the
+       code follows the count.
+     - planned (tracking not built)
    * - dvfs_mid_training
      - A set-point switch in the middle of every training step kind.
      - ``abort_switch`` for the read eye, others planned

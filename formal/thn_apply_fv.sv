@@ -149,6 +149,7 @@ module thn_apply_fv
   logic [5:0] guard_q;
   code_t [NUM_KINDS-1:0][NUM_PINS-1:0] code_q;
   logic event_q;
+  logic commit_q;
   logic window_q;
   logic [2:0] grant_age;
   logic [2:0] ack_age;
@@ -176,6 +177,7 @@ module thn_apply_fv
     code_q[0]     <= rd_code[0];
     code_q[1]     <= wr_code[0];
     event_q       <= commit_event || grant_event || ack_event;
+    commit_q      <= commit_event;
     window_q      <= (grant_event || ack_event) && !commit_event;
 
     if (init || (ctrlupd_ack_q && !ctrlupd_ack)) ctrl_open_q <= 1'b0;
@@ -271,15 +273,24 @@ module thn_apply_fv
       assert (grant_age <= 3'(MAX_HOLD));
       assert (ack_age <= 3'(MAX_HOLD));
 
-      // d, as built: both drop in the cycle after the grant
-      assert (grant_age == '0 || !phyupd_req);
-      assert (ack_age == '0 || !ctrlupd_ack);
+      // d, as built: both stay up for the cycle after the grant, then drop
+      assert (grant_age <= 3'd1 || !phyupd_req);
+      assert (ack_age <= 3'd1 || !ctrlupd_ack);
+      assert (grant_age != 3'd1 || phyupd_req);
+      assert (ack_age != 3'd1 || ctrlupd_ack);
+
+      // g: a code moved by a window shows while the window is still open
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        assert (commit_q || (rd_code[0][pin] == code_q[0][pin] && wr_code[0][pin] == code_q[1][pin])
+                || (phyupd_req && i_phyupd_ack) || ctrlupd_ack);
+      end
 
       // e: the request never drops before its acknowledge
       assert (!(phyupd_req_q && !phyupd_ack_q) || phyupd_req);
 
-      // No acknowledge inside an open PHY-update window or during training
-      assert (!ack_event || (!phyupd_ack_q && !seq_busy_q && !bus_held_q));
+      // No acknowledge inside an open PHY-update window or on a held bus. A
+      // waiting bus request (busy, bus not held) does not block it.
+      assert (!ack_event || (!phyupd_ack_q && !bus_held_q));
 
       // No request under an acknowledge, in low power or during training
       assert (!(phyupd_req && !phyupd_req_q) || (!phyupd_ack_q && !lp_active_q && !seq_busy_q));
@@ -290,10 +301,12 @@ module thn_apply_fv
   // State that every reachable state satisfies, stated so k-induction closes.
   always @(posedge i_clk) begin
     if (armed) begin
-      assert (u_apply.u_ctrl.phyupd_req_r == (u_apply.u_ctrl.pu_state_r == 2'd1));
-      assert (u_apply.u_ctrl.pu_state_r != 2'd3);
-      assert (u_apply.u_ctrl.ctrlupd_ack_r == (u_apply.u_ctrl.cu_state_r == 2'd1));
-      assert (u_apply.u_ctrl.cu_state_r != 2'd3);
+      assert (u_apply.u_ctrl.phyupd_req_r == (u_apply.u_ctrl.pu_state_r inside {2'd1, 2'd2}));
+      assert (u_apply.u_ctrl.ctrlupd_ack_r == (u_apply.u_ctrl.cu_state_r inside {2'd1, 2'd2}));
+      assert (u_apply.u_ctrl.pu_state_r != 2'd1 || grant_age == '0);
+      assert (u_apply.u_ctrl.pu_state_r != 2'd2 || grant_age == 3'd1);
+      assert (u_apply.u_ctrl.cu_state_r != 2'd1 || ack_age == '0);
+      assert (u_apply.u_ctrl.cu_state_r != 2'd2 || ack_age == 3'd1);
       assert (!u_apply.u_ovr.en_r);
       assert (u_apply.u_ovr.hit_r == '0);
       for (int pin = 0; pin < NUM_PINS; pin++) begin

@@ -241,11 +241,14 @@ module thn_apply
   ) && !$past(
       i_phyupd_ack
   ) && !$past(
-      i_seq_busy
-  ) && !$past(
       i_bus_held
   ))
-  else $error("thn_apply: o_ctrlupd_ack raised in a window or during training");
+  else $error("thn_apply: o_ctrlupd_ack raised in a window or on a held bus");
+
+  // The port registers load one cycle after the window
+  thn_apply_codes_show_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window |=> o_phyupd_req || o_ctrlupd_ack)
+  else $error("thn_apply: new codes reached the ports after the window closed");
 
   thn_apply_window_in_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -38,11 +38,13 @@ module thn_apply_ctrl
   // STATES
   localparam logic [1:0] PU_IDLE = 2'd0;
   localparam logic [1:0] PU_REQ = 2'd1;
-  localparam logic [1:0] PU_DONE = 2'd2;
+  localparam logic [1:0] PU_SHOW = 2'd2;  // granted, request held while the new codes show
+  localparam logic [1:0] PU_DONE = 2'd3;
 
   localparam logic [1:0] CU_IDLE = 2'd0;
   localparam logic [1:0] CU_ACK = 2'd1;
-  localparam logic [1:0] CU_DONE = 2'd2;
+  localparam logic [1:0] CU_SHOW = 2'd2;  // acknowledge held while the new codes show
+  localparam logic [1:0] CU_DONE = 2'd3;
 
   localparam logic [7:0] BOUND_MIN = 8'd4;  // cycles from the grant to the drop, with margin
   localparam int AGE_W = 16;
@@ -63,6 +65,8 @@ module thn_apply_ctrl
   fsp_t             target_fsp_nxt;
   logic             abort_r;
   logic             abort_nxt;
+  logic             switch_hold_r;  // switch on a held bus, waits for the sequence end
+  logic             switch_hold_nxt;
   fsp_t             live_fsp_r;
   fsp_t             live_fsp_nxt;
   logic             untrained_r;
@@ -87,6 +91,7 @@ module thn_apply_ctrl
   logic             raise_ok;
   logic             ctrl_blocked;
   logic             same_fsp;
+  logic             switch_req;
 
   // Set-point store not built, so no set point is trained
   assign o_fsp_valid   = '0;
@@ -150,9 +155,12 @@ module thn_apply_ctrl
       end
       PU_REQ: begin
         if (i_phyupd_ack) begin
-          pu_state_nxt   = PU_DONE;
-          phyupd_req_nxt = 1'b0;
+          pu_state_nxt = PU_SHOW;
         end
+      end
+      PU_SHOW: begin
+        pu_state_nxt   = PU_DONE;
+        phyupd_req_nxt = 1'b0;
       end
       default: begin
         if (!i_phyupd_ack) begin
@@ -163,16 +171,22 @@ module thn_apply_ctrl
   end
 
   // CONTROLLER UPDATE AND SWITCH
+  // A bus request still waiting for its grant does not hold the bus. Blocking
+  // on it would deadlock a controller that grants only after its own update.
   assign same_fsp = i_ctrlupd_fsp == live_fsp_r;
-  assign ctrl_blocked = i_phyupd_ack || pu_state_r == PU_DONE || i_seq_busy || i_bus_held
-      || i_lp_active;
+  assign switch_req = cu_state_r == CU_IDLE && i_ctrlupd_req && !same_fsp;
+  assign ctrl_blocked = i_phyupd_ack || pu_state_r == PU_SHOW || pu_state_r == PU_DONE
+      || i_bus_held || i_lp_active || (switch_hold_r && i_seq_busy);
+
+  // Abort level of a switch, held until the sequencer has gone idle
+  assign abort_nxt = i_seq_busy && (abort_r || switch_req);
+  assign switch_hold_nxt = i_seq_busy && (switch_hold_r || (switch_req && i_bus_held));
 
   always_comb begin
     cu_state_nxt    = cu_state_r;
     ctrlupd_ack_nxt = ctrlupd_ack_r;
     switch_nxt      = switch_r;
     target_fsp_nxt  = target_fsp_r;
-    abort_nxt       = 1'b0;
     live_fsp_nxt    = live_fsp_r;
     untrained_nxt   = 1'b0;
     case (cu_state_r)
@@ -183,16 +197,17 @@ module thn_apply_ctrl
           switch_nxt      = !same_fsp;
           target_fsp_nxt  = i_ctrlupd_fsp;
           untrained_nxt   = !same_fsp && !o_fsp_valid[i_ctrlupd_fsp];
-        end else begin
-          abort_nxt = i_ctrlupd_req && !same_fsp && i_seq_busy;
         end
       end
       CU_ACK: begin
-        cu_state_nxt    = CU_DONE;
-        ctrlupd_ack_nxt = 1'b0;
+        cu_state_nxt = CU_SHOW;
         if (switch_r) begin
           live_fsp_nxt = target_fsp_r;
         end
+      end
+      CU_SHOW: begin
+        cu_state_nxt    = CU_DONE;
+        ctrlupd_ack_nxt = 1'b0;
       end
       default: begin
         if (!i_ctrlupd_req) begin
@@ -213,6 +228,7 @@ module thn_apply_ctrl
       switch_r      <= 1'b0;
       target_fsp_r  <= '0;
       abort_r       <= 1'b0;
+      switch_hold_r <= 1'b0;
       live_fsp_r    <= '0;
       untrained_r   <= 1'b0;
       batch_r       <= 1'b0;
@@ -229,6 +245,7 @@ module thn_apply_ctrl
       switch_r      <= switch_nxt;
       target_fsp_r  <= target_fsp_nxt;
       abort_r       <= abort_nxt;
+      switch_hold_r <= switch_hold_nxt;
       live_fsp_r    <= live_fsp_nxt;
       untrained_r   <= untrained_nxt;
       batch_r       <= batch_nxt;
@@ -254,12 +271,28 @@ module thn_apply_ctrl
   // ASSERTIONS
 `ifndef SYNTHESIS
   thn_ctrl_req_matches_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phyupd_req_r == (pu_state_r == PU_REQ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phyupd_req_r == (pu_state_r == PU_REQ || pu_state_r == PU_SHOW))
   else $error("thn_apply_ctrl: o_phyupd_req out of step with its state");
 
   thn_ctrl_ack_matches_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrlupd_ack_r == (cu_state_r == CU_ACK))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ctrlupd_ack_r == (cu_state_r == CU_ACK || cu_state_r == CU_SHOW))
   else $error("thn_apply_ctrl: o_ctrlupd_ack out of step with its state");
+
+  thn_ctrl_ack_not_on_held_bus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cu_state_r == CU_IDLE && i_bus_held |=> cu_state_r != CU_ACK)
+  else $error("thn_apply_ctrl: controller update acknowledged while training holds the bus");
+
+  thn_ctrl_abort_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r && i_seq_busy |=> abort_r)
+  else $error("thn_apply_ctrl: o_switch_abort dropped while the sequence still runs");
+
+  thn_ctrl_switch_after_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    switch_hold_r && i_seq_busy |=> cu_state_r != CU_ACK)
+  else $error("thn_apply_ctrl: switch acknowledged before the aborted sequence ended");
 
   thn_ctrl_one_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -51,7 +51,8 @@ module thn_pm
 
   assign reason[GATE_SEQ] = i_seq_wake || i_seq_busy;
   assign reason[GATE_PAT] = i_search_active;
-  assign reason[GATE_CMP] = i_search_active || (|i_rd_pending);
+  // START and RESUME clear the compare counters and read FIFOs, so they wake it too
+  assign reason[GATE_CMP] = i_seq_wake || i_search_active || (|i_rd_pending);
   assign reason[GATE_EYE] = i_search_active || i_eye_busy;
 
   // Held one cycle past the reason, so a pulse raised on the last edge is cleared

@@ -338,9 +338,15 @@ module thn_seq
         end
       end
 
+      // An abort keeps a raised request until its grant and drops it in the
+      // next cycle without a frame. Dropping it earlier would leave the
+      // controller's grant handshake half done.
       ST_REQ: begin
-        if (halt_r) begin
-          state_nxt = ST_RELEASE;
+        if (halt_r || abort_in) begin
+          if (!trn_req_r || i_trn_gnt) begin
+            trn_req_nxt = 1'b0;
+            state_nxt   = ST_RELEASE;
+          end
         end else if (!trn_req_r) begin
           trn_req_nxt = !i_lp_active;
         end else if (i_trn_gnt) begin
@@ -412,7 +418,7 @@ module thn_seq
               rank_nxt         = lowest_rank(entry_ranks);
               ranks_left_nxt   = entry_ranks & (entry_ranks - 1'b1);
               chans_nxt        = entry_chans;
-              if (in_exit_r || sub_mode_r) begin
+              if (in_exit_r || sub_mode_r || entry_r.lane_mask == '0) begin
                 fsm_err   = 1'b1;
                 fsm_cause = CAUSE_ILLEGAL;
                 state_nxt = ST_RELEASE;
@@ -438,7 +444,15 @@ module thn_seq
               end
             end
 
-            STEP_SAVE, STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT, STEP_WR_EYE: begin
+            // Search kinds not built yet, an empty lane mask is still illegal
+            STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT, STEP_WR_EYE: begin
+              fsm_err = 1'b1;
+              fsm_cause = (in_exit_r || sub_mode_r || entry_r.lane_mask == '0) ?
+                  CAUSE_ILLEGAL : CAUSE_UNSUPPORTED;
+              state_nxt = ST_RELEASE;
+            end
+
+            STEP_SAVE: begin
               fsm_err   = 1'b1;
               fsm_cause = (in_exit_r || sub_mode_r) ? CAUSE_ILLEGAL : CAUSE_UNSUPPORTED;
               state_nxt = ST_RELEASE;
@@ -858,7 +872,10 @@ module thn_seq
 
   thn_seq_req_falls_on_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (trn_req_q && !o_trn_req) |-> state_q == ST_RELEASE);
+    (trn_req_q && !o_trn_req) |-> state_q inside {ST_REQ, ST_RELEASE});
+
+  thn_seq_req_held_until_gnt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trn_req && !i_trn_gnt |=> o_trn_req);
 
   thn_seq_gnt_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bus_held_q && o_trn_req) |-> i_trn_gnt);

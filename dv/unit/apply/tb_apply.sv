@@ -137,14 +137,17 @@ module tb_apply;
     int pending[MAX_RANKS][2][NUM_PINS];
 
     bit phy_requested;  // request raised, grant not yet seen
+    bit phy_showing;  // granted, request held while the new codes show
     bit phy_closing;  // request dropped, acknowledge still high
     bit req;
     int req_type;
     bit ack;  // controller-update acknowledge
+    bit ack_granted;  // first acknowledge cycle, the window
     bit ack_closing;
     bit switching;
     int target;
     bit abort;
+    bit switch_hold;  // a switch met a held bus and waits for the sequence end
     int live_fsp;
     bit batch;
     int age;
@@ -182,14 +185,17 @@ module tb_apply;
         for (int c = 0; c < NUM_CHANNELS; c++) ca[r][c] = 0;
       end
       phy_requested = 0;
+      phy_showing = 0;
       phy_closing = 0;
       req = 0;
       req_type = 0;
       ack = 0;
+      ack_granted = 0;
       ack_closing = 0;
       switching = 0;
       target = 0;
       abort = 0;
+      switch_hold = 0;
       live_fsp = 0;
       batch = 0;
       age = 0;
@@ -214,13 +220,14 @@ module tb_apply;
     endfunction
 
     function bit upd_busy();
-      return phy_requested || phy_closing || ack || ack_closing || abort;
+      return phy_requested || phy_showing || phy_closing || ack || ack_closing || abort;
     endfunction
 
     function void cycle(cycle_in_t in);
       bit grant = phy_requested && in.phyupd_ack;
-      bit ctrl_commit = ack && !switching;
-      bit switch_commit = ack && switching;
+      bit ctrl_commit = ack_granted && !switching;
+      bit switch_commit = ack_granted && switching;
+      bit switch_req = !ack && !ack_closing && in.ctrlupd_req && in.ctrlupd_fsp != live_fsp;
       bit window = grant || ctrl_commit;
       bit do_commit = in.commit && in.bus_held;
       bit trk_step = 0;
@@ -311,8 +318,9 @@ module tb_apply;
       // Batch and configuration error
       due = batch && age >= in.upd_age;
       bound_ok = in.upd_bound[in.upd_type] >= 4;
-      raise_ok = !phy_requested && !phy_closing && due && !in.phyupd_ack && !in.lp_active
-          && !in.seq_busy && !in.bus_held && !ack && !ack_closing && !in.ctrlupd_req;
+      raise_ok = !phy_requested && !phy_showing && !phy_closing && due && !in.phyupd_ack
+          && !in.lp_active && !in.seq_busy && !in.bus_held && !ack && !ack_closing
+          && !in.ctrlupd_req;
       cfg_error = 0;
       if (window || switch_commit || !batch) begin
         err_sent = 0;
@@ -333,14 +341,19 @@ module tb_apply;
       end
 
       // PHY update
-      blocked = in.phyupd_ack || phy_closing || in.seq_busy || in.bus_held || in.lp_active;
+      // A waiting bus request (busy, bus not held) does not block a controller update
+      blocked = in.phyupd_ack || phy_showing || phy_closing || in.bus_held || in.lp_active
+          || (switch_hold && in.seq_busy);
       if (phy_closing) begin
         if (!in.phyupd_ack) phy_closing = 0;
+      end else if (phy_showing) begin
+        phy_showing = 0;
+        phy_closing = 1;
+        req = 0;
       end else if (phy_requested) begin
         if (in.phyupd_ack) begin
           phy_requested = 0;
-          phy_closing = 1;
-          req = 0;
+          phy_showing   = 1;
         end
       end else if (raise_ok && bound_ok) begin
         phy_requested = 1;
@@ -348,24 +361,26 @@ module tb_apply;
         req_type = in.upd_type;
       end
 
-      // Controller update and switch
+      // Switch abort, a level until the sequencer is idle
+      abort = in.seq_busy && (abort || switch_req);
+      switch_hold = in.seq_busy && (switch_hold || (switch_req && in.bus_held));
+
+      // Controller update and switch, acknowledge high for two cycles
       untrained = 0;
-      if (ack) begin
+      if (ack_granted) begin
+        ack_granted = 0;
+        if (switching) live_fsp = target;
+      end else if (ack) begin
         ack = 0;
         ack_closing = 1;
-        if (switching) live_fsp = target;
-        abort = 0;
       end else if (ack_closing) begin
         if (!in.ctrlupd_req) ack_closing = 0;
-        abort = 0;
       end else if (in.ctrlupd_req && !blocked) begin
         ack = 1;
+        ack_granted = 1;
         switching = in.ctrlupd_fsp != live_fsp;
         target = in.ctrlupd_fsp;
         untrained = switching;
-        abort = 0;
-      end else begin
-        abort = in.ctrlupd_req && in.ctrlupd_fsp != live_fsp && in.seq_busy;
       end
     endfunction
 
@@ -777,8 +792,8 @@ module tb_apply;
       end
 
       if (phyupd_req && phyupd_ack && model.phy_requested) phyupd_granted++;
-      if (ctrlupd_ack) ctrlupd_acked++;
-      if (ctrlupd_ack && model.switching) switches++;
+      if (ctrlupd_ack && model.ack_granted) ctrlupd_acked++;
+      if (ctrlupd_ack && model.ack_granted && model.switching) switches++;
       if (switch_abort) aborts_seen++;
       if (cfg_error) cfg_errors++;
       if (remeasure_req) remeasures++;
@@ -1115,6 +1130,176 @@ module tb_apply;
     res_random = 1;
   endtask
 
+  // Every code of both kinds at one value with a wide window, on every rank
+  task automatic train_wide(int value);
+    commit_t records[$];
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        commit_t record = random_commit(r, k == KIND_WR ? TGT_WR : TGT_RD, 0, 0);
+        record.lane_mask = 8'hFF;
+        for (int p = 0; p < NUM_PINS; p++) begin
+          record.code[p] = code_t'(value);
+          record.win_left[p] = 7'd100;
+          record.win_right[p] = 7'd100;
+        end
+        records.push_back(record);
+      end
+    end
+    train_commits(records);
+  endtask
+
+  task automatic case_ctrl_during_bus_request();
+    int acked = ctrlupd_acked;
+    int raised = phyupd_raised;
+    int code_before;
+    bit acked_waiting = 1'b0;
+    $display("case: controller update while the bus request waits for its grant");
+    quiet();
+    wait_idle();
+    cfg.guard = 6'd2;
+    train_wide(400);
+    code_before = model.live_code(0, KIND_RD, 0);
+
+    // busy, bus not granted, a step pending well past its age
+    seq_busy = 1'b1;
+    trk_queue.push_back('{rank: 0, wr: 0, up: pin_mask_t'(1), down: '0});
+    wait_cycles(int'(cfg.upd_age) + 10);
+    if (phyupd_raised != raised) fail("PHY update requested during training");
+    ctrl_kick = 1'b1;
+    ctrl_kick_fsp = int'(live_fsp);
+    for (int i = 0; i < 40 && (ctrl_state != 0 || ctrl_kick); i++) begin
+      @(posedge clk);
+      if (ctrlupd_ack && seq_busy && !bus_held) acked_waiting = 1'b1;
+    end
+    if (!acked_waiting) fail("controller update not acknowledged while the bus request waits");
+    if (ctrlupd_acked - acked != 1) fail("expected one controller update");
+    if (int'(rd_code[0][0]) != code_before + 1)
+      fail("pending step not applied by the controller update");
+    @(negedge clk);
+    seq_busy = 1'b0;
+    wait_idle();
+  endtask
+
+  task automatic case_switch_before_grant();
+    int sw = switches;
+    int old_fsp = int'(live_fsp);
+    bit acked_waiting = 1'b0;
+    bit acked = 1'b0;
+    $display("case: set-point switch while the bus request waits for its grant");
+    quiet();
+    wait_idle();
+    seq_busy = 1'b1;
+    wait_cycles(3);
+    ctrl_kick = 1'b1;
+    ctrl_kick_fsp = (old_fsp + 1) % NUM_FSP;
+    for (int i = 0; i < 40 && (ctrl_state != 0 || ctrl_kick); i++) begin
+      @(posedge clk);
+      if (ctrlupd_ack) begin
+        acked = 1'b1;
+        if (seq_busy && !bus_held) acked_waiting = 1'b1;
+      end
+      if (acked && !switch_abort) fail("o_switch_abort low after the switch, sequence still busy");
+    end
+    if (!acked_waiting) fail("switch not acknowledged at once while the bus request waits");
+    if (switches - sw != 1) fail("expected one switch");
+    if (int'(live_fsp) == old_fsp) fail("live FSP did not change");
+
+    // the abort stays up until the sequencer has gone idle
+    for (int i = 0; i < 12; i++) begin
+      @(posedge clk);
+      if (!switch_abort) fail("o_switch_abort dropped while the sequence is still busy");
+    end
+    @(negedge clk);
+    seq_busy = 1'b0;
+    wait_cycles(2);
+    if (switch_abort) fail("o_switch_abort still high after the sequence ended");
+    wait_idle();
+  endtask
+
+  task automatic case_switch_held_until_idle();
+    int sw = switches;
+    $display("case: switch on a held bus waits for the sequence end");
+    quiet();
+    wait_idle();
+    seq_busy = 1'b1;
+    wait_cycles(2);
+    bus_held = 1'b1;
+    wait_cycles(2);
+    ctrl_kick = 1'b1;
+    ctrl_kick_fsp = (int'(live_fsp) + 1) % NUM_FSP;
+    for (int i = 0; i < 30; i++) begin
+      @(posedge clk);
+      if (ctrlupd_ack) fail("switch acknowledged before the sequence ended");
+      if (i > 2 && !switch_abort) fail("o_switch_abort low while the switch waits");
+      // the bus is released first, the sequence stays busy
+      @(negedge clk);
+      if (i == 10) bus_held = 1'b0;
+    end
+    seq_busy = 1'b0;
+    for (int i = 0; i < 10 && switches == sw; i++) @(negedge clk);
+    if (switches - sw != 1) fail("switch not acknowledged after the sequence ended");
+    wait_idle();
+  endtask
+
+  // The new codes show while the request (or acknowledge) is still high. The
+  // loops sample on the rising edge, where inputs and outputs of one cycle are stable.
+  task automatic case_codes_in_window();
+    code_t [NUM_RANKS-1:0][NUM_PINS-1:0] rd_prev;
+    int grant_at;
+    int drop_at;
+    int shown;
+    int ack_cycles;
+    $display("case: new codes show inside the window");
+    quiet();
+    wait_idle();
+    cfg.guard = 6'd2;
+    train_wide(600);
+
+    // PHY update
+    trk_queue.push_back('{rank: 0, wr: 0, up: '0, down: pin_mask_t'(1)});
+    grant_at = -1;
+    drop_at = -1;
+    shown = 0;
+    rd_prev = rd_code;
+    for (int i = 0; i < 200 && drop_at < 0; i++) begin
+      @(posedge clk);
+      if (grant_at < 0 && phyupd_req && phyupd_ack) grant_at = i;
+      if (grant_at >= 0 && !phyupd_req) drop_at = i;
+      if (rd_code != rd_prev) begin
+        shown++;
+        if (!(phyupd_req && phyupd_ack)) fail("new codes showed after o_phyupd_req dropped");
+      end
+      rd_prev = rd_code;
+    end
+    if (shown != 1) fail($sformatf("codes changed in %0d cycles of one window", shown));
+    if (drop_at - grant_at != 2)
+      fail($sformatf("o_phyupd_req dropped %0d cycles after the grant", drop_at - grant_at));
+    wait_idle();
+
+    // Controller update under a waiting PHY-update request
+    phy_ack_auto = 1'b0;
+    trk_queue.push_back('{rank: 0, wr: 0, up: '0, down: pin_mask_t'(1)});
+    while (!phyupd_req) @(negedge clk);
+    ctrl_kick = 1'b1;
+    ctrl_kick_fsp = int'(live_fsp);
+    shown = 0;
+    ack_cycles = 0;
+    rd_prev = rd_code;
+    for (int i = 0; i < 40 && (ctrl_state != 0 || ctrl_kick); i++) begin
+      @(posedge clk);
+      if (ctrlupd_ack) ack_cycles++;
+      if (rd_code != rd_prev) begin
+        shown++;
+        if (!ctrlupd_ack) fail("new codes showed after o_ctrlupd_ack dropped");
+      end
+      rd_prev = rd_code;
+    end
+    if (shown != 1) fail($sformatf("codes changed in %0d cycles of one acknowledge", shown));
+    if (ack_cycles != 2) fail($sformatf("o_ctrlupd_ack high for %0d cycles", ack_cycles));
+    phy_ack_auto = 1'b1;
+    wait_idle();
+  endtask
+
   task automatic case_random(int cycles);
     $display("case: random traffic, %0d cycles", cycles);
     cfg.guard = 6'($urandom_range(0, 6));
@@ -1147,6 +1332,10 @@ module tb_apply;
     case_ctrl_vs_phy();
     case_ctrl_in_window();
     case_switch_during_training();
+    case_ctrl_during_bus_request();
+    case_switch_before_grant();
+    case_switch_held_until_idle();
+    case_codes_in_window();
     case_same_code_twice();
     case_saturation_and_guard();
     case_write_commit();

@@ -135,6 +135,7 @@ module tb_pm;
 
   // ENVIRONMENT
   int work_rate = 20;  // per mille per cycle, new work for one unit
+  bit wake_pulse = 1'b0;  // a lone i_seq_wake pulse in the next cycle
   int lp_rate = 4;
   int scan_rate = 0;
   int ctrl_state = 0;
@@ -157,10 +158,11 @@ module tb_pm;
 
   // Units start new work only when o_lp_active was low in the last cycle
   task automatic drive_units();
-    seq_wake = 1'b0;
-    if (start_work()) seq_wake = 1'b1;
+    automatic bit started = start_work();
+    seq_wake   = wake_pulse || started;
+    wake_pulse = 1'b0;
     if (seq_count > 0) seq_count--;
-    else if (seq_wake && $urandom_range(0, 1) == 0) seq_count = $urandom_range(1, 30);
+    else if (started && $urandom_range(0, 1) == 0) seq_count = $urandom_range(1, 30);
     seq_busy    = seq_count > 0;
     seq_running = seq_busy;
 
@@ -253,7 +255,7 @@ module tb_pm;
       drive_controller();
       reason[0] = seq_wake || seq_busy;
       reason[1] = search_active;
-      reason[2] = search_active || (|rd_pending);
+      reason[2] = seq_wake || search_active || (|rd_pending);
       reason[3] = search_active || eye_busy;
       #1;
       check_enables();
@@ -337,6 +339,20 @@ module tb_pm;
     repeat (200) @(negedge clk);
     for (int g = 0; g < NUM_GATES; g++) begin
       if (clk_en[g] !== 1'b0) fail($sformatf("gate %0d open with no work", g));
+    end
+
+    // A START or RESUME pulse alone opens the compare gate for two cycles
+    $display("case: lone wake pulse reaches the compare unit");
+    for (int i = 0; i < 4; i++) begin
+      int cmp_edges;
+      repeat (3) @(negedge clk);
+      if (clk_en[2] !== 1'b0) fail("compare gate open before the wake pulse");
+      wake_pulse = 1'b1;
+      cmp_edges  = edges[2];
+      repeat (4) @(negedge clk);
+      if (edges[2] - cmp_edges != 2)
+        fail($sformatf(
+             "compare clock gave %0d edges for a wake pulse, expected 2", edges[2] - cmp_edges));
     end
 
     $display("cycles %0d, low-power acks %0d (%0d after waiting for work), resets with request %0d",

@@ -235,6 +235,10 @@ package seq_ref_pkg;
           if (cut) break;
         end else if (entry.kind == STEP_RD_EYE) begin
           bit stopped;
+          if (entry.lane_mask == '0) begin
+            stop(CAUSE_ILLEGAL, pc, 0, 1'b0);
+            break;
+          end
           if ((entry.dep_mask & ~passed) != '0) begin
             stop(CAUSE_DEP_UNMET, pc, 0, 1'b0);
             break;
@@ -273,7 +277,9 @@ package seq_ref_pkg;
           continue;
         end else if (entry.kind inside {STEP_SAVE, STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE,
                                         STEP_RD_LAT, STEP_WR_EYE}) begin
-          stop(CAUSE_UNSUPPORTED, here, 0, 1'b0);
+          // Search kinds need a lane, even the ones not built yet
+          if (entry.kind != STEP_SAVE && entry.lane_mask == '0) stop(CAUSE_ILLEGAL, here, 0, 1'b0);
+          else stop(CAUSE_UNSUPPORTED, here, 0, 1'b0);
           break;
         end else if (entry.kind != STEP_WAIT) begin
           stop(CAUSE_ILLEGAL, here, 0, 1'b0);

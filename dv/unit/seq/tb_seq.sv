@@ -195,12 +195,13 @@ module tb_seq
 
   // COMMAND GRANT, random delays, held while requested
   int        gnt_delay;
+  bit        gnt_block = 1'b0;  // the controller withholds the grant
 
   always @(posedge clk) begin
     if (!rst_n) begin
       i_trn_gnt <= 1'b0;
       gnt_delay <= $urandom_range(0, 6);
-    end else if (o_trn_req != i_trn_gnt) begin
+    end else if (o_trn_req != i_trn_gnt && !(gnt_block && o_trn_req)) begin
       if (gnt_delay == 0) begin
         i_trn_gnt <= o_trn_req;
         gnt_delay <= $urandom_range(0, 6);
@@ -816,6 +817,77 @@ module tb_seq
     $display("%-28s %s (%0d cycles)", name, (errors == errors_before) ? "ok" : "FAILED", waited);
   endtask
 
+  // Abort while the bus request waits for its grant. The request must stay up
+  // until the grant, drop in the next cycle, and no frame may go out.
+  task automatic abort_before_grant(string name, bit by_switch);
+    int errors_before;
+    int waited;
+    int granted_cycles;
+    bit req_q;
+    bit gnt_q;
+    logic [3:0] want_cause;
+    errors_before = errors;
+    want_cause = by_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW;
+    put(50, make(STEP_CMD, 2'b11, random_lanes(), 0));
+    put(51, make(STEP_END, 2'b00, 8'h00, 0));
+    exp_cmds.delete();
+    exp_steps.delete();
+    exp_plans.delete();
+    exp_mrr.delete();
+    gnt_block = 1'b1;
+
+    @(posedge clk);
+    cfg.start_idx <= tbl_idx_t'(50);
+    i_start       <= 1'b1;
+    @(posedge clk);
+    i_start <= 1'b0;
+    waited = 0;
+    while (!o_trn_req && waited < 20) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_eq(o_trn_req, 1, {name, ": bus requested"});
+    repeat (3) @(posedge clk);
+    if (by_switch) switch_hold = 1'b1;
+    else test_aborts <= test_aborts + 1;
+
+    // grant withheld: the request stays up
+    repeat (12) begin
+      @(posedge clk);
+      expect_eq(o_trn_req, 1, {name, ": request held without a grant"});
+    end
+
+    gnt_block      = 1'b0;
+    granted_cycles = 0;
+    req_q          = o_trn_req;
+    gnt_q          = i_trn_gnt;
+    waited         = 0;
+    while (!(o_done || o_error) && waited < 200) begin
+      @(posedge clk);
+      if (req_q && !o_trn_req && !gnt_q) fail({name, ": o_trn_req dropped before its grant"});
+      if (o_trn_req && i_trn_gnt) granted_cycles++;
+      req_q = o_trn_req;
+      gnt_q = i_trn_gnt;
+      waited++;
+    end
+    switch_hold = 1'b0;
+    expect_eq(granted_cycles, 1, {name, ": cycles with request and grant both up"});
+    expect_eq(o_done, 0, {name, ": o_done"});
+    expect_eq(o_error, 1, {name, ": o_error"});
+    expect_eq(o_status.err_cause, want_cause, {name, ": err_cause"});
+    expect_eq(o_status.err_entry, 50, {name, ": err_entry"});
+    expect_eq(o_status.aborted, 1, {name, ": aborted"});
+    last_cause   = want_cause;
+    last_entry   = 50;
+    last_pin     = 0;
+    aborted_now  = 1'b1;
+    resume_entry = 50;
+    passed_now   = '0;
+    repeat (RD_TIMEOUT) @(posedge clk);
+    expect_eq(o_trn_req, 0, {name, ": bus still requested"});
+    $display("%-28s %s (%0d cycles)", name, (errors == errors_before) ? "ok" : "FAILED", waited);
+  endtask
+
   // TESTS
   initial begin
     tbl_entry_t entry;
@@ -919,6 +991,14 @@ module tb_seq
     entry.dep_mask = 6'(1 << DEP_GATE);
     put(base + 1, entry);
     run("dependency unmet", RUN_START, base);
+
+    // Empty lane mask in a search step, built or not
+    entry           = search_entry(2'b11, EXIT_BASE);
+    entry.lane_mask = '0;
+    put(base + 1, entry);
+    run("empty lane mask", RUN_START, base);
+    put(base + 1, make(STEP_GATE, 2'b11, 8'h00, 0));
+    run("empty lane mask, unbuilt", RUN_START, base);
     put(base + 1, search_entry(2'b11, EXIT_BASE));
 
     // Search failures: no window on rank 1, bad profile, lost result, stray read
@@ -980,6 +1060,11 @@ module tb_seq
     model.abort_after_cmd = 7;
     run("abort in exit", RUN_START, base);
     run("resume after exit abort", RUN_RESUME, 0);
+
+    // Aborts before the bus is granted
+    abort_before_grant("abort before grant", 1'b0);
+    run("resume after early abort", RUN_RESUME, 0);
+    abort_before_grant("switch before grant", 1'b1);
 
     // Illegal and unsupported entries
     base = 40;
