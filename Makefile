@@ -1,5 +1,7 @@
 BUILD_DIR ?= build
 BUILD_ROOT ?= /tmp/thn_flow
+THN_BUILD ?= default
+export THN_BUILD
 JOBS ?= 2
 TESTS ?=
 BUILDS := rtl/thn.f rtl/thn_min.f
@@ -49,6 +51,9 @@ mutants:
 synth pnr: $(FLOW_HOME)/Makefile
 	mkdir -p $(BUILD_ROOT)
 	$(ORFS) $(if $(filter synth,$@),synth,all)
+	$(if $(filter synth,$@),THN_NETLIST=$(BUILD_ROOT)/results/asap7/thn_$(THN_BUILD)/base/1_2_yosys.v \
+	  THN_SDC=$(CURDIR)/syn/constraint.sdc sta -no_splash -exit syn/sta_synth.tcl \
+	  | tee $(BUILD_ROOT)/sta_synth.txt | grep -A3 -E "^(worst slack|tns)")
 
 $(FLOW_HOME)/Makefile:
 	@echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1
