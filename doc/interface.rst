@@ -106,8 +106,8 @@ Clocks and resets
 
 All resets are synchronous and active low. Each reset input must be held
 low for at least 4 cycles of ``i_clk`` and 4 cycles of ``i_pclk`` (while
-``i_pclk`` runs). The core reset is synchronized by two flops, so the
-block leaves reset 2 cycles after ``i_rst_n`` rises.
+``i_pclk`` runs). The block is in reset from the first cycle in which
+``i_rst_n`` is low, and it leaves reset 2 cycles after ``i_rst_n`` rises.
 
 Core reset alone
    Every code, register and state machine returns to its reset value,
@@ -438,8 +438,8 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
        entry [0]
    * - 0x08C + 16p
      - PROFILE p word 3
-     - RW
-     - reserved, reads 0, writes ignored without error
+     - RW, locked
+     - reserved, reads 0, writes ignored without error while unlocked
    * - 0x100
      - RES_SEL
      - RW
@@ -470,7 +470,7 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
    * - 0x118
      - RES_ERRCNT
      - RO
-     - [15:0] error count of the selected pin
+     - [15:0] error count of the selected pin (the rank bit is ignored)
    * - 0x11C
      - TRAIN_CYCLES
      - RO
@@ -513,7 +513,8 @@ Table window
 
 Results
    RES_SEL selects a pin and rank. The RES registers then read the live
-   values of that pin, its lane and its channel. Margins are the distance
+   values of that pin, its lane and its channel. A rank at or above
+   ``NUM_RANKS`` reads as 0. Margins are the distance
    from the live code to the last measured window edges, saturated to 0
    to 127.
 
@@ -834,6 +835,10 @@ Edges, center and margin
      the smallest right edge of its pins, its code is the floor of their
      mean, and every pin of the lane gets it. An empty lane window fails
      the step (NO_WINDOW, the lane's pin 0).
+   * With per-lane deskew the fine delay pass drives one code per lane. The
+     left scan runs below the largest d_L of the lane's pins and the right
+     scan above the smallest d_R, so the scans find the edges of the lane
+     window. Every pin of the lane gets the lane window's margins.
    * A pin's left margin is code minus left edge, its right margin is
      right edge minus code, each saturated to 0 to 127. Its margin is the
      smaller of the two.
@@ -856,8 +861,8 @@ Example
 
 Timing of trial codes
    A trial code reaches the code ports 3 cycles after the search unit
-   sets it. Trial codes are per pin in both builds, because the fine
-   delay pass scans each pin around its own edges. Trial codes are driven only while the block holds the bus.
+   sets it. With per-lane deskew, the trial code of a lane is that of its
+   pin 0. Trial codes are driven only while the block holds the bus.
    When the step ends, passes, fails or is aborted, the ports show the live
    codes again.
 
@@ -903,7 +908,9 @@ The expected stream of a lane advances on each of the lane's read beats,
 so the compare stays aligned with each lane's own return.
 
 Error counters
-   Each pin counts its failing bursts, saturating at 65535. START and
+   Each pin counts its failing bursts over every compared beat, including
+   the beats of lanes outside the lane mask in an addressed channel,
+   saturating at 65535. The counters do not separate ranks. START and
    RESUME clear the counters, and also forget any training read that never
    returned.
 
@@ -956,7 +963,8 @@ Set-point switch
    a granted bus, the block first aborts the sequence with the cause
    ABORT_FSP: it stops issuing, drains in-flight reads, returns the code
    ports to the live codes, runs the step's exit sub-sequence with the old
-   codes and the old DRAM write Vref, and releases the bus. Only then does
+   codes and the old DRAM write Vref, and releases the bus (its request
+   and then the grant have dropped). Only then does
    it raise ``o_ctrlupd_ack``. When the block's bus request is still
    waiting for its grant, the switch is acknowledged at once, and the
    sequence is aborted with ABORT_FSP without issuing a frame. In the grant
@@ -973,7 +981,7 @@ sub-sequence runs, no PHY update is requested or open, and no controller
 update or switch is in progress. No PHY-update request is raised in the
 cycle a low-power request is accepted. After a core reset, no low-power
 request is acknowledged until ``i_lp_req`` has been seen low. While it is acknowledged the block raises
-no PHY-update request and does not borrow the bus (a START waits). The
+no PHY-update request and does not borrow the bus (a START is ignored). The
 retention save for a request at or above the collapse threshold is not
 built yet, so such a request is acknowledged the same way without a save.
 
@@ -989,8 +997,14 @@ released. An abort during a CMD, MRR or WAIT entry lets the current frame
 finish and runs no exit sub-sequence. An abort while an exit sub-sequence
 runs lets it finish. An abort when nothing runs is ignored.
 
-After an abort, STATUS.aborted is set and RESUME restarts the aborted
-entry from its first rank, keeping the passed-step record. SEQ_ERROR is
+After an abort, STATUS.aborted is set. RESUME restarts the sequence at
+the entry that follows the exit sub-sequence of the last search step that
+passed, or at the start entry when none has passed, keeping the
+passed-step record. The entries that prepare the aborted step (a
+training-mode entry, for example) therefore run again before it. A search
+step error found once the step has started (PROFILE, NO_WINDOW,
+RD_TIMEOUT, STRAY_READ) runs the exit sub-sequence. An error found before
+the step starts (ILLEGAL, DEP_UNMET, UNSUPPORTED) does not. SEQ_ERROR is
 set after every abort and step error, and ERR_INFO holds the cause, the
 entry (the search entry, also when its exit sub-sequence was running) and
 the pin.

@@ -330,7 +330,7 @@ module thn_top
   thn_cmp u_cmp (
       .i_clk           (clk_cmp),
       .i_rst_n         (rst_n),
-      .i_seq_start     (fw_start | fw_resume),
+      .i_seq_start     ((fw_start | fw_resume) & ~seq_status.busy),
       .i_rd_issue_valid(rd_issue_valid),
       .i_rd_issue      (rd_issue),
       .i_rd_data       (i_rd_data),
