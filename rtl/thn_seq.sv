@@ -323,12 +323,11 @@ module thn_seq
           sub_mode_nxt  = sub_take;
         end
         if (start_take) begin
-          pc_nxt     = i_cfg.start_idx;
-          passed_nxt = '0;
-        end else if (resume_take) begin
-          pc_nxt = resume_idx_r;
-        end else if (sub_take) begin
-          pc_nxt = i_sub_idx;
+          pc_nxt         = i_cfg.start_idx;
+          resume_idx_nxt = i_cfg.start_idx;
+          passed_nxt     = '0;
+        end else if (resume_take || sub_take) begin
+          pc_nxt = sub_take ? i_sub_idx : resume_idx_r;
         end
         if (start_take || resume_take) begin
           aborted_nxt   = 1'b0;
@@ -378,6 +377,7 @@ module thn_seq
               end else begin
                 in_exit_nxt            = 1'b0;
                 passed_nxt[DEP_RD_EYE] = 1'b1;
+                resume_idx_nxt         = search_entry_r + 1'b1;
                 pc_nxt                 = search_entry_r + 1'b1;
                 state_nxt              = ST_FETCH;
               end
@@ -648,9 +648,9 @@ module thn_seq
         err_pin_nxt   = fsm_pin;
       end else begin
         err_cause_nxt = i_switch_abort ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW;
+        // An abort keeps the resume point, so the aborted step's setup entries run again.
         if (!sub_mode_r) begin
-          aborted_nxt    = 1'b1;
-          resume_idx_nxt = entry_now;
+          aborted_nxt = 1'b1;
         end
       end
     end

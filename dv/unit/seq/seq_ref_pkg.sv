@@ -96,7 +96,7 @@ package seq_ref_pkg;
     int err_pin;
     logic [DEP_W-1:0] passed;
     bit aborted;
-    int resume_entry;
+    int resume_entry;  // entry after the last passed search step, or the start entry
 
     function new(int num_ranks, int rd_timeout);
       this.num_ranks  = num_ranks;
@@ -109,10 +109,7 @@ package seq_ref_pkg;
       cause     = why;
       err_entry = entry;
       err_pin   = pin;
-      if (by_abort) begin
-        aborted      = 1'b1;
-        resume_entry = entry;
-      end
+      if (by_abort) aborted = 1'b1;
     endfunction
 
     local function bit legal_in_sub(logic [3:0] kind);
@@ -120,7 +117,8 @@ package seq_ref_pkg;
     endfunction
 
     // Walk the table from start. sub selects a requested sub-sequence.
-    function void run(int start, bit sub, logic [DEP_W-1:0] passed_in, bit aborted_in);
+    function void run(int start, bit sub, logic [DEP_W-1:0] passed_in, bit aborted_in,
+                      int resume_in);
       int         pc;
       int         search;
       bit         in_exit;
@@ -137,7 +135,7 @@ package seq_ref_pkg;
       err_pin      = 0;
       passed       = passed_in;
       aborted      = sub ? aborted_in : 1'b0;
-      resume_entry = -1;
+      resume_entry = resume_in;
       pc           = start;
       search       = 0;
       in_exit      = 1'b0;
@@ -153,12 +151,13 @@ package seq_ref_pkg;
           if (!in_exit) break;
           in_exit = 1'b0;
           if (failed || abort_noted) break;
-          passed[DEP_RD_EYE] = 1'b1;
           if (search == TBL_DEPTH - 1) begin
             stop(CAUSE_ILLEGAL, search, 0, 1'b0);
             break;
           end
-          pc = search + 1;
+          passed[DEP_RD_EYE] = 1'b1;
+          resume_entry       = search + 1;
+          pc                 = search + 1;
           continue;
         end
 

@@ -391,6 +391,7 @@ module tb_seq
   // FRAME MONITOR
   longint last_frame_at;
   int     last_frame_wait;
+  int     first_cmd_entry;  // STATUS.entry at the first command frame of a run
   bit     tbl_poke;
 
   function automatic logic [NUM_CHANNELS-1:0] chans_of(lane_mask_t lanes);
@@ -459,6 +460,7 @@ module tb_seq
       return;
     end
     cmd = exp_cmds.pop_front();
+    if (first_cmd_entry < 0) first_cmd_entry = o_status.entry;
     if (drain_check) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (pending[lane] != 0) fail("exit frame before the reads drained");
@@ -567,6 +569,7 @@ module tb_seq
         fail("search pulse without o_search_active");
       end
       if (o_trn_req && i_lp_active && !trn_req_q) fail("bus requested in low power");
+      if (o_trn_req && !o_status.busy) fail("bus requested while idle");
       if (o_wr_burst != '0 || o_raw_req != '0 || o_vref_set_done) fail("unbuilt outputs driven");
     end
   end
@@ -711,12 +714,14 @@ module tb_seq
     if (kind == RUN_RESUME) index = resume_entry;
     run_id++;
     randomize_operands();
-    model.run(index, sub, (kind == RUN_START) ? '0 : passed_now, aborted_now);
+    model.run(index, sub, (kind == RUN_START) ? '0 : passed_now, aborted_now,
+              (kind == RUN_START) ? index : resume_entry);
     exp_cmds  = model.cmds;
     exp_steps = model.steps;
     exp_plans = model.used_plans;
     exp_mrr.delete();
-    drain_check = 1'b0;
+    drain_check     = 1'b0;
+    first_cmd_entry = -1;
 
     if (poke_table) begin
       fork
@@ -780,7 +785,7 @@ module tb_seq
         last_entry = 0;
         last_pin   = 0;
       end
-      if (model.aborted && !sub) resume_entry = model.resume_entry;
+      if (!sub) resume_entry = model.resume_entry;
       aborted_now = model.aborted;
       passed_now  = model.passed;
       expect_eq(o_status.err_cause, last_cause, {name, ": err_cause"});
@@ -1027,7 +1032,7 @@ module tb_seq
     model.eye_plans.push_back(eye);
     run("stray read", RUN_START, base);
 
-    // Firmware abort in a search step, then resume from that entry
+    // Firmware abort in a search step, then resume
     model.eye_plans.push_back(plan_pass(1));
     eye             = plan_pass(3);
     eye.abort_point = 1;
@@ -1043,6 +1048,40 @@ module tb_seq
     model.abort_switch = 1'b1;
     run("switch abort in search", RUN_START, base);
     run("resume after switch", RUN_RESUME, 0);
+
+    // Resume point: each search step has its own training-mode entry in front
+    base = 60;
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 1));
+    put(base + 1, search_entry(2'b11, EXIT_BASE));
+    put(base + 2, make(STEP_CMD, 2'b11, random_lanes(), 1));
+    entry          = search_entry(2'b11, EXIT_BASE);
+    entry.dep_mask = 6'(1 << DEP_RD_EYE);
+    put(base + 3, entry);
+    put(base + 4, make(STEP_END, 2'b00, 8'h00, 0));
+
+    // Abort in the second step, twice, then finish
+    for (int rank = 0; rank < NUM_RANKS; rank++) model.eye_plans.push_back(plan_pass(2));
+    eye             = plan_pass(3);
+    eye.abort_point = 1;
+    model.eye_plans.push_back(eye);
+    run("abort in second step", RUN_START, base);
+    expect_eq(resume_entry, base + 2, "resume point after the first step");
+    eye             = plan_pass(2);
+    eye.abort_point = 0;
+    model.eye_plans.push_back(eye);
+    run("resume at second prep", RUN_RESUME, 0);
+    expect_eq(first_cmd_entry, base + 2, "first frame after resume");
+    run("resume again", RUN_RESUME, 0);
+    expect_eq(first_cmd_entry, base + 2, "first frame after second resume");
+
+    // Abort in the first step
+    eye             = plan_pass(3);
+    eye.abort_point = 1;
+    model.eye_plans.push_back(eye);
+    run("abort in first step", RUN_START, base);
+    expect_eq(resume_entry, base, "resume point before any pass");
+    run("resume at start entry", RUN_RESUME, 0);
+    expect_eq(first_cmd_entry, base, "first frame after resume from start");
 
     // Aborts in command entries and inside the exit sub-sequence
     put_exit(2);
