@@ -838,7 +838,10 @@ Edges, center and margin
    * With per-lane deskew the fine delay pass drives one code per lane. The
      left scan runs below the largest d_L of the lane's pins and the right
      scan above the smallest d_R, so the scans find the edges of the lane
-     window. Every pin of the lane gets the lane window's margins.
+     window. A lane without a left or right scan holds its largest d_L
+     during it. A lane whose largest d_L is above its smallest d_R has no
+     window (NO_WINDOW, the lane's pin 0). Every pin of the lane gets the
+     lane window's margins.
    * A pin's left margin is code minus left edge, its right margin is
      right edge minus code, each saturated to 0 to 127. Its margin is the
      smaller of the two.

@@ -16,6 +16,7 @@ rtl/thn_eye_pin.sv
 rtl/thn_eye_tree.sv
 rtl/thn_eye_center.sv
 rtl/thn_eye_first.sv
+rtl/thn_eye_lane.sv
 rtl/thn_eye.sv
 rtl/thn_apply_ctrl.sv
 rtl/thn_apply_ovr.sv

@@ -43,7 +43,7 @@ module thn_eye
   // Cycles from stable inputs to a valid output of the score tree, the
   // margin pipeline and the lowest-pin finder.
   localparam int TREE_LATENCY = $clog2(PINS_PER_LANE);
-  localparam int CENTER_LATENCY = PER_BIT_DESKEW ? 3 : TREE_LATENCY + 3;
+  localparam int CENTER_LATENCY = 3;
   localparam int FIRST_LATENCY = 2;
 
   typedef logic [POS_W-1:0] pos_t;
@@ -133,6 +133,10 @@ module thn_eye
   code_t      [         NUM_PINS-1:0] pin_code;
   code_t      [         NUM_PINS-1:0] pin_left;
   code_t      [         NUM_PINS-1:0] pin_right;
+  code_t      [         NUM_PINS-1:0] best_left;
+  code_t      [         NUM_PINS-1:0] best_right;
+  pin_mask_t                          best_first;
+  pin_mask_t                          best_last;
 
   code_t                              code_r;
   code_t                              prev_code_r;
@@ -160,6 +164,10 @@ module thn_eye
         .i_best_load     (best_load[pin/PINS_PER_LANE]),
         .o_has_window    (has_window[pin]),
         .o_two_region    (two_region[pin]),
+        .o_best_left     (best_left[pin]),
+        .o_best_right    (best_right[pin]),
+        .o_best_first    (best_first[pin]),
+        .o_best_last     (best_last[pin]),
         .i_code_load     (code_load),
         .i_code          (code_r),
         .i_setup         (setup),
@@ -189,24 +197,95 @@ module thn_eye
   end
 
   // CENTERS AND MARGINS
+  // Without per-bit deskew every lane scans at one trial code and has one
+  // window, which all its pins share.
+  localparam int WINDOWS = PER_BIT_DESKEW ? NUM_PINS : NUM_LANES;
+
+  code_t     [NUM_PINS-1:0] trial_code;
+  code_t     [ WINDOWS-1:0] window_low;
+  code_t     [ WINDOWS-1:0] window_high;
+  logic      [ WINDOWS-1:0] window_empty;
+  logic      [ WINDOWS-1:0] window_mask;
+  code_t     [ WINDOWS-1:0] window_center;
+  margin_t   [ WINDOWS-1:0] window_margin_left;
+  margin_t   [ WINDOWS-1:0] window_margin_right;
+  logic      [ WINDOWS-1:0] window_fail;
   code_t     [NUM_PINS-1:0] center;
   margin_t   [NUM_PINS-1:0] win_left;
   margin_t   [NUM_PINS-1:0] win_right;
   pin_mask_t                margin_fail;
 
+  if (PER_BIT_DESKEW) begin : g_pin_window
+    assign trial_code   = pin_code;
+    assign window_low   = pin_left;
+    assign window_high  = pin_right;
+    assign window_empty = '0;
+    assign window_mask  = pin_mask;
+
+    // The coarse runs of the best row only feed the lane scans.
+    logic unused_best;
+    assign unused_best = ^{best_left, best_right, best_first, best_last};
+  end else begin : g_lane_window
+    code_t [NUM_LANES-1:0] lane_code;
+
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+      thn_eye_lane u_lane (
+          .i_clk         (i_clk),
+          .i_rst_n       (i_rst_n),
+          .i_best_left   (best_left[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_best_right  (best_right[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_best_first  (best_first[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_best_last   (best_last[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_code_load   (code_load),
+          .i_code        (code_r),
+          .i_setup       (setup),
+          .i_setup_right (setup_right),
+          .i_setup_offset(setup_offset),
+          .i_left_result (left_result),
+          .i_right_result(right_result),
+          .i_pass        (i_point.pass[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .o_code        (lane_code[lane]),
+          .o_left        (window_low[lane]),
+          .o_right       (window_high[lane]),
+          .o_empty       (window_empty[lane])
+      );
+    end
+
+    for (genvar pin = 0; pin < NUM_PINS; pin++) begin : g_trial
+      assign trial_code[pin] = lane_code[pin/PINS_PER_LANE];
+    end
+
+    assign window_mask = lane_mask_r;
+
+    // The pins' own fine scans are left unused, because the lane scans
+    // replace them in this build.
+    logic unused_pin_scan;
+    assign unused_pin_scan = ^{pin_code, pin_left, pin_right};
+  end
+
   thn_eye_center #(
-      .PER_BIT_DESKEW(PER_BIT_DESKEW)
+      .COUNT(WINDOWS)
   ) u_center (
       .i_clk       (i_clk),
-      .i_left      (pin_left),
-      .i_right     (pin_right),
-      .i_pin_mask  (pin_mask),
+      .i_left      (window_low),
+      .i_right     (window_high),
+      .i_empty     (window_empty),
+      .i_mask      (window_mask),
       .i_min_margin(profile_r.min_margin),
-      .o_center    (center),
-      .o_win_left  (win_left),
-      .o_win_right (win_right),
-      .o_fail      (margin_fail)
+      .o_center    (window_center),
+      .o_win_left  (window_margin_left),
+      .o_win_right (window_margin_right),
+      .o_fail      (window_fail)
   );
+
+  for (genvar pin = 0; pin < NUM_PINS; pin++) begin : g_window_pin
+    localparam int WINDOW = PER_BIT_DESKEW ? pin : pin / PINS_PER_LANE;
+
+    assign center[pin]      = window_center[WINDOW];
+    assign win_left[pin]    = window_margin_left[WINDOW];
+    assign win_right[pin]   = window_margin_right[WINDOW];
+    assign margin_fail[pin] = window_fail[WINDOW];
+  end
 
   // LOWEST FAILING PIN
   pin_mask_t fail_flags;
@@ -660,7 +739,7 @@ module thn_eye
     o_override.target    = TGT_RD;
     o_override.rank      = rank_r;
     o_override.lane_mask = lane_mask_r;
-    o_override.code      = pin_code;
+    o_override.code      = trial_code;
     o_override.vref      = trial_vref_r;
   end
 

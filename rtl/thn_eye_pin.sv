@@ -25,9 +25,13 @@ module thn_eye_pin
     output logic  [LEN_W-1:0] o_width,
 
     // BEST ROW
-    input  logic i_best_load,
-    output logic o_has_window,
-    output logic o_two_region,
+    input  logic  i_best_load,
+    output logic  o_has_window,
+    output logic  o_two_region,
+    output code_t o_best_left,
+    output code_t o_best_right,
+    output logic  o_best_first,
+    output logic  o_best_last,
 
     // TRIAL CODE AND FINE EDGES
     input  logic  i_code_load,
@@ -214,6 +218,10 @@ module thn_eye_pin
 
   assign o_has_window = best_has_r;
   assign o_two_region = best_multi_r;
+  assign o_best_left  = best_left_r;
+  assign o_best_right = best_right_r;
+  assign o_best_first = best_first_r;
+  assign o_best_last  = best_last_r;
 
   // FINE EDGE SCAN
   // A pin without a scan on one side holds the low end of its coarse run,

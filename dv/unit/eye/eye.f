@@ -3,6 +3,7 @@ rtl/thn_eye_tree.sv
 rtl/thn_eye_first.sv
 rtl/thn_eye_pin.sv
 rtl/thn_eye_center.sv
+rtl/thn_eye_lane.sv
 rtl/thn_eye.sv
 dv/unit/eye/eye_if.sv
 dv/unit/eye/eye_tb_pkg.sv

@@ -406,9 +406,13 @@ package eye_tb_pkg;
       int code[NUM_PINS];
       int fail_left[NUM_PINS];
       int fail_right[NUM_PINS];
+      int low_index[NUM_PINS];
+      int high_index[NUM_PINS];
       int left[NUM_PINS];
       int right[NUM_PINS];
       int center[NUM_PINS];
+      int lane_left[NUM_LANES];
+      int lane_right[NUM_LANES];
       bit fail[NUM_PINS];
       int step;
 
@@ -462,6 +466,30 @@ package eye_tb_pkg;
         end
       end
 
+      // Coarse run ends the fine scans start from. Without deskew a lane
+      // scans at one code, below the highest run start and above the lowest
+      // run end of its pins.
+      foreach (low_index[pin]) begin
+        low_index[pin]  = best_first[pin];
+        high_index[pin] = best_last[pin];
+      end
+      if (!per_bit) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          int highest_first;
+          int lowest_last;
+          highest_first = 0;
+          lowest_last   = count - 1;
+          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+            if (best_first[pin] > highest_first) highest_first = best_first[pin];
+            if (best_last[pin] < lowest_last) lowest_last = best_last[pin];
+          end
+          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+            low_index[pin]  = highest_first;
+            high_index[pin] = lowest_last;
+          end
+        end
+      end
+
       // Fine delay pass
       foreach (fail_left[pin]) begin
         fail_left[pin]  = 0;
@@ -469,18 +497,18 @@ package eye_tb_pkg;
       end
       for (int k = 1; k < step; k++) begin
         foreach (code[pin]) begin
-          code[pin] = (best_first[pin] > 0) ? delay[best_first[pin]] - step + k : delay[best_first[pin]];
+          code[pin] = (low_index[pin] > 0) ? delay[low_index[pin]] - step + k : delay[low_index[pin]];
         end
         take($sformatf("left scan %0d", k), code, best_vref);
-        foreach (code[pin]) if (best_first[pin] > 0 && !taken[pin]) fail_left[pin] = k;
+        foreach (code[pin]) if (low_index[pin] > 0 && !taken[pin]) fail_left[pin] = k;
       end
       for (int k = 1; k < step; k++) begin
         foreach (code[pin]) begin
-          code[pin] = (best_last[pin] < count - 1) ? delay[best_last[pin]] + k : delay[best_first[pin]];
+          code[pin] = (high_index[pin] < count - 1) ? delay[high_index[pin]] + k : delay[low_index[pin]];
         end
         take($sformatf("right scan %0d", k), code, best_vref);
         foreach (code[pin]) begin
-          if (best_last[pin] < count - 1 && !taken[pin] && fail_right[pin] == step)
+          if (high_index[pin] < count - 1 && !taken[pin] && fail_right[pin] == step)
             fail_right[pin] = k;
         end
       end
@@ -489,26 +517,35 @@ package eye_tb_pkg;
 
       // Edges, centers and margins
       foreach (left[pin]) begin
-        left[pin] = (best_first[pin] == 0) ? delay[0] : delay[best_first[pin]] - step + 1 + fail_left[pin];
-        right[pin] = (best_last[pin] == count - 1) ? delay[count-1] :
-            delay[best_last[pin]] + fail_right[pin] - 1;
+        left[pin] = (low_index[pin] == 0) ? delay[0] : delay[low_index[pin]] - step + 1 + fail_left[pin];
+        right[pin] = (high_index[pin] == count - 1) ? delay[count-1] :
+            delay[high_index[pin]] + fail_right[pin] - 1;
       end
       foreach (fail[pin]) fail[pin] = 0;
       if (per_bit) begin
         foreach (center[pin]) center[pin] = (left[pin] + right[pin]) / 2;
       end else begin
+        // Every pin of a lane takes the lane window, for its code and for
+        // both margins.
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          int lane_left;
-          int lane_right;
-          lane_left  = 0;
-          lane_right = CODE_TOP;
-          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
-            if (left[pin] > lane_left) lane_left = left[pin];
-            if (right[pin] < lane_right) lane_right = right[pin];
+          int base;
+          base             = lane * PINS_PER_LANE;
+          lane_left[lane]  = 0;
+          lane_right[lane] = CODE_TOP;
+          for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
+            if (left[pin] > lane_left[lane]) lane_left[lane] = left[pin];
+            if (right[pin] < lane_right[lane]) lane_right[lane] = right[pin];
           end
-          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
-            center[pin] = (lane_left + lane_right) / 2;
-            if (lane_left > lane_right && pin_on(pin)) fail[pin] = 1;
+          for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
+            center[pin] = (lane_left[lane] + lane_right[lane]) / 2;
+            left[pin]   = lane_left[lane];
+            right[pin]  = lane_right[lane];
+            if (pin_on(
+                    pin
+                ) && (lane_left[lane] > lane_right[lane] ||
+                      low_index[base] > high_index[base])) begin
+              fail[pin] = 1;
+            end
           end
         end
       end
@@ -610,6 +647,26 @@ package eye_tb_pkg;
       return value;
     endfunction
 
+    // Without deskew the PHY takes the trial code of a lane from its pin 0,
+    // so every pin of a measured lane must carry that code.
+    function void check_lane_codes(override_t value);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!value.lane_mask[lane]) continue;
+        for (int pin = 1; pin < PINS_PER_LANE; pin++) begin
+          if (value.code[lane*PINS_PER_LANE+pin] != value.code[lane*PINS_PER_LANE]) begin
+            fail($sformatf(
+                 "lane %0d pin %0d trial code %0d, pin 0 has %0d",
+                 lane,
+                 pin,
+                 value.code[lane*PINS_PER_LANE+pin],
+                 value.code[lane*PINS_PER_LANE]
+                 ));
+            return;
+          end
+        end
+      end
+    endfunction
+
     // Runs once per cycle at the falling edge: checks outputs, then drives inputs.
     task automatic tick();
       @(negedge vif.clk);
@@ -631,7 +688,8 @@ package eye_tb_pkg;
         if (vif.point_tag != tag_t'(last_tag + 1)) begin
           fail($sformatf("point tag %0d after %0d", vif.point_tag, last_tag));
         end
-        last_tag    = int'(vif.point_tag);
+        last_tag = int'(vif.point_tag);
+        if (!per_bit) check_lane_codes(vif.trial_override);
         snapshot    = vif.trial_override;
         pending     = capture(vif.trial_override);
         pending_tag = vif.point_tag;
@@ -1006,7 +1064,19 @@ package eye_tb_pkg;
       env.model.pins[2*PINS_PER_LANE+3].high = 185;
       env.model.pins[5*PINS_PER_LANE+1].high = 165;
       check_step("narrow_window", prof, 'hFF, stated_fail(
-                 int'(CAUSE_NO_WINDOW), 2 * PINS_PER_LANE + 3));
+                 int'(CAUSE_NO_WINDOW), 2 * PINS_PER_LANE + (per_bit ? 3 : 0)));
+    endtask
+
+    // Pins of a lane skewed against each other. Without deskew the lane
+    // window is 124..200 (pin 8 sets the left edge and pin 0 the right), so
+    // every pin gets code 162 and margins of 38.
+    task automatic skewed_lane();
+      eye_profile prof;
+      prof = new(0, 8, 32, 50, 0, 1, 4);
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        env.model.pins[pin] = new(100 + 3 * (pin % PINS_PER_LANE), 200 + 2 * (pin % PINS_PER_LANE));
+      end
+      check_step("skewed_lane", prof, 'hFF, per_bit ? null : stated(162, 38, 38, 0, 50));
     endtask
 
     // Skewed pins of one lane without a common window: a failure without
@@ -1272,6 +1342,7 @@ package eye_tb_pkg;
           "no_window": no_window();
           "narrow_window": narrow_window();
           "disjoint_pins": disjoint_pins();
+          "skewed_lane": skewed_lane();
           "fine_vref_at_limits": fine_vref_at_limits();
           "short_profiles": short_profiles();
           "profile_errors": profile_errors();
@@ -1289,6 +1360,7 @@ package eye_tb_pkg;
       no_window();
       narrow_window();
       disjoint_pins();
+      skewed_lane();
       fine_vref_at_limits();
       short_profiles();
       profile_errors();
