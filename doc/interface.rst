@@ -111,7 +111,8 @@ low for at least 4 cycles of ``i_clk`` and 4 cycles of ``i_pclk`` (while
 
 Core reset alone
    Every code, register and state machine returns to its reset value,
-   including the table-window staging register. An APB access that starts
+   including the table-window staging register. The sequence table keeps
+   its contents, because it is an SRAM on the retention supply. An APB access that starts
    while the APB side sees the core in reset completes with PSLVERR, reads
    0 and has no effect. An access in flight when the core reset starts
    completes normally if the core had already carried it out, and
@@ -470,7 +471,8 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
    * - 0x118
      - RES_ERRCNT
      - RO
-     - [15:0] error count of the selected pin (the rank bit is ignored)
+     - [15:0] error count of the selected pin. The rank bit is ignored,
+       also for a rank at or above ``NUM_RANKS``.
    * - 0x11C
      - TRAIN_CYCLES
      - RO
@@ -514,7 +516,7 @@ Table window
 Results
    RES_SEL selects a pin and rank. The RES registers then read the live
    values of that pin, its lane and its channel. A rank at or above
-   ``NUM_RANKS`` reads as 0. Margins are the distance
+   ``NUM_RANKS`` reads as 0, except in RES_ERRCNT. Margins are the distance
    from the live code to the last measured window edges, saturated to 0
    to 127.
 
@@ -817,7 +819,8 @@ Search order
       measured at its best Vref so far and its result ignored. A fine row
       replaces a lane's best row only when its score is strictly higher.
    #. A lane whose best score is 0 fails the step (NO_WINDOW, with the
-      lane's lowest pin that never passed).
+      lane's lowest pin that has no passing point in the lane's best row,
+      which is the first row when every row scored 0).
    #. Fine delay pass, every lane at its best Vref, over the best row's
       widest run [L, R] of each pin. A left scan, when L > 0, measures
       codes d_L - step + k for k from 1 to step-1. Then a right scan, when
@@ -1001,8 +1004,8 @@ finish and runs no exit sub-sequence. An abort while an exit sub-sequence
 runs lets it finish. An abort when nothing runs is ignored.
 
 After an abort, STATUS.aborted is set. RESUME restarts the sequence at
-the entry that follows the exit sub-sequence of the last search step that
-passed, or at the start entry when none has passed, keeping the
+the entry after the last search entry that passed (its exit sub-sequence
+included), or at the start entry when none has passed, keeping the
 passed-step record. The entries that prepare the aborted step (a
 training-mode entry, for example) therefore run again before it. A search
 step error found once the step has started (PROFILE, NO_WINDOW,

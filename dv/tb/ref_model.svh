@@ -1,0 +1,485 @@
+// TRANSACTION-LEVEL REFERENCE MODEL
+
+// SEARCH PROFILE
+typedef struct {
+  int delay_start;
+  int delay_step;
+  int delay_count;
+  int vref_start;
+  int vref_step;
+  int vref_count;
+  int min_margin;
+  int settle;
+  int vref_set_entry;
+} profile_cfg_t;
+
+function automatic profile_cfg_t default_profile();
+  profile_cfg_t profile;
+  profile.delay_start = 0;
+  profile.delay_step = 8;
+  profile.delay_count = 16;
+  profile.vref_start = 32;
+  profile.vref_step = 4;
+  profile.vref_count = 16;
+  profile.min_margin = 8;
+  profile.settle = 8;
+  profile.vref_set_entry = 0;
+  return profile;
+endfunction
+
+function automatic logic [31:0] profile_word(profile_cfg_t profile, int word);
+  logic [31:0] value = '0;
+  case (word)
+    0: begin
+      value[9:0]   = 10'(profile.delay_start);
+      value[21:16] = 6'(profile.delay_step);
+      value[29:24] = 6'(profile.delay_count);
+    end
+    1: begin
+      value[6:0]   = 7'(profile.vref_start);
+      value[11:8]  = 4'(profile.vref_step);
+      value[21:16] = 6'(profile.vref_count);
+    end
+    2: begin
+      value[6:0]   = 7'(profile.min_margin);
+      value[15:8]  = 8'(profile.settle);
+      value[22:16] = 7'(profile.vref_set_entry);
+    end
+    default: value = '0;
+  endcase
+  return value;
+endfunction
+
+// RESULT OF ONE READ-EYE ENTRY
+typedef struct {
+  bit passed;                             // every rank committed
+  int cause;                              // CAUSE_NONE when passed
+  int error_pin;
+  int failed_rank;                        // rank that failed, or -1
+  bit ran_rank[MAX_RANKS];
+  bit committed[MAX_RANKS];
+  int code[MAX_RANKS][NUM_PINS];
+  int left[MAX_RANKS][NUM_PINS];          // window edges, codes
+  int right[MAX_RANKS][NUM_PINS];
+  int left_margin[MAX_RANKS][NUM_PINS];
+  int right_margin[MAX_RANKS][NUM_PINS];
+  bit two_region[MAX_RANKS][NUM_PINS];
+  int vref[MAX_RANKS][NUM_LANES];
+  int score[MAX_RANKS][NUM_LANES];        // best narrowest-pin run, coarse points
+  int error_count[NUM_PINS];
+  int points;
+} eye_result_t;
+
+// One measured row
+typedef struct {
+  bit pass[NUM_PINS][MAX_COARSE_POINTS];
+  int run_left[NUM_PINS];  // widest run, positions
+  int run_right[NUM_PINS];
+  int run_count[NUM_PINS];
+  int score[NUM_LANES];
+} eye_row_t;
+
+class ref_model;
+  build_t build;
+  phy_model phy;
+
+  // committed state that the reference keeps in step with the block
+  int live_code[MAX_RANKS][NUM_PINS];
+  int live_vref[MAX_RANKS][NUM_LANES];
+  bit visited[MAX_RANKS][NUM_PINS][int];  // intermittent hole, Vref already seen
+
+  // current search
+  int rank;
+  int bursts;
+  bit lane_on[NUM_LANES];
+  profile_cfg_t profile;
+  eye_result_t result;
+
+  function new(build_t build, phy_model phy);
+    this.build = build;
+    this.phy   = phy;
+    core_reset();
+  endfunction
+
+  function void core_reset();
+    foreach (live_code[r, p]) live_code[r][p] = 0;
+    foreach (live_vref[r, l]) live_vref[r][l] = 64;
+  endfunction
+
+  function void clear_visits();
+    foreach (visited[r, p]) visited[r][p].delete();
+  endfunction
+
+  // PROFILE CHECK
+  static function bit profile_legal(profile_cfg_t profile);
+    if (profile.delay_step < 1 || profile.delay_step > 63) return 1'b0;
+    if (profile.delay_count < 1 || profile.delay_count > 32) return 1'b0;
+    if (profile.vref_step > 15 || profile.vref_count < 1 || profile.vref_count > 63) return 1'b0;
+    if (profile.vref_step == 0 && profile.vref_count != 1) return 1'b0;
+    if (profile.delay_start + (profile.delay_count - 1) * profile.delay_step > 1023) return 1'b0;
+    if (profile.vref_start + (profile.vref_count - 1) * profile.vref_step > 127) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // MEASUREMENT
+  // One point with per-pin codes and per-lane Vrefs, jitter free. Lanes
+  // outside the mask in an addressed channel are compared at their live
+  // codes and count errors too.
+  function void point(int code[NUM_PINS], int vref[NUM_LANES], output bit pass[NUM_PINS]);
+    result.points++;
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      int lane = pin / PINS_PER_LANE;
+      pass[pin] = 1'b0;
+      if (!lane_on[lane]) begin
+        if (lane_on[lane^1] && !phy.nominal_pass(
+                rank, pin, live_code[rank][pin], live_vref[rank][lane]
+            ))
+          result.error_count[pin] += bursts;
+        continue;
+      end
+      pass[pin] = phy.nominal_pass(rank, pin, code[pin], vref[lane]);
+      if (pass[pin] && phy.hole_mode[rank][pin] == HOLE_INTERMITTENT
+          && code[pin] >= phy.hole_low[rank][pin] && code[pin] <= phy.hole_high[rank][pin]
+          && !visited[rank][pin].exists(
+              vref[lane]
+          )) begin
+        visited[rank][pin][vref[lane]] = 1'b1;
+        pass[pin] = 1'b0;
+      end
+      if (!pass[pin]) result.error_count[pin] += bursts;
+    end
+  endfunction
+
+  function int delay_at(int position);
+    return profile.delay_start + position * profile.delay_step;
+  endfunction
+
+  function void measure_row(int vref[NUM_LANES], output eye_row_t row);
+    int code[NUM_PINS];
+    bit pass[NUM_PINS];
+    bit lone[NUM_PINS][MAX_COARSE_POINTS];
+    bit any_lone[MAX_COARSE_POINTS];
+    int last = profile.delay_count - 1;
+
+    for (int position = 0; position <= last; position++) begin
+      foreach (code[pin]) code[pin] = delay_at(position);
+      point(code, vref, pass);
+      foreach (pass[pin]) row.pass[pin][position] = pass[pin];
+    end
+
+    // lone failing points, measured again in ascending order
+    foreach (any_lone[position]) any_lone[position] = 1'b0;
+    for (int position = 1; position < last; position++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        lone[pin][position] = lane_on[pin/PINS_PER_LANE] && row.pass[pin][position-1]
+                              && !row.pass[pin][position] && row.pass[pin][position+1];
+        if (lone[pin][position]) any_lone[position] = 1'b1;
+      end
+    end
+    for (int position = 1; position < last; position++) begin
+      if (!any_lone[position]) continue;
+      foreach (code[pin]) code[pin] = delay_at(position);
+      point(code, vref, pass);
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (lone[pin][position]) row.pass[pin][position] = pass[pin];
+      end
+    end
+
+    // widest run per pin, lowest on a tie
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      int start = -1;
+      row.run_left[pin]  = -1;
+      row.run_right[pin] = -2;
+      row.run_count[pin] = 0;
+      for (int position = 0; position <= last + 1; position++) begin
+        bit pass_here = (position <= last) && row.pass[pin][position];
+        if (pass_here && start < 0) begin
+          start = position;
+          row.run_count[pin]++;
+        end
+        if (!pass_here && start >= 0) begin
+          if (position - start > row.run_right[pin] - row.run_left[pin] + 1) begin
+            row.run_left[pin]  = start;
+            row.run_right[pin] = position - 1;
+          end
+          start = -1;
+        end
+      end
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      row.score[lane] = MAX_COARSE_POINTS + 1;
+      for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+        int index = lane * PINS_PER_LANE + pin;
+        row.score[lane] = min_int(row.score[lane], row.run_right[index] - row.run_left[index] + 1);
+      end
+    end
+  endfunction
+
+  // READ-EYE STEP
+  // Runs the search of the specification on the jitter-free eye.
+  function eye_result_t read_eye(int rank_mask, int lane_mask, profile_cfg_t profile, int bursts);
+    this.profile = profile;
+    this.bursts  = (bursts == 0) ? 1 : bursts;
+    foreach (lane_on[lane]) lane_on[lane] = lane_mask[lane];
+    result.passed = 1'b0;
+    result.cause = CAUSE_NONE;
+    result.error_pin = 0;
+    result.failed_rank = -1;
+    result.points = 0;
+    foreach (result.error_count[pin]) result.error_count[pin] = 0;
+    foreach (result.code[r, p]) begin
+      result.code[r][p] = live_code[r][p];
+      result.left[r][p] = 0;
+      result.right[r][p] = 0;
+      result.left_margin[r][p] = 0;
+      result.right_margin[r][p] = 0;
+      result.two_region[r][p] = 1'b0;
+    end
+    foreach (result.vref[r, l]) begin
+      result.vref[r][l]  = live_vref[r][l];
+      result.score[r][l] = 0;
+    end
+    foreach (result.ran_rank[r]) begin
+      result.ran_rank[r]  = 1'b0;
+      result.committed[r] = 1'b0;
+    end
+
+    for (int r = 0; r < build.num_ranks; r++) begin
+      if (!rank_mask[r]) continue;
+      result.ran_rank[r] = 1'b1;
+      if (!profile_legal(profile)) begin
+        result.cause = CAUSE_PROFILE;
+        result.failed_rank = r;
+        return result;
+      end
+      if (!search_rank(r)) begin
+        result.failed_rank = r;
+        return result;
+      end
+      result.committed[r] = 1'b1;
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (lane_on[pin/PINS_PER_LANE]) live_code[r][pin] = result.code[r][pin];
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_on[lane]) live_vref[r][lane] = result.vref[r][lane];
+      end
+    end
+    result.passed = 1'b1;
+    return result;
+  endfunction
+
+  function bit search_rank(int r);
+    eye_row_t row;
+    eye_row_t best_row[NUM_LANES];
+    int best_score[NUM_LANES];
+    int best_vref[NUM_LANES];
+    int coarse_vref[NUM_LANES];
+    int vref[NUM_LANES];
+    bit ignore[NUM_LANES];
+    int last = profile.delay_count - 1;
+    int step = profile.delay_step;
+    int left_fail[NUM_PINS];
+    int right_fail[NUM_PINS];
+    int scan_left[NUM_PINS];  // run positions the fine scans start from
+    int scan_right[NUM_PINS];
+    int code[NUM_PINS];
+    bit pass[NUM_PINS];
+    bit any_scan;
+
+    rank = r;
+    foreach (best_score[lane]) best_score[lane] = -1;
+
+    // coarse pass
+    for (int row_index = 0; row_index < profile.vref_count; row_index++) begin
+      foreach (vref[lane]) vref[lane] = profile.vref_start + row_index * profile.vref_step;
+      measure_row(vref, row);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_on[lane] && row.score[lane] > best_score[lane]) begin
+          best_score[lane] = row.score[lane];
+          best_vref[lane]  = vref[lane];
+          best_row[lane]   = row;
+        end
+      end
+    end
+
+    // fine Vref pass, around the coarse choice even after a fine row won
+    foreach (coarse_vref[lane]) coarse_vref[lane] = best_vref[lane];
+    if (profile.vref_step > 1) begin
+      for (int k = -(profile.vref_step - 1); k < profile.vref_step; k++) begin
+        if (k == 0) continue;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          vref[lane]   = coarse_vref[lane] + k;
+          ignore[lane] = (vref[lane] < 0 || vref[lane] > 127);
+          if (ignore[lane]) vref[lane] = best_vref[lane];
+        end
+        measure_row(vref, row);
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (lane_on[lane] && !ignore[lane] && row.score[lane] > best_score[lane]) begin
+            best_score[lane] = row.score[lane];
+            best_vref[lane]  = vref[lane];
+            best_row[lane]   = row;
+          end
+        end
+      end
+    end
+
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!lane_on[lane]) continue;
+      result.vref[r][lane]  = best_vref[lane];
+      result.score[r][lane] = best_score[lane];
+      if (best_score[lane] <= 0) begin
+        result.cause = CAUSE_NO_WINDOW;
+        for (int pin = PINS_PER_LANE - 1; pin >= 0; pin--) begin
+          int index = lane * PINS_PER_LANE + pin;
+          if (best_row[lane].run_count[index] == 0) result.error_pin = index;
+        end
+        return 1'b0;
+      end
+    end
+
+    // fine delay pass
+    // With per-lane deskew the lane scans as one, below the largest d_L and
+    // above the smallest d_R of its pins.
+    foreach (vref[lane]) vref[lane] = lane_on[lane] ? best_vref[lane] : 0;
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      int lane = pin / PINS_PER_LANE;
+      scan_left[pin]  = best_row[lane].run_left[pin];
+      scan_right[pin] = best_row[lane].run_right[pin];
+      left_fail[pin]  = 0;
+      right_fail[pin] = step;
+    end
+    if (!build.per_bit_deskew) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int lane_scan_left = 0;
+        int lane_scan_right = last;
+        for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+          lane_scan_left  = max_int(lane_scan_left, scan_left[pin]);
+          lane_scan_right = min_int(lane_scan_right, scan_right[pin]);
+        end
+        for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+          scan_left[pin]  = lane_scan_left;
+          scan_right[pin] = lane_scan_right;
+        end
+      end
+    end
+    if (step > 1) begin
+      any_scan = 1'b0;
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (lane_on[pin/PINS_PER_LANE] && scan_left[pin] > 0) any_scan = 1'b1;
+      end
+      if (any_scan) begin
+        for (int k = 1; k < step; k++) begin
+          for (int pin = 0; pin < NUM_PINS; pin++) begin
+            code[pin] = (scan_left[pin] > 0) ? delay_at(scan_left[pin]) - step + k :
+                delay_at(max_int(scan_left[pin], 0));
+          end
+          point(code, vref, pass);
+          for (int pin = 0; pin < NUM_PINS; pin++) begin
+            if (scan_left[pin] > 0 && !pass[pin]) left_fail[pin] = k;
+          end
+        end
+      end
+      any_scan = 1'b0;
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (lane_on[pin/PINS_PER_LANE] && scan_right[pin] < last) any_scan = 1'b1;
+      end
+      if (any_scan) begin
+        for (int k = 1; k < step; k++) begin
+          for (int pin = 0; pin < NUM_PINS; pin++) begin
+            code[pin] = (scan_right[pin] < last) ? delay_at(scan_right[pin]) + k :
+                delay_at(max_int(scan_left[pin], 0));
+          end
+          point(code, vref, pass);
+          for (int pin = 0; pin < NUM_PINS; pin++) begin
+            if (scan_right[pin] < last && !pass[pin] && right_fail[pin] == step)
+              right_fail[pin] = k;
+          end
+        end
+      end
+    end
+
+    // edges, codes and margins
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int lane_left = -1;
+      int lane_right = 4096;
+      if (!lane_on[lane]) continue;
+      for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+        int index = lane * PINS_PER_LANE + pin;
+        result.left[r][index] = (scan_left[index] == 0) ? delay_at(0) :
+            delay_at(scan_left[index]) - step + 1 + left_fail[index];
+        result.right[r][index] = (scan_right[index] == last) ? delay_at(last) :
+            delay_at(scan_right[index]) + right_fail[index] - 1;
+        result.two_region[r][index] = best_row[lane].run_count[index] >= 2;
+        lane_left = max_int(lane_left, result.left[r][index]);
+        lane_right = min_int(lane_right, result.right[r][index]);
+      end
+      if (!build.per_bit_deskew && lane_left > lane_right) begin
+        result.cause = CAUSE_NO_WINDOW;
+        result.error_pin = lane * PINS_PER_LANE;
+        return 1'b0;
+      end
+      for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+        int index = lane * PINS_PER_LANE + pin;
+        if (!build.per_bit_deskew) begin
+          result.left[r][index]  = lane_left;
+          result.right[r][index] = lane_right;
+        end
+        result.code[r][index] = floor_half(result.left[r][index] + result.right[r][index]);
+        result.left_margin[r][index] =
+            clamp_int(result.code[r][index] - result.left[r][index], 0, 127);
+        result.right_margin[r][index] =
+            clamp_int(result.right[r][index] - result.code[r][index], 0, 127);
+      end
+    end
+
+    // commit check
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      if (!lane_on[pin/PINS_PER_LANE]) continue;
+      if (min_int(
+              result.left_margin[r][pin], result.right_margin[r][pin]
+          ) < profile.min_margin) begin
+        result.cause = CAUSE_NO_WINDOW;
+        result.error_pin = pin;
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Jitter-free score of a lane at one Vref, for judging the block's choice
+  function int score_at(int r, int lane, int vref_value);
+    eye_row_t row;
+    int vref[NUM_LANES];
+    eye_result_t saved = result;
+    bit saved_on[NUM_LANES] = lane_on;
+    int saved_rank = rank;
+    foreach (lane_on[l]) lane_on[l] = (l == lane);
+    foreach (vref[l]) vref[l] = vref_value;
+    rank = r;
+    measure_row(vref, row);
+    result = saved;
+    lane_on = saved_on;
+    rank = saved_rank;
+    return row.score[lane];
+  endfunction
+
+  // FRAMES
+  // Operand of a channel and rank for a deposit
+  function int operand(int source, int channel, int r);
+    case (source)
+      OP_WVREF_LO, OP_WVREF_HI: return 64;  // committed DRAM write Vref, reset value
+      default: return 0;
+    endcase
+  endfunction
+
+  static function ca_frame_t deposit(ca_frame_t frame, ca_frame_t mask, int value);
+    int bit_index = 0;
+    for (int position = 0; position < CA_FRAME_W; position++) begin
+      if (mask[position]) begin
+        frame[position] = (bit_index < 32) ? value[bit_index] : 1'b0;
+        bit_index++;
+      end
+    end
+    return frame;
+  endfunction
+endclass

@@ -1,0 +1,459 @@
+// SCOREBOARD
+
+// One expected group of frames, the same command on a set of channels
+typedef struct {
+  bit [NUM_CHANNELS-1:0] channels;
+  ca_frame_t frame[NUM_CHANNELS];
+  int rank;
+  logic [CS_W-1:0] cs;
+  int min_count;
+  int max_count;  // -1 for any number
+  int wait_after;  // minimum frame spacing after it, -1 when not checked
+  int entry;
+} frame_item_t;
+
+class scoreboard;
+  build_t build;
+  virtual tb_dut_if vif;
+
+  // codes seen at the ports
+  code_t [MAX_RANKS-1:0][NUM_PINS-1:0] prev_rd_code;
+  code_t [MAX_RANKS-1:0][NUM_PINS-1:0] prev_wr_code;
+  vref_t [MAX_RANKS-1:0][NUM_LANES-1:0] prev_rd_vref;
+  logic [MAX_RANKS*NUM_LANES*(2*CODE_W+RDLAT_W)+MAX_RANKS*NUM_CHANNELS*CODE_W-1:0] prev_other;
+  int cycles_since_held;
+  int cycles_since_reset;
+  longint window_open_cycle;  // grant of the last update window
+  bit window_changed;
+
+  // handshakes
+  bit prev_phyupd_req;
+  bit prev_phyupd_ack;
+  bit prev_ctrlupd_ack;
+  bit prev_ctrlupd_req;
+  bit prev_lp_req;
+  bit prev_lp_ack;
+  bit prev_trn_req;
+  bit prev_trn_gnt;
+  logic [1:0] prev_phyupd_type;
+  int phyupd_grant_age;
+  bit ctrlupd_seen_ack;  // acknowledge given to the current request
+  int lp_low_cycles;
+  int ctrlupd_ack_cycles;
+  int unsigned ctrlupd_acks;
+  int unsigned phyupd_requests;
+  longint trn_req_fall_cycle;
+  longint trn_gnt_fall_cycle;
+  longint trn_gnt_rise_cycle;
+  longint ctrlupd_ack_cycle;
+  longint ctrlupd_ack_waiting_cycle;  // last acknowledge while o_trn_req waited for its grant
+
+  // frames
+  frame_item_t plan[$];
+  int plan_index;
+  int plan_count;
+  bit plan_active;
+  longint last_frame_cycle;
+  int last_wait;
+  int unsigned frames_seen;
+  int unsigned frames_matched;
+  int read_frames_in_step;
+  int last_entry;  // entry of the last matched frame
+  int reads_in_entry;  // read frames of that entry
+
+  // live reads
+  int unsigned live_beats_checked;
+  int unsigned live_beats_bad;
+
+  function new(virtual tb_dut_if vif, build_t build);
+    this.vif   = vif;
+    this.build = build;
+    core_reset();
+  endfunction
+
+  function void core_reset();
+    prev_rd_code = vif.rd_code;
+    prev_wr_code = vif.wr_code;
+    prev_rd_vref = vif.rd_vref;
+    prev_other = other_codes();
+    cycles_since_held = 1000;
+    cycles_since_reset = 0;
+    window_open_cycle = -100;
+    prev_phyupd_req = 1'b0;
+    prev_phyupd_ack = 1'b0;
+    prev_ctrlupd_ack = 1'b0;
+    prev_lp_ack = 1'b0;
+    prev_trn_req = 1'b0;
+    prev_trn_gnt = 1'b0;
+    phyupd_grant_age = -1;
+    ctrlupd_seen_ack = 1'b0;
+    ctrlupd_ack_cycles = 0;
+    plan_active = 1'b0;
+    last_entry = -1;
+    reads_in_entry = 0;
+  endfunction
+
+  function logic [MAX_RANKS*NUM_LANES*(2*CODE_W+RDLAT_W)+MAX_RANKS*NUM_CHANNELS*CODE_W-1:0] other_codes();
+    return {vif.gate_code, vif.rd_lat, vif.wck_code, vif.ca_code};
+  endfunction
+
+  // COMMAND ORDER
+  function void expect_frames(frame_item_t items[$]);
+    if (plan_active && plan_index < plan.size())
+      tb_log::error("a new frame plan replaces one that was not finished");
+    plan = items;
+    plan_index = 0;
+    plan_count = 0;
+    plan_active = 1'b1;
+    last_frame_cycle = -1000;
+    last_wait = -1;
+    read_frames_in_step = 0;
+    last_entry = -1;
+    reads_in_entry = 0;
+  endfunction
+
+  // A core reset can cut a sequence anywhere, so every group becomes optional
+  function void relax_plan();
+    foreach (plan[i]) plan[i].min_count = 0;
+  endfunction
+
+  // Called when the block releases the bus. Every item must be complete.
+  function void finish_plan(string why);
+    if (!plan_active) return;
+    if (plan_index < plan.size() && plan_count >= plan[plan_index].min_count) begin
+      plan_index++;
+      plan_count = 0;
+    end
+    while (plan_index < plan.size() && plan[plan_index].min_count == 0) plan_index++;
+    tb_log::check(plan_index >= plan.size(), $sformatf(
+                  "%s: bus released with %0d expected frame group(s) missing, first of entry %0d",
+                  why,
+                  plan.size() - plan_index,
+                  (plan_index < plan.size()) ? plan[plan_index].entry : -1
+                  ));
+    plan_active = 1'b0;
+  endfunction
+
+  function bit frame_matches(frame_item_t item, bit [NUM_CHANNELS-1:0] valid);
+    if (valid != item.channels) return 1'b0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (!item.channels[channel]) continue;
+      if (vif.trn_ca[channel] !== item.frame[channel]) return 1'b0;
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        if (vif.trn_cs[channel][r] !== ((r == item.rank) ? item.cs : 2'b00)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function void check_frame(longint cycle);
+    bit [NUM_CHANNELS-1:0] valid = vif.trn_valid;
+    frames_seen++;
+    tb_log::check(vif.trn_req === 1'b1 && vif.trn_gnt === 1'b1, $sformatf(
+                  "frame on channels %b while the bus is not held", valid));
+    tb_log::check(vif.ctrlupd_ack !== 1'b1, $sformatf(
+                  "frame on channels %b while o_ctrlupd_ack is high", valid));
+    if (!plan_active) begin
+      tb_log::error($sformatf("unexpected frame 0x%07h on channels %b", vif.trn_ca[0], valid));
+      return;
+    end
+    forever begin
+      if (plan_index >= plan.size()) begin
+        tb_log::error($sformatf(
+                      "frame 0x%07h on channels %b after the expected sequence ended",
+                      vif.trn_ca[first_channel(
+                          valid
+                      )],
+                      valid
+                      ));
+        return;
+      end
+      if (frame_matches(
+              plan[plan_index], valid
+          ) && (plan[plan_index].max_count < 0 || plan_count < plan[plan_index].max_count)) begin
+        if (plan_count == 0 && last_wait >= 0) begin
+          tb_log::check(cycle - last_frame_cycle >= last_wait + 1, $sformatf(
+                        "entry %0d frame %0d cycles after the previous one, wait is %0d",
+                        plan[plan_index].entry,
+                        cycle - last_frame_cycle,
+                        last_wait
+                        ));
+        end
+        plan_count++;
+        frames_matched++;
+        if (plan[plan_index].entry != last_entry) reads_in_entry = 0;
+        last_entry = plan[plan_index].entry;
+        if (plan[plan_index].max_count < 0) begin
+          read_frames_in_step++;
+          reads_in_entry++;
+        end
+        last_frame_cycle = cycle;
+        last_wait = plan[plan_index].wait_after;
+        return;
+      end
+      if (plan_count >= plan[plan_index].min_count) begin
+        plan_index++;
+        plan_count = 0;
+        continue;
+      end
+      tb_log::error($sformatf(
+                    "frame 0x%07h cs %b on channels %b, expected entry %0d rank %0d frame 0x%07h on %b (%0d of at least %0d seen)",
+                    vif.trn_ca[first_channel(
+                        valid
+                    )],
+                    vif.trn_cs[first_channel(
+                        valid
+                    )],
+                    valid,
+                    plan[plan_index].entry,
+                    plan[plan_index].rank,
+                    plan[plan_index].frame[first_channel(
+                        plan[plan_index].channels
+                    )],
+                    plan[plan_index].channels,
+                    plan_count,
+                    plan[plan_index].min_count
+                    ));
+      plan_active = 1'b0;
+      return;
+    end
+  endfunction
+
+  static function int first_channel(bit [NUM_CHANNELS-1:0] channels);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) if (channels[channel]) return channel;
+    return 0;
+  endfunction
+
+  // CODE CHANGES
+  function void check_codes(longint cycle);
+    bit held = vif.trn_req && vif.trn_gnt;
+    bit rd_changed = (vif.rd_code != prev_rd_code) || (vif.rd_vref != prev_rd_vref);
+    bit wr_changed = (vif.wr_code != prev_wr_code);
+    bit other_changed = (other_codes() != prev_other);
+
+    if (held) cycles_since_held = 0;
+    else if (cycles_since_held < 1000) cycles_since_held++;
+    if (!vif.rst_n) cycles_since_reset = 0;
+    else if (cycles_since_reset < 1000) cycles_since_reset++;
+
+    if (rd_changed && !build.per_bit_deskew && vif.rst_n && cycles_since_reset > 4)
+      check_lane_codes();
+    if ((rd_changed || wr_changed || other_changed) && cycles_since_reset > 4) begin
+      if (cycles_since_held <= 3) begin
+        // trial codes and commits while the bus is held
+      end else if (cycle - window_open_cycle <= 5 && cycle > window_open_cycle) begin
+        tb_log::check(!window_changed, "codes changed in two cycles of one update window");
+        window_changed = 1'b1;
+        check_single_steps();
+      end else begin
+        tb_log::error($sformatf(
+                      "code port changed outside a window and without the bus (read %0b write %0b other %0b)",
+                      rd_changed,
+                      wr_changed,
+                      other_changed
+                      ));
+        report_first_change();
+      end
+    end
+    prev_rd_code = vif.rd_code;
+    prev_wr_code = vif.wr_code;
+    prev_rd_vref = vif.rd_vref;
+    prev_other   = other_codes();
+  endfunction
+
+  // Without per-bit deskew every pin of a lane shows the lane's code
+  function void check_lane_codes();
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        int first = (pin / PINS_PER_LANE) * PINS_PER_LANE;
+        if (vif.rd_code[r][pin] != vif.rd_code[r][first] || vif.wr_code[r][pin] != vif.wr_code[r][first]) begin
+          tb_log::error($sformatf(
+                        "rank %0d pin %0d code differs from pin %0d of its lane without per-bit deskew",
+                        r,
+                        pin,
+                        first
+                        ));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function void check_single_steps();
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        tb_log::check(abs_int(int'(vif.rd_code[r][pin]) - int'(prev_rd_code[r][pin])) <= 1,
+                      $sformatf(
+                      "read code rank %0d pin %0d moved %0d to %0d in one window",
+                      r,
+                      pin,
+                      prev_rd_code[r][pin],
+                      vif.rd_code[r][pin]
+                      ));
+        tb_log::check(abs_int(int'(vif.wr_code[r][pin]) - int'(prev_wr_code[r][pin])) <= 1,
+                      $sformatf(
+                      "write code rank %0d pin %0d moved %0d to %0d in one window",
+                      r,
+                      pin,
+                      prev_wr_code[r][pin],
+                      vif.wr_code[r][pin]
+                      ));
+      end
+    end
+  endfunction
+
+  function void report_first_change();
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (vif.rd_code[r][pin] != prev_rd_code[r][pin]) begin
+          tb_log::info($sformatf(
+                       "  first change: read code rank %0d pin %0d %0d -> %0d",
+                       r,
+                       pin,
+                       prev_rd_code[r][pin],
+                       vif.rd_code[r][pin]
+                       ));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // HANDSHAKES
+  function void check_handshakes(longint cycle);
+    bit in_reset;
+
+    // outputs are not defined until the synchronized reset has taken effect
+    if (!vif.rst_n) cycles_since_reset = 0;
+    in_reset = !vif.rst_n || cycles_since_reset <= 4;
+    if (in_reset) begin
+      prev_phyupd_req = vif.phyupd_req;
+      prev_phyupd_ack = vif.phyupd_ack;
+      prev_phyupd_type = vif.phyupd_type;
+      prev_ctrlupd_ack = vif.ctrlupd_ack;
+      prev_lp_ack = vif.lp_ack;
+      prev_trn_req = vif.trn_req;
+      prev_trn_gnt = vif.trn_gnt;
+      phyupd_grant_age = -1;
+      ctrlupd_seen_ack = 1'b0;
+      ctrlupd_ack_cycles = 0;
+      lp_low_cycles = 0;
+      return;
+    end
+
+    // PHY update
+    if (!in_reset) begin
+      if (prev_phyupd_req && !vif.phyupd_req)
+        tb_log::check(phyupd_grant_age >= 0, "o_phyupd_req dropped before its acknowledge");
+      if (vif.phyupd_req && !prev_phyupd_req) begin
+        phyupd_requests++;
+        tb_log::check(!vif.phyupd_ack, "o_phyupd_req raised again before i_phyupd_ack dropped");
+        tb_log::check(!vif.lp_ack, "o_phyupd_req raised while low power is acknowledged");
+      end
+      if (vif.phyupd_req && prev_phyupd_req)
+        tb_log::check(vif.phyupd_type == prev_phyupd_type, "o_phyupd_type changed while requested");
+    end
+    if (vif.phyupd_ack && !prev_phyupd_ack) begin
+      phyupd_grant_age = 0;
+      window_open_cycle = cycle;
+      window_changed = 1'b0;
+    end else if (phyupd_grant_age >= 0) begin
+      phyupd_grant_age++;
+    end
+    if (phyupd_grant_age > 0 && !in_reset)
+      tb_log::check(!vif.phyupd_req || phyupd_grant_age <= 4,
+                    "o_phyupd_req held more than 4 cycles after the grant");
+    if (!vif.phyupd_req && !vif.phyupd_ack) phyupd_grant_age = -1;
+
+    // controller update
+    if (vif.ctrlupd_ack && !prev_ctrlupd_ack) begin
+      ctrlupd_acks++;
+      ctrlupd_ack_cycle = cycle;
+      window_open_cycle = cycle;
+      window_changed = 1'b0;
+      tb_log::check(vif.ctrlupd_req === 1'b1, "o_ctrlupd_ack raised without a request");
+      tb_log::check(!ctrlupd_seen_ack, "a second o_ctrlupd_ack for one request");
+      // A grant that rises in the same cycle as the acknowledge was not yet
+      // seen by the block, so only a grant seen one cycle earlier counts.
+      if (vif.trn_gnt && prev_trn_gnt)
+        tb_log::error($sformatf(
+                      "o_ctrlupd_ack raised while the training bus is granted (o_trn_req %0b i_trn_gnt %0b)",
+                      vif.trn_req,
+                      vif.trn_gnt
+                      ));
+      if (vif.trn_req && !vif.trn_gnt) ctrlupd_ack_waiting_cycle = cycle;
+      tb_log::check(!vif.phyupd_ack, "o_ctrlupd_ack raised inside a PHY-update window");
+      tb_log::check(!vif.lp_ack, "o_ctrlupd_ack raised while low power is acknowledged");
+      ctrlupd_seen_ack = 1'b1;
+    end
+    if (vif.ctrlupd_ack) begin
+      ctrlupd_ack_cycles++;
+      if (ctrlupd_ack_cycles == 3) tb_log::error("o_ctrlupd_ack held more than two cycles");
+    end else begin
+      if (ctrlupd_ack_cycles > 0)
+        tb_log::check(ctrlupd_ack_cycles == 2, $sformatf(
+                      "o_ctrlupd_ack held %0d cycles (request %s when it dropped)",
+                      ctrlupd_ack_cycles,
+                      vif.ctrlupd_req ? "high" : "low"
+                      ));
+      ctrlupd_ack_cycles = 0;
+    end
+    if (!vif.ctrlupd_req) ctrlupd_seen_ack = 1'b0;
+
+    // low power
+    if (vif.lp_ack && !prev_lp_ack && !in_reset) begin
+      tb_log::check(vif.lp_req === 1'b1, "o_lp_ack raised without i_lp_req");
+      tb_log::check(!vif.trn_req, "o_lp_ack raised while a training sequence holds the bus");
+      tb_log::check(!vif.phyupd_req && !vif.phyupd_ack, "o_lp_ack raised during a PHY update");
+      tb_log::check(!vif.ctrlupd_ack, "o_lp_ack raised during a controller update");
+    end
+    if (!vif.lp_req) lp_low_cycles++;
+    else lp_low_cycles = 0;
+    if (vif.lp_ack) tb_log::check(lp_low_cycles <= 2, "o_lp_ack held after i_lp_req dropped");
+    if (vif.lp_ack && vif.trn_req && !prev_trn_req)
+      tb_log::error("o_trn_req raised while low power is acknowledged");
+
+    // training bus
+    if (prev_trn_req && !vif.trn_req) begin
+      trn_req_fall_cycle = cycle;
+      tb_log::check(vif.trn_gnt === 1'b1, "o_trn_req dropped before its grant");
+    end
+    if (prev_trn_gnt && !vif.trn_gnt) trn_gnt_fall_cycle = cycle;
+    if (!prev_trn_gnt && vif.trn_gnt) trn_gnt_rise_cycle = cycle;
+
+    // ports that stay quiet in this release
+    tb_log::check(vif.wr_en == '0 && vif.raw_req == '0, "o_wr_en or o_raw_req active");
+
+    prev_phyupd_req = vif.phyupd_req;
+    prev_phyupd_ack = vif.phyupd_ack;
+    prev_phyupd_type = vif.phyupd_type;
+    prev_ctrlupd_ack = vif.ctrlupd_ack;
+    prev_lp_ack = vif.lp_ack;
+    prev_trn_req = vif.trn_req;
+    prev_trn_gnt = vif.trn_gnt;
+  endfunction
+
+  // LIVE READS
+  function void check_live(phy_beat_t beat, int lane);
+    live_beats_checked++;
+    if (beat.data !== beat.expected) begin
+      live_beats_bad++;
+      for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+        for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
+          if (beat.data[ui*PINS_PER_LANE+pin] !== beat.expected[ui*PINS_PER_LANE+pin]) begin
+            tb_log::error($sformatf(
+                          "live read rank %0d lane %0d pin %0d: wrong data (code %0d)",
+                          beat.rank,
+                          lane,
+                          pin,
+                          vif.rd_code[beat.rank][lane*PINS_PER_LANE+pin]
+                          ));
+            break;
+          end
+        end
+      end
+    end else begin
+      tb_log::checks++;
+    end
+  endfunction
+endclass

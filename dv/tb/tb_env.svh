@@ -1,0 +1,452 @@
+// ENVIRONMENT
+class tb_env;
+  build_t build;
+  virtual tb_apb_if apb_vif;
+  virtual tb_dut_if vif;
+
+  apb_agent apb;
+  table_builder table_;
+  dram_rank dram[MAX_RANKS];
+  phy_model phy;
+  ref_model ref_;
+  scoreboard sb;
+  ctrl_model ctrl;
+
+  longint cycle;
+  longint watchdog_limit;
+  bit reset_release_pending;
+  int core_reset_age;  // cycles since i_rst_n was last low
+  bit dram_check_on_release = 1'b1;
+  profile_cfg_t profiles[NUM_PROFILES];
+  logic [15:0] rdc_pattern;
+  logic [8:0] rdc_invert;
+  longint start_cycle;
+  longint end_cycle;
+  bit last_trn_req;
+  int last_error_count[NUM_PINS];
+
+  function new(virtual tb_apb_if apb_vif, virtual tb_dut_if vif, build_t build);
+    this.apb_vif = apb_vif;
+    this.vif = vif;
+    this.build = build;
+    apb = new(apb_vif);
+    table_ = new();
+    foreach (dram[r]) dram[r] = new(r);
+    phy  = new(vif, build);
+    ref_ = new(build, phy);
+    sb   = new(vif, build);
+    ctrl = new(vif, build, phy, dram);
+    foreach (profiles[p]) profiles[p] = default_profile();
+    rdc_pattern = 16'h5A3C;
+    rdc_invert  = '0;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 3_000_000;
+    vif.rst_n = 1'b0;
+    vif.aon_rst_n = 1'b0;
+    vif.scan_mode = 1'b0;
+    phy.idle_pins();
+  endfunction
+
+  // CYCLE LOOP
+  task run_cycles();
+    phy_beat_t leaving[NUM_LANES];
+    bit [NUM_LANES-1:0] valid;
+    forever begin
+      @(negedge vif.clk);
+      cycle++;
+      if (!vif.rst_n) core_reset_age = 0;
+      else if (core_reset_age < 1000) core_reset_age++;
+
+      sb.check_handshakes(cycle);
+      sb.check_codes(cycle);
+      if (vif.trn_valid != '0) begin
+        sb.check_frame(cycle);
+        dispatch_frames();
+      end
+      if (last_trn_req && !vif.trn_req) bus_released();
+      last_trn_req = vif.trn_req;
+      ctrl.step(cycle);
+      phy.drive(cycle, leaving, valid);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (valid[lane] && leaving[lane].live) sb.check_live(leaving[lane], lane);
+      end
+      if (cycle >= watchdog_limit) begin
+        tb_log::error($sformatf("watchdog: %0d cycles", cycle));
+        finish();
+      end
+    end
+  endtask
+
+  function void dispatch_frames();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (!vif.trn_valid[channel]) continue;
+      for (int r = 0; r < build.num_ranks; r++) begin
+        if (vif.trn_cs[channel][r] != '0) begin
+          dram_reply_t reply = dram[r].command(channel, vif.trn_ca[channel]);
+          if (reply.kind != DRAM_NONE) phy.burst(cycle, r, channel, reply, 1'b0);
+        end
+      end
+    end
+  endfunction
+
+  function void bus_released();
+    end_cycle = cycle;
+    if (core_reset_age < 4) begin
+      sb.plan_active = 1'b0;
+      return;
+    end
+    sb.finish_plan("sequence end");
+    if (dram_check_on_release) begin
+      for (int r = 0; r < build.num_ranks; r++) begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          tb_log::check(!dram[r].in_training(channel), $sformatf(
+                        "bus released with rank %0d channel %0d in read training", r, channel));
+        end
+      end
+    end
+  endfunction
+
+  // RESETS
+  task power_up();
+    vif.aon_rst_n = 1'b0;
+    vif.rst_n = 1'b0;
+    fork
+      run_cycles();
+    join_none
+    fork
+      apb.reset(8);
+      repeat (24) @(negedge vif.clk);
+    join
+    vif.aon_rst_n = 1'b1;
+    vif.rst_n = 1'b1;
+    sb.core_reset();
+    repeat (16) @(negedge vif.clk);
+  endtask
+
+  // Core reset alone. Firmware reinitializes the DRAM afterwards.
+  task core_reset(int cycles = 24);
+    @(negedge vif.clk);
+    vif.rst_n = 1'b0;
+    ctrl.core_reset();
+    ref_.core_reset();
+    repeat (cycles) @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    sb.core_reset();
+    foreach (dram[r]) dram[r].power_up();
+  endtask
+
+  task wait_cycles(int cycles);
+    repeat (cycles) @(negedge vif.clk);
+  endtask
+
+  // CONFIGURATION
+  task program_profile(int index, profile_cfg_t profile);
+    profiles[index] = profile;
+    for (int word = 0; word < 3; word++) begin
+      apb.write_ok(12'(REG_PROFILE0 + 16 * index + 4 * word), profile_word(profile, word));
+    end
+  endtask
+
+  task program_rdc(logic [15:0] pattern, logic [8:0] invert);
+    rdc_pattern = pattern;
+    rdc_invert  = invert;
+    apb.write_ok(REG_RDC_CFG, {7'b0, invert, pattern});
+  endtask
+
+  task init_block();
+    apb.write_ok(REG_INTR_ENABLE, 32'h1F);
+    table_.clear();
+    table_.load(apb, 1'b0);
+  endtask
+
+  // FRAME PLAN
+  // Expected frames of a sequence from its table, given the outcome of
+  // every read-eye entry. A read-eye entry may stop early when it can be aborted.
+  function void plan_entry_frames(int index, ref frame_item_t items[$], input int only_rank = -1);
+    tbl_entry_t entry = table_.entries[index];
+    bit [NUM_CHANNELS-1:0] channels = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      channels[channel] = entry.lane_mask[2*channel] || entry.lane_mask[2*channel+1];
+    end
+    for (int r = 0; r < build.num_ranks; r++) begin
+      frame_item_t item;
+      if (!entry.rank_mask[r] || (only_rank >= 0 && r != only_rank)) continue;
+      item.channels = channels;
+      item.rank = r;
+      item.cs = entry.cs_ck;
+      item.entry = index;
+      item.min_count = 1;
+      item.max_count = 1;
+      item.wait_after = entry.wait_cyc;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        item.frame[channel] = entry.frame;
+        if (entry.op_src != OP_NONE)
+          item.frame[channel] = ref_model::deposit(
+              entry.frame, entry.aux, ref_.operand(entry.op_src, channel, r)
+          );
+      end
+      items.push_back(item);
+    end
+  endfunction
+
+  function void plan_subsequence(int index, ref frame_item_t items[$]);
+    for (int count = 0; count < TBL_DEPTH && index < TBL_DEPTH; count++, index++) begin
+      case (table_.entries[index].kind)
+        STEP_END: return;
+        STEP_CMD, STEP_MRR: plan_entry_frames(index, items);
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // eye_ranks: per read-eye entry, the ranks that issue reads
+  function void plan_sequence(int start, int eye_ranks[int], int stop_after_eye[int], bit abortable,
+                              ref frame_item_t items[$]);
+    items.delete();
+    for (int index = start; index < TBL_DEPTH; index++) begin
+      tbl_entry_t entry = table_.entries[index];
+      case (entry.kind)
+        STEP_END: return;
+        STEP_CMD, STEP_MRR: plan_entry_frames(index, items);
+        STEP_WAIT: ;
+        STEP_RD_EYE: begin
+          for (int r = 0; r < build.num_ranks; r++) begin
+            if (!eye_ranks[index][r]) continue;
+            begin
+              frame_item_t reads[$];
+              plan_entry_frames(index, reads, r);
+              foreach (reads[i]) begin
+                reads[i].min_count  = abortable ? 0 : 1;
+                reads[i].max_count  = -1;
+                reads[i].wait_after = -1;
+                items.push_back(reads[i]);
+              end
+            end
+          end
+          plan_subsequence(entry.exit_idx, items);
+          if (stop_after_eye.exists(index) && stop_after_eye[index]) return;
+        end
+        default: return;
+      endcase
+    end
+  endfunction
+
+  // SEQUENCES
+  task start_sequence(int start_entry);
+    apb.write_ok(REG_SEQ_CFG, {16'd1024, 9'b0, 7'(start_entry)});
+    apb.write_ok(REG_INTR_STATE, 32'h1F);
+    control(32'h1);
+  endtask
+
+  // START and RESUME are ignored while low power is acknowledged, so the
+  // controller holds off its low-power requests around the write.
+  task control(logic [31:0] command);
+    int lp_interval = ctrl.lp_interval;
+    ctrl.lp_interval = 0;
+    ctrl.lp_timer = -1;
+    while (vif.lp_req || vif.lp_ack || vif.ctrlupd_req) @(negedge vif.clk);
+    start_cycle = cycle;
+    apb.write_ok(REG_CTRL, command);
+    ctrl.lp_interval = lp_interval;
+    ctrl.lp_timer = ctrl.next_interval(lp_interval);
+  endtask
+
+  // Waits for SEQ_DONE or SEQ_ERROR on o_intr and for the bus to be handed back
+  task wait_sequence_end(output bit done, output bit failed, input longint timeout = 500_000);
+    longint limit = cycle + timeout;
+    done   = 1'b0;
+    failed = 1'b0;
+    while (cycle < limit && !vif.intr[INTR_SEQ_DONE] && !vif.intr[INTR_SEQ_ERROR])
+      @(negedge vif.clk);
+    done   = vif.intr[INTR_SEQ_DONE];
+    failed = vif.intr[INTR_SEQ_ERROR];
+    if (!done && !failed) begin
+      tb_log::error($sformatf("sequence did not end within %0d cycles", timeout));
+      return;
+    end
+    while (cycle < limit && (vif.trn_req || vif.trn_gnt)) @(negedge vif.clk);
+    tb_log::check(!vif.trn_req && !vif.trn_gnt, "bus still held after the sequence ended");
+    wait_cycles(4);
+  endtask
+
+  task read_status(output logic [31:0] status);
+    apb.read_ok(REG_STATUS, status);
+  endtask
+
+  // RESULTS
+  // Reads the RES registers of every pin of the lanes and ranks and compares
+  // them with the reference result and with the code ports.
+  task check_eye_results(eye_result_t expected, int rank_mask, int lane_mask, bit check_counts);
+    logic [31:0] value;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      if (!rank_mask[r] || !expected.committed[r]) continue;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int dut_vref;
+        if (!lane_mask[lane]) continue;
+        apb.write_ok(REG_RES_SEL, {23'b0, 1'(r), 1'b0, 7'(lane * PINS_PER_LANE)});
+        apb.read_ok(REG_RES_LANE, value);
+        dut_vref = value[6:0];
+        tb_log::check(dut_vref == vif.rd_vref[r][lane], $sformatf(
+                      "RES_LANE read Vref %0d differs from o_rd_vref %0d (rank %0d lane %0d)",
+                      dut_vref,
+                      vif.rd_vref[r][lane],
+                      r,
+                      lane
+                      ));
+        check_vref(expected, r, lane, dut_vref);
+        for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+          check_pin(expected, r, lane, pin, dut_vref, check_counts);
+        end
+      end
+    end
+
+    // lanes outside the mask that share an addressed channel, compared at
+    // their live codes
+    if (!check_counts || phy.jitter != 0) return;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_mask[lane] || !lane_mask[lane^1]) continue;
+      for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+        apb.write_ok(REG_RES_SEL, {23'b0, 1'(rand_range(0, build.num_ranks - 1)), 1'b0, 7'(pin)});
+        apb.read_ok(REG_RES_ERRCNT, value);
+        tb_log::check(value[15:0] == 16'(min_int(expected.error_count[pin], 65535)), $sformatf(
+                      "pin %0d outside the lane mask: error count %0d, reference %0d",
+                      pin,
+                      value[15:0],
+                      expected.error_count[pin]
+                      ));
+      end
+    end
+  endtask
+
+  task check_vref(eye_result_t expected, int r, int lane, int dut_vref);
+    if (phy.jitter == 0) begin
+      tb_log::check(dut_vref == expected.vref[r][lane], $sformatf(
+                    "rank %0d lane %0d read Vref %0d, reference %0d",
+                    r,
+                    lane,
+                    dut_vref,
+                    expected.vref[r][lane]
+                    ));
+    end else begin
+      int score = ref_.score_at(r, lane, dut_vref);
+      // jitter can cost a row one coarse point at each end
+      tb_log::check(score >= expected.score[r][lane] - 2, $sformatf(
+                    "rank %0d lane %0d read Vref %0d scores %0d, reference Vref %0d scores %0d",
+                    r,
+                    lane,
+                    dut_vref,
+                    score,
+                    expected.vref[r][lane],
+                    expected.score[r][lane]
+                    ));
+    end
+  endtask
+
+  task check_pin(eye_result_t expected, int r, int lane, int pin, int dut_vref, bit check_counts);
+    logic [31:0] code_word;
+    logic [31:0] window;
+    logic [31:0] count;
+    int index = lane * PINS_PER_LANE + pin;
+    int code;
+    int tolerance = (phy.jitter == 0) ? 0 : 2;
+    int left_margin;
+    int right_margin;
+    int want_left;
+    int want_right;
+    bit margin_ok;
+
+    apb.write_ok(REG_RES_SEL, {23'b0, 1'(r), 1'b0, 7'(index)});
+    apb.read_ok(REG_RES_CODE, code_word);
+    apb.read_ok(REG_RES_RD_WIN, window);
+    code = code_word[9:0];
+    tb_log::check(code == vif.rd_code[r][index], $sformatf(
+                  "RES_CODE %0d differs from o_rd_code %0d (rank %0d pin %0d)",
+                  code,
+                  vif.rd_code[r][index],
+                  r,
+                  index
+                  ));
+    tb_log::check(abs_int(code - expected.code[r][index]) <= tolerance, $sformatf(
+                  "rank %0d pin %0d read code %0d, reference %0d (true center %0d)",
+                  r,
+                  index,
+                  code,
+                  expected.code[r][index],
+                  phy.center[r][index]
+                  ));
+    tb_log::check(window[24] == expected.two_region[r][index], $sformatf(
+                  "rank %0d pin %0d two-region flag %0b, reference %0b",
+                  r,
+                  index,
+                  window[24],
+                  expected.two_region[r][index]
+                  ));
+    left_margin  = window[6:0];
+    right_margin = window[14:8];
+    tb_log::check(window[22:16] == min_int(left_margin, right_margin), $sformatf(
+                  "rank %0d pin %0d smaller margin %0d of %0d and %0d",
+                  r,
+                  index,
+                  window[22:16],
+                  left_margin,
+                  right_margin
+                  ));
+    if (dut_vref == expected.vref[r][lane]) begin
+      want_left = clamp_int(code - expected.left[r][index], 0, 127);
+      want_right = clamp_int(expected.right[r][index] - code, 0, 127);
+      margin_ok = abs_int(left_margin - want_left) <= tolerance + phy.jitter &&
+          abs_int(right_margin - want_right) <= tolerance + phy.jitter;
+      tb_log::check(margin_ok, $sformatf(
+                    "rank %0d pin %0d margins %0d/%0d, reference %0d/%0d",
+                    r,
+                    index,
+                    left_margin,
+                    right_margin,
+                    want_left,
+                    want_right
+                    ));
+    end
+    apb.read_ok(REG_RES_ERRCNT, count);
+    if (check_counts && phy.jitter == 0) begin
+      tb_log::check(count[15:0] == 16'(min_int(expected.error_count[index], 65535)), $sformatf(
+                    "rank %0d pin %0d error count %0d, reference %0d, previous sequence %0d",
+                    r,
+                    index,
+                    count[15:0],
+                    expected.error_count[index],
+                    last_error_count[index]
+                    ));
+    end
+    last_error_count[index] = count[15:0];
+  endtask
+
+  // After the results were checked, the committed codes at the ports become
+  // the reference's live set, and the controller may read those lanes.
+  function void adopt_codes(eye_result_t result, int lane_mask);
+    for (int r = 0; r < build.num_ranks; r++) begin
+      if (!result.committed[r]) continue;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!lane_mask[lane]) continue;
+        ctrl.trained[r][lane]   = 1'b1;
+        ref_.live_vref[r][lane] = vif.rd_vref[r][lane];
+        for (int pin = 0; pin < PINS_PER_LANE; pin++)
+        ref_.live_code[r][lane*PINS_PER_LANE+pin] = vif.rd_code[r][lane*PINS_PER_LANE+pin];
+      end
+    end
+  endfunction
+
+  // END OF TEST
+  function void finish();
+    tb_log::info($sformatf(
+                 "cycles %0d, checks %0d, errors %0d, frames %0d, live beats %0d, APB accesses %0d",
+                 cycle,
+                 tb_log::checks,
+                 tb_log::errors,
+                 sb.frames_seen,
+                 sb.live_beats_checked,
+                 apb.completed
+                 ));
+    if (tb_log::errors == 0 && tb_log::checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endfunction
+endclass

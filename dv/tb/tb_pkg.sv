@@ -1,0 +1,21 @@
+// Classes of the top-level testbench.
+// Testbench arithmetic mixes int with narrow fields on purpose.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+package tb_pkg;
+  import thn_pkg::*;
+
+  `include "lp5x_commands.svh"
+  `include "tb_common.svh"
+  `include "apb_agent.svh"
+  `include "table_builder.svh"
+  `include "dram_model.svh"
+  `include "phy_model.svh"
+  `include "ref_model.svh"
+  `include "scoreboard.svh"
+  `include "ctrl_model.svh"
+  `include "tb_env.svh"
+  `include "tests.svh"
+endpackage
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
