@@ -54,7 +54,7 @@ First review
      - high
      - Every search entry names an exit sub-sequence that runs after every
        pass, failure and abort, before the bus is released.
-     - ``seq_unit``, ``abort_fw``, ``abort_switch``
+     - ``seq_unit``, ``top_abort_fw``, ``top_abort_switch``
    * - DR-5
      - CA training and WCK leveling feedback has no read burst, so every
        run failed on the read timeout.
@@ -86,7 +86,7 @@ First review
      - A lone failing point is measured once more at the end of its row. A
        pass bridges the run, a second failure splits it and sets the
        two-region flag.
-     - ``eye_unit`` (case dr8_lone_fail), ``lone_fail``
+     - ``eye_lone_point``, ``eye_lane_lone_point``, ``top_lone_fail``
    * - DR-9
      - One oscillator step per 65,536-cycle round left the minimal build 2
        steps behind after about 58,000 cycles.
@@ -137,7 +137,7 @@ Second review
        sub-sequence with the old codes and releases the bus. Only then is
        the switch acknowledged, and the 200-cycle bound counts from that
        acknowledge.
-     - ``abort_switch``, ``apply_unit`` (switch during training),
+     - ``top_abort_switch``, ``apply_unit`` (switch during training),
        handshake model
    * - DR-14
      - After a plain core reset the live set holds reset codes while the
@@ -168,7 +168,8 @@ Second review
        waits, and applies the pending steps. The request stays up and its
        later window applies whatever is pending then.
      - ``apply_unit`` (collision cases), handshake model,
-       ``phyupd_ctrlupd_collision`` once tracking can raise a request
+       ``top_phyupd_ctrlupd_collision`` (fails until tracking can raise a
+       request, listed as a known issue)
    * - DR-17
      - The oscillator baseline moved when a step was issued, so a step
        discarded by a switch was lost for good.
@@ -185,3 +186,51 @@ Second review
        with PSLVERR and no effect until configuration, lock and live state
        are all restored.
      - hold input: ``regs_unit``. Restore: not built yet.
+
+Handshake model
+---------------
+
+The Murphi models of the controller handshakes found further cases before
+the arbitration was written. They are kept here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HM-1
+     - The block raised its training-bus request, and the controller
+       withheld the grant while its own controller update waited. The
+       block refused the update while its sequence ran, so both waited.
+     - high
+     - A bus request that has not been granted does not hold the bus.
+       Controller updates are acknowledged while it waits, no frame is
+       issued during the acknowledge, and a switch then aborts the
+       sequence without a frame.
+     - ``apply_unit``, ``seq_unit``, ``top_abort_switch``, handshake model
+   * - HM-2
+     - An aborted sequence dropped its bus request before the grant, which
+       the controller could not tell from a request it was about to grant.
+     - medium
+     - The block never drops its request before the grant. An aborted
+       request drops in the cycle after the grant, without a frame.
+     - ``seq_unit``, ``top_abort_switch``, handshake model
+   * - HM-3
+     - A window's new codes reached the ports in the cycle after the
+       request or acknowledge had dropped, outside the granted window.
+     - high
+     - The PHY-update request and the controller-update acknowledge stay
+       high through the first cycle in which the new codes show.
+     - ``apply_unit``, formal ``thn_apply``, pipeline model
+   * - HM-4
+     - After a core reset during low power, a request still held high was
+       acknowledged at once, although the block had lost its low-power
+       state.
+     - medium
+     - After a core reset no low-power request is acknowledged until
+       ``i_lp_req`` has been seen low.
+     - ``pm_unit``, handshake model

@@ -28,18 +28,18 @@ cover it. A test marked "planned" does not exist yet.
      - Load a table over APB, train the read eye on one lane of one rank.
        The trained codes and Vref must match the reference model within 2
        fine steps, and the frames must follow table order.
-     - ``smoke``
+     - ``top_smoke``
    * - rd_eye
      - All lanes of both ranks, then random skews, Vref offsets, profiles,
        read latencies, late grants and random initial state. Check every
        code, margin, Vref and the command order. The cycle count is
        reported.
-     - ``rd_eye_all``, ``rd_eye_random``, ``eye_unit``
+     - ``top_rd_eye_all``, ``top_rd_eye_random``, ``eye_unit``
    * - eye_corners
      - Eyes with two passing regions, a lone failing point (intermittent
        and persistent), windows that touch either end of the sweep, codes
        near 0 and 1023, and no window at all.
-     - ``two_region``, ``lone_fail``, ``edge_of_range``, ``no_window``,
+     - ``top_two_region``, ``top_lone_fail``, ``top_edge_of_range``, ``top_no_window``,
        ``eye_unit``
    * - sequencer
      - CMD, MRR and WAIT entries with operand deposit, rank loop, waits,
@@ -50,7 +50,7 @@ cover it. A test marked "planned" does not exist yet.
        step. The code ports must return to the last committed set, the exit
        frames must appear before the bus is released, and the switch is
        acknowledged only after that. Resume restarts the step.
-     - ``abort_fw``, ``abort_switch``, ``seq_unit``
+     - ``top_abort_fw``, ``top_abort_switch``, ``seq_unit``
    * - update_window
      - Tracking steps reach the PHY only in granted windows, one step per
        code, all in one cycle, saturating and clamped to the window less
@@ -60,23 +60,23 @@ cover it. A test marked "planned" does not exist yet.
      - A controller update against a raised PHY-update request (both
        orders), a controller update during an open window, a switch during
        training, a low-power request against training and updates.
-     - ``apply_unit``, ``pm_unit``, ``phyupd_ctrlupd_collision``, handshake
+     - ``apply_unit``, ``pm_unit``, ``top_phyupd_ctrlupd_collision``, handshake
        model
    * - regwen
      - Set a configuration that gives clear activity, lock it, then try to
        change configuration and the table. Writes are refused with PSLVERR
        and training, traffic and the scoreboard continue unaffected until
        reset.
-     - ``lock_then_write``, ``regs_unit``
+     - ``top_lock_then_write``, ``regs_unit``
    * - lowpower
      - Stop ``i_pclk`` for a long stretch while training and traffic run.
        The block keeps working and results read back correctly after the
        clock restarts.
-     - ``apb_clock_stop``, ``regs_unit``
+     - ``top_apb_clock_stop``, ``regs_unit``
    * - reset
      - Reset each domain alone in mid-traffic and mid-access, and make an
        APB access in the first cycle after each reset ends.
-     - ``reset_core``, ``reset_apb``, ``regs_unit``
+     - ``top_reset_core``, ``top_reset_apb``, ``regs_unit``
    * - patterns
      - Every pattern and DMI mode against an independent generator, for
        the write and the expected stream.
@@ -93,7 +93,7 @@ cover it. A test marked "planned" does not exist yet.
    * - stress_all
      - Chain all sequences above in random order with random resets
        between them. Every sequence finishes and is checked.
-     - ``stress_all``
+     - ``top_stress_all``
    * - set_points
      - Switch to a trained set point within 200 cycles of the grant,
        retention save and restore, a reset in the middle of a save, the APB
@@ -121,7 +121,7 @@ cover it. A test marked "planned" does not exist yet.
      - planned (tracking not built)
    * - dvfs_mid_training
      - A set-point switch in the middle of every training step kind.
-     - ``abort_switch`` for the read eye, others planned
+     - ``top_abort_switch`` for the read eye, others planned
 
 Covergroups
 -----------
