@@ -2,7 +2,7 @@ BUILD_DIR ?= build
 BUILD_ROOT ?= /tmp/thn_flow
 THN_BUILD ?= default
 export THN_BUILD
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 TESTS ?=
 BUILDS := rtl/thn.f rtl/thn_min.f
 TOP := thn_top
@@ -12,7 +12,7 @@ export TMPDIR := /tmp
 ORFS = $(MAKE) -C $(BUILD_ROOT) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD_ROOT)
 
-.PHONY: lint elab test model formal synth pnr mutants format format-check clean
+.PHONY: lint elab test model formal synth pnr mutants mutant-proofs format format-check clean
 
 lint:
 	@status=0; for build in $(BUILDS); do \
@@ -46,7 +46,10 @@ formal:
 	$(MAKE) -C formal
 
 mutants:
-	dv/mutants/run
+	dv/mutants/run --jobs $(JOBS)
+
+mutant-proofs:
+	dv/mutants/eqy/run --jobs $(JOBS)
 
 synth pnr: $(FLOW_HOME)/Makefile
 	mkdir -p $(BUILD_ROOT)
