@@ -65,21 +65,26 @@ header for software is `sw/thn_regs.h`.
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and undriven or multiply driven nets |
 | `make model` | the Murphi handshake models (needs the `rumur` package, outside CI) |
 | `make formal` | the SymbiYosys proofs of `thn_apply` |
+| `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against its unit test |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools
-and runs `make lint`, `make elab` and `make test`.
+and runs `make lint`, `make elab`, `make test` and `make mutants`. The eqy
+proofs of the equivalent test bugs (`make mutant-proofs`, about 11 minutes)
+are not rerun in CI.
 
 ## Measured results
 
 | Result | Figure | Measured by |
 |---|---|---|
-| Unit tests | 11 of 11 pass (regs, seq, patgen, cmp, eye in both deskew builds, apply in both builds, pm) | `make test` |
+| Unit tests | 12 of 12 pass (regs, seq, patgen, cmp, eye in both deskew builds with the lone-point and skewed-lane cases, apply in both builds, pm) | `make test` |
+| Top-level tests | 28 of 30 pass on the default and minimal builds. The two that fail are listed below. | `make test` |
+| Read-eye training, both ranks, all lanes, default profile | 34,240 core cycles (`top_rd_eye_all`), against 1,500,000 for a whole set point | `make test` |
 | Lint | clean on the default and minimal builds, waivers with reasons in `rtl/lint/` | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | `make model` |
-| Planted test bugs | see `dv/mutants/mutants.tsv` | `dv/mutants/run` |
+| Planted test bugs | 29 rows: 24 killed, 3 proved equivalent by eqy, 2 waived with reasons | `make mutants`, `make mutant-proofs` |
 | Synthesis, default build | 186,463 cells, 26,375 um2 | `make synth` |
 | Setup slack before placement, slow corner, ideal clocks, no wire load | +609.5 ps at 575 MHz, no failing path | `make synth` |
 
@@ -102,6 +107,12 @@ Targets not measured yet, because the features above are missing:
 - Applied read centers within 2 fine steps over 5 million cycles of drift.
 - Clock enables of the gated units low in at least 97% of cycles in steady
   traffic.
+
+Failing tests:
+- `top_phyupd_ctrlupd_collision` and `top_phyupd_ctrlupd_collision_min`:
+  no PHY-update request can be raised from the ports until tracking is
+  built, so a controller update against a waiting PHY update is covered
+  only by `apply_unit`, the formal proof and the handshake model.
 
 Other limits:
 - `make pnr` has not been run. The default build synthesizes to about
