@@ -100,6 +100,10 @@ Features not built yet:
 - In-band and oscillator drift tracking. No tracking step is produced, so
   no PHY-update request is raised at the top level.
 
+Ports of these features are held at their inactive values: `o_wr_en`,
+`o_wr_data` and `o_raw_req` stay low, and `i_rd_early`, `i_rd_late`,
+`i_rd_rank`, `i_preamble` and `i_aon_rst_n` are not used yet.
+
 Targets not measured yet, because the features above are missing:
 - Training one set point in at most 1.5 million cycles (only the read eye
   exists).
