@@ -14,6 +14,7 @@ module thn_apply_fv
     input logic                              i_bus_held,
     input logic                              i_seq_busy,
     input logic                              i_lp_active,
+    input logic                              i_hold,
     input logic                              i_trk_valid,
     input logic                              i_trk_wr,
     input logic       [MOVING_PINS-1:0]      i_trk_up,
@@ -21,6 +22,8 @@ module thn_apply_fv
     input logic                              i_phyupd_ack,
     input logic                              i_ctrlupd_req,
     input fsp_t                              i_ctrlupd_fsp,
+    input logic                              i_swap_done,
+    input logic       [    NUM_FSP-1:0]      i_fsp_valid,
     input logic       [            5:0]      i_guard,
     input logic       [            1:0]      i_upd_age,
     input logic       [            1:0]      i_upd_type,
@@ -40,31 +43,37 @@ module thn_apply_fv
   end
 
   // DUT
-  cfg_t                                      cfg;
-  override_t                                 override;
-  commit_t                                   commit_data;
-  pin_mask_t                                 trk_up;
-  pin_mask_t                                 trk_down;
-  logic                                      phyupd_req;
-  logic      [        1:0]                   phyupd_type;
-  logic                                      ctrlupd_ack;
-  logic                                      switch_abort;
-  fsp_t                                      live_fsp;
-  logic      [NUM_FSP-1:0]                   fsp_valid;
-  logic                                      upd_busy;
-  logic                                      remeasure_req;
-  logic                                      retrain_req;
-  code_t     [        0:0][    NUM_PINS-1:0] rd_code;
-  code_t     [        0:0][    NUM_PINS-1:0] wr_code;
-  vref_t     [        0:0][   NUM_LANES-1:0] rd_vref;
-  code_t     [        0:0][   NUM_LANES-1:0] gate_code;
-  rdlat_t    [        0:0][   NUM_LANES-1:0] rd_lat;
-  code_t     [        0:0][   NUM_LANES-1:0] wck_code;
-  code_t     [        0:0][NUM_CHANNELS-1:0] ca_code;
-  vref_t     [        0:0][   NUM_LANES-1:0] wr_vref;
-  res_t                                      res;
-  logic                                      cfg_error;
-  logic                                      fsp_untrained;
+  cfg_t                                 cfg;
+  override_t                            override;
+  commit_t                              commit_data;
+  pin_mask_t                            trk_up;
+  pin_mask_t                            trk_down;
+  logic                                 phyupd_req;
+  logic         [1:0]                   phyupd_type;
+  logic                                 ctrlupd_ack;
+  logic                                 switch_abort;
+  fsp_t                                 live_fsp;
+  logic                                 swap_req;
+  fsp_t                                 swap_fsp;
+  trk_applied_t                         trk_applied;
+  code_t        [0:0][    NUM_PINS-1:0] live_rd_code;
+  span_t        [0:0][    NUM_PINS-1:0] live_rd_left;
+  span_t        [0:0][    NUM_PINS-1:0] live_rd_right;
+  vref_t        [0:0][   NUM_LANES-1:0] live_rd_vref;
+  lane_state_t                          row;
+  logic                                 upd_busy;
+  logic                                 remeasure_req;
+  logic                                 retrain_req;
+  code_t        [0:0][    NUM_PINS-1:0] rd_code;
+  code_t        [0:0][    NUM_PINS-1:0] wr_code;
+  vref_t        [0:0][   NUM_LANES-1:0] rd_vref;
+  code_t        [0:0][   NUM_LANES-1:0] gate_code;
+  rdlat_t       [0:0][   NUM_LANES-1:0] rd_lat;
+  code_t        [0:0][   NUM_LANES-1:0] wck_code;
+  code_t        [0:0][NUM_CHANNELS-1:0] ca_code;
+  vref_t        [0:0][   NUM_LANES-1:0] wr_vref;
+  res_t                                 res;
+  logic                                 cfg_error;
 
   always_comb begin
     cfg                   = '0;
@@ -105,6 +114,7 @@ module thn_apply_fv
       .i_bus_held     (i_bus_held),
       .i_seq_busy     (i_seq_busy),
       .i_lp_active    (i_lp_active),
+      .i_hold         (i_hold),
       .i_trk_valid    (i_trk_valid),
       .i_trk_rank     ('0),
       .i_trk_wr       (i_trk_wr),
@@ -112,6 +122,11 @@ module thn_apply_fv
       .i_trk_down     (trk_down),
       .o_remeasure_req(remeasure_req),
       .o_retrain_req  (retrain_req),
+      .o_trk_applied  (trk_applied),
+      .o_live_rd_code (live_rd_code),
+      .o_live_rd_left (live_rd_left),
+      .o_live_rd_right(live_rd_right),
+      .o_live_rd_vref (live_rd_vref),
       .o_phyupd_req   (phyupd_req),
       .o_phyupd_type  (phyupd_type),
       .i_phyupd_ack   (i_phyupd_ack),
@@ -119,9 +134,17 @@ module thn_apply_fv
       .i_ctrlupd_fsp  (i_ctrlupd_fsp),
       .o_ctrlupd_ack  (ctrlupd_ack),
       .o_switch_abort (switch_abort),
-      .o_live_fsp     (live_fsp),
-      .o_fsp_valid    (fsp_valid),
       .o_upd_busy     (upd_busy),
+      .i_live_fsp     (live_fsp),
+      .i_fsp_valid    (i_fsp_valid),
+      .o_swap_req     (swap_req),
+      .o_swap_fsp     (swap_fsp),
+      .i_swap_done    (i_swap_done),
+      .i_row_sel      ('0),
+      .o_row          (row),
+      .i_row_load     (1'b0),
+      .i_row_load_sel ('0),
+      .i_row_load_data('0),
       .o_rd_code      (rd_code),
       .o_wr_code      (wr_code),
       .o_rd_vref      (rd_vref),
@@ -132,13 +155,25 @@ module thn_apply_fv
       .o_wr_vref      (wr_vref),
       .i_res_sel      ('0),
       .o_res          (res),
-      .o_cfg_error    (cfg_error),
-      .o_fsp_untrained(fsp_untrained)
+      .o_cfg_error    (cfg_error)
   );
+
+  // SET-POINT STORE
+  // The live set point follows a finished swap. Rows are never loaded, so a
+  // switch keeps the codes.
+  always_ff @(posedge i_clk) begin
+    if (init) live_fsp <= '0;
+    else if (swap_req && i_swap_done) live_fsp <= swap_fsp;
+  end
 
   // HISTORY
   logic phyupd_req_q;
   logic phyupd_ack_q;
+  logic hold_q;
+  logic grant_q;
+  logic switch_ack_q;  // acknowledge of a switch, up to its drop
+  logic window_any_q;
+  logic [1:0] done_age;
   logic ctrlupd_ack_q;
   logic ctrlupd_req_q;
   fsp_t ctrlupd_fsp_q;
@@ -164,9 +199,13 @@ module thn_apply_fv
   assign grant_event  = phyupd_req && i_phyupd_ack && !(phyupd_req_q && phyupd_ack_q);
   assign ack_event    = ctrlupd_ack && !ctrlupd_ack_q;
 
+  // The grant is registered, so its window opens one cycle later
+
   always_ff @(posedge i_clk) begin
     phyupd_req_q  <= phyupd_req;
     phyupd_ack_q  <= i_phyupd_ack;
+    hold_q        <= i_hold;
+    grant_q       <= grant_event && !init;
     ctrlupd_ack_q <= ctrlupd_ack;
     ctrlupd_req_q <= i_ctrlupd_req;
     ctrlupd_fsp_q <= i_ctrlupd_fsp;
@@ -176,9 +215,17 @@ module thn_apply_fv
     guard_q       <= i_guard;
     code_q[0]     <= rd_code[0];
     code_q[1]     <= wr_code[0];
-    event_q       <= commit_event || grant_event || ack_event;
+    event_q       <= commit_event || grant_q || ack_event;
     commit_q      <= commit_event;
-    window_q      <= (grant_event || ack_event) && !commit_event;
+    window_q      <= (grant_q || (ack_event && !swap_req)) && !commit_event;
+    window_any_q  <= grant_q || (ack_event && !swap_req);
+
+    if (init || !ctrlupd_ack) switch_ack_q <= 1'b0;
+    else if (ack_event) switch_ack_q <= swap_req;
+
+    if (init) done_age <= '0;
+    else if (swap_req && i_swap_done) done_age <= 2'd1;
+    else if (done_age != '0) done_age <= done_age + 1'b1;
 
     if (init || (ctrlupd_ack_q && !ctrlupd_ack)) ctrl_open_q <= 1'b0;
     else if (i_ctrlupd_req) ctrl_open_q <= 1'b1;
@@ -186,7 +233,7 @@ module thn_apply_fv
     if (init || !phyupd_req) grant_age <= '0;
     else if (grant_event || grant_age != '0) grant_age <= grant_age + 1'b1;
 
-    if (init || !ctrlupd_ack) ack_age <= '0;
+    if (init || !ctrlupd_ack || swap_req) ack_age <= '0;
     else ack_age <= ack_age + 1'b1;
   end
 
@@ -222,6 +269,9 @@ module thn_apply_fv
       // Commits only while the bus is held, and a fixed guard band
       assume (!i_commit || i_bus_held);
       assume (i_guard == guard_q);
+
+      // The store answers only a swap request
+      assume (!i_swap_done || swap_req);
     end
   end
 
@@ -239,45 +289,50 @@ module thn_apply_fv
                 || wr_code[0][pin] == code_q[1][pin] + 1'b1 || wr_code[0][pin] == code_q[1][pin] - 1'b1);
       end
 
-      // f: a step keeps the code inside its guarded window
+      // f: a step never moves a code toward an edge into its guard band
       for (int pin = 0; pin < MOVING_PINS; pin++) begin
-        assert (!window_q || rd_code[0][pin] == code_q[0][pin] || ($signed(
-            {2'b00, rd_code[0][pin]}
-        ) >= $signed(
-            left_edge[0][pin]
-        ) + $signed(
-            {6'd0, guard_q}
-        ) && $signed(
-            {2'b00, rd_code[0][pin]}
-        ) <= $signed(
-            right_edge[0][pin]
-        ) - $signed(
-            {6'd0, guard_q}
-        )));
-        assert (!window_q || wr_code[0][pin] == code_q[1][pin] || ($signed(
-            {2'b00, wr_code[0][pin]}
-        ) >= $signed(
-            left_edge[1][pin]
-        ) + $signed(
-            {6'd0, guard_q}
-        ) && $signed(
-            {2'b00, wr_code[0][pin]}
-        ) <= $signed(
-            right_edge[1][pin]
-        ) - $signed(
-            {6'd0, guard_q}
-        )));
+        assert (!window_q || rd_code[0][pin] != code_q[0][pin] + 1'b1
+                || $signed({2'b00, rd_code[0][pin]})
+                <= $signed(right_edge[0][pin]) - $signed({6'd0, guard_q}));
+        assert (!window_q || rd_code[0][pin] != code_q[0][pin] - 1'b1
+                || $signed({2'b00, rd_code[0][pin]})
+                >= $signed(left_edge[0][pin]) + $signed({6'd0, guard_q}));
+        assert (!window_q || wr_code[0][pin] != code_q[1][pin] + 1'b1
+                || $signed({2'b00, wr_code[0][pin]})
+                <= $signed(right_edge[1][pin]) - $signed({6'd0, guard_q}));
+        assert (!window_q || wr_code[0][pin] != code_q[1][pin] - 1'b1
+                || $signed({2'b00, wr_code[0][pin]})
+                >= $signed(left_edge[1][pin]) + $signed({6'd0, guard_q}));
+      end
+
+      // g: a code moved by a window stays inside its measured window
+      for (int pin = 0; pin < MOVING_PINS; pin++) begin
+        assert (!window_q || rd_code[0][pin] == code_q[0][pin]
+                || ($signed({2'b00, rd_code[0][pin]}) >= $signed(left_edge[0][pin])
+                && $signed({2'b00, rd_code[0][pin]}) <= $signed(right_edge[0][pin])));
+        assert (!window_q || wr_code[0][pin] == code_q[1][pin]
+                || ($signed({2'b00, wr_code[0][pin]}) >= $signed(left_edge[1][pin])
+                && $signed({2'b00, wr_code[0][pin]}) <= $signed(right_edge[1][pin])));
       end
 
       // d: the request and the acknowledge drop within 4 cycles of the grant
       assert (grant_age <= 3'(MAX_HOLD));
       assert (ack_age <= 3'(MAX_HOLD));
 
-      // d, as built: both stay up for the cycle after the grant, then drop
-      assert (grant_age <= 3'd1 || !phyupd_req);
-      assert (ack_age <= 3'd1 || !ctrlupd_ack);
-      assert (grant_age != 3'd1 || phyupd_req);
-      assert (ack_age != 3'd1 || ctrlupd_ack);
+      // d, as built: the request stays up two cycles after the grant, an
+      // update acknowledge one cycle after it rose, then both drop
+      assert (grant_age <= 3'd2 || !phyupd_req);
+      assert (grant_age == 3'd0 || grant_age > 3'd2 || phyupd_req);
+      assert (switch_ack_q || ack_age <= 3'd1 || !ctrlupd_ack);
+      assert (switch_ack_q || ack_age != 3'd1 || ctrlupd_ack);
+
+      // A switch acknowledge stays up until the swap is done and drops two cycles after it
+      assert (!switch_ack_q || done_age != 2'd1 || ctrlupd_ack);
+      assert (done_age != 2'd2 || !ctrlupd_ack);
+      assert (!(switch_ack_q && ctrlupd_ack_q && !ctrlupd_ack) || done_age == 2'd2);
+
+      // The applied-step record follows every window
+      assert (!window_q || commit_q || trk_applied.valid);
 
       // g: a code moved by a window shows while the window is still open
       for (int pin = 0; pin < NUM_PINS; pin++) begin
@@ -290,43 +345,66 @@ module thn_apply_fv
 
       // No acknowledge inside an open PHY-update window or on a held bus. A
       // waiting bus request (busy, bus not held) does not block it.
-      assert (!ack_event || (!phyupd_ack_q && !bus_held_q));
+      assert (!ack_event || (!phyupd_ack_q && !bus_held_q && !hold_q));
 
       // No request under an acknowledge, in low power or during training
-      assert (!(phyupd_req && !phyupd_req_q) || (!phyupd_ack_q && !lp_active_q && !seq_busy_q));
+      assert (!(phyupd_req && !phyupd_req_q)
+              || (!phyupd_ack_q && !lp_active_q && !seq_busy_q && !hold_q));
     end
   end
 
   // INDUCTION INVARIANTS
   // State that every reachable state satisfies, stated so k-induction closes.
+  localparam int COPIES = 2 * NUM_LANES;
+
   always @(posedge i_clk) begin
     if (armed) begin
-      assert (u_apply.u_ctrl.phyupd_req_r == (u_apply.u_ctrl.pu_state_r inside {2'd1, 2'd2}));
-      assert (u_apply.u_ctrl.ctrlupd_ack_r == (u_apply.u_ctrl.cu_state_r inside {2'd1, 2'd2}));
-      assert (u_apply.u_ctrl.pu_state_r != 2'd1 || grant_age == '0);
-      assert (u_apply.u_ctrl.pu_state_r != 2'd2 || grant_age == 3'd1);
-      assert (u_apply.u_ctrl.cu_state_r != 2'd1 || ack_age == '0);
-      assert (u_apply.u_ctrl.cu_state_r != 2'd2 || ack_age == 3'd1);
+      assert (u_apply.u_ctrl.phyupd_req_r == (u_apply.u_ctrl.pu_state_r inside {3'd1, 3'd2, 3'd3}));
+      assert (u_apply.u_ctrl.ctrlupd_ack_r == (u_apply.u_ctrl.cu_state_r inside {3'd1, 3'd2, 3'd3}));
+      assert (u_apply.u_ctrl.pu_state_r <= 3'd4 && u_apply.u_ctrl.cu_state_r <= 3'd4);
+      assert (u_apply.u_ctrl.pu_state_r != 3'd1 || grant_age == '0);
+      assert (u_apply.u_ctrl.pu_state_r != 3'd2 || grant_age == 3'd1);
+      assert (u_apply.u_ctrl.pu_state_r != 3'd3 || grant_age == 3'd2);
+      assert (u_apply.u_ctrl.cu_state_r != 3'd1 || ack_age == '0);
+      assert (u_apply.u_ctrl.cu_state_r != 3'd2 || (ack_age == '0 && u_apply.u_ctrl.switch_r));
+      assert (u_apply.u_ctrl.cu_state_r != 3'd3 || u_apply.u_ctrl.switch_r || ack_age == 3'd1);
+      assert (u_apply.u_ctrl.cu_state_r != 3'd3 || !u_apply.u_ctrl.switch_r
+              || (ack_age == '0 && done_age == 2'd1));
+      assert (done_age != 2'd1 || (u_apply.u_ctrl.cu_state_r == 3'd3 && u_apply.u_ctrl.switch_r));
+      assert (done_age != 2'd2 || u_apply.u_ctrl.cu_state_r inside {3'd0, 3'd4});
+      assert (!ctrlupd_ack || ack_event || switch_ack_q == u_apply.u_ctrl.switch_r);
+      assert (u_apply.u_ctrl.swap_req_r
+              == (u_apply.u_ctrl.cu_state_r inside {3'd1, 3'd2} && u_apply.u_ctrl.switch_r));
+      assert (u_apply.u_ctrl.window_r == (u_apply.u_ctrl.pu_state_r == 3'd2
+              || (u_apply.u_ctrl.cu_state_r == 3'd1 && !u_apply.u_ctrl.switch_r)));
+      assert (u_apply.u_ctrl.discard_r
+              == (u_apply.u_ctrl.cu_state_r == 3'd1 && u_apply.u_ctrl.switch_r));
+      assert (u_apply.u_store.window_r == {COPIES{u_apply.u_ctrl.window_r}});
+      assert (u_apply.u_store.discard_r == {COPIES{u_apply.u_ctrl.discard_r}});
+      assert (grant_q == (u_apply.u_ctrl.pu_state_r == 3'd2));
+      assert (u_apply.u_ctrl.pu_state_r != 3'd1 || !(phyupd_req_q && phyupd_ack_q));
+      assert (u_apply.u_ctrl.cu_state_r != 3'd1 || !ctrlupd_ack_q);
+      assert (u_apply.u_store.applied_valid_r == window_any_q);
       assert (!u_apply.u_ovr.en_r);
       assert (u_apply.u_ovr.hit_r == '0);
       for (int pin = 0; pin < NUM_PINS; pin++) begin
-        assert (rd_code[0][pin] == u_apply.u_store.code_r[0][0][pin]);
-        assert (wr_code[0][pin] == u_apply.u_store.code_r[0][1][pin]);
+        assert (rd_code[0][pin] == u_apply.live_code[0][0][pin]);
+        assert (wr_code[0][pin] == u_apply.live_code[0][1][pin]);
       end
       for (int kind = 0; kind < NUM_KINDS; kind++) begin
         for (int pin = 0; pin < MOVING_PINS; pin++) begin
           assert (left_edge[kind][pin] == $signed(
-              {2'b00, u_apply.u_store.code_r[0][kind][pin]}
+              {2'b00, u_apply.live_code[0][kind][pin]}
           ) - $signed(
-              {4'd0, u_apply.u_store.left_r[0][kind][pin]}
+              {4'd0, u_apply.live_left[0][kind][pin]}
           ));
           assert (right_edge[kind][pin] == $signed(
-              {2'b00, u_apply.u_store.code_r[0][kind][pin]}
+              {2'b00, u_apply.live_code[0][kind][pin]}
           ) + $signed(
-              {4'd0, u_apply.u_store.right_r[0][kind][pin]}
+              {4'd0, u_apply.live_right[0][kind][pin]}
           ));
-          assert ({1'b0, u_apply.u_store.left_r[0][kind][pin]}
-                  + {1'b0, u_apply.u_store.right_r[0][kind][pin]} <= 9'd254);
+          assert ({1'b0, u_apply.live_left[0][kind][pin]}
+                  + {1'b0, u_apply.live_right[0][kind][pin]} <= 9'd254);
         end
       end
     end

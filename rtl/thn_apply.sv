@@ -16,15 +16,23 @@ module thn_apply
     input logic      i_bus_held,
     input logic      i_seq_busy,
     input logic      i_lp_active,
+    input logic      i_hold,         // restore after a power collapse in progress
 
     // Tracking steps, one request covers a set of pins of one rank
-    input  logic      i_trk_valid,
-    input  rank_t     i_trk_rank,
-    input  logic      i_trk_wr,
-    input  pin_mask_t i_trk_up,
-    input  pin_mask_t i_trk_down,
-    output logic      o_remeasure_req,
-    output logic      o_retrain_req,
+    input  logic         i_trk_valid,
+    input  rank_t        i_trk_rank,
+    input  logic         i_trk_wr,
+    input  pin_mask_t    i_trk_up,
+    input  pin_mask_t    i_trk_down,
+    output logic         o_remeasure_req,
+    output logic         o_retrain_req,
+    output trk_applied_t o_trk_applied,
+
+    // Live read state for the re-measure
+    output code_t [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_code,
+    output span_t [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_left,
+    output span_t [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_right,
+    output vref_t [NUM_RANKS-1:0][NUM_LANES-1:0] o_live_rd_vref,
 
     // PHY update
     output logic       o_phyupd_req,
@@ -32,13 +40,23 @@ module thn_apply
     input  logic       i_phyupd_ack,
 
     // Controller update and set-point switch
-    input  logic               i_ctrlupd_req,
-    input  fsp_t               i_ctrlupd_fsp,
-    output logic               o_ctrlupd_ack,
-    output logic               o_switch_abort,
-    output fsp_t               o_live_fsp,
-    output logic [NUM_FSP-1:0] o_fsp_valid,
-    output logic               o_upd_busy,
+    input  logic i_ctrlupd_req,
+    input  fsp_t i_ctrlupd_fsp,
+    output logic o_ctrlupd_ack,
+    output logic o_switch_abort,
+    output logic o_upd_busy,
+
+    // Set-point store
+    input  fsp_t                      i_live_fsp,
+    input  logic        [NUM_FSP-1:0] i_fsp_valid,
+    output logic                      o_swap_req,
+    output fsp_t                      o_swap_fsp,
+    input  logic                      i_swap_done,
+    input  row_sel_t                  i_row_sel,
+    output lane_state_t               o_row,
+    input  logic                      i_row_load,
+    input  row_sel_t                  i_row_load_sel,
+    input  lane_state_t               i_row_load_data,
 
     // Codes to the PHY
     output code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] o_rd_code,
@@ -53,60 +71,64 @@ module thn_apply
     // Result readout and events
     input  res_sel_t i_res_sel,
     output res_t     o_res,
-    output logic     o_cfg_error,
-    output logic     o_fsp_untrained
+    output logic     o_cfg_error
 );
 
+  localparam int KIND_RD = 0;
   localparam int NUM_KINDS = 2;
+  localparam int SWITCH_LIMIT = 200;  // cycles from a switch acknowledge to its drop
   localparam int NUM_TARGETS = 6;
-  localparam int SPAN_W = MARGIN_W + 1;
 
   // INTERCONNECT
-  logic                                                                   commit;
-  logic                                                                   trk_step;
-  logic                                                                   window;
-  logic                                                                   discard;
-  logic   [NUM_LANES-1:0][    NUM_RANKS-1:0][NUM_TARGETS-1:0]             ovr_hit;
-  code_t  [NUM_LANES-1:0][PINS_PER_LANE-1:0]                              ovr_code;
-  vref_t  [NUM_LANES-1:0]                                                 ovr_vref;
-  code_t  [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0]             live_code;
-  logic   [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0][SPAN_W-1:0] live_left;
-  logic   [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0][SPAN_W-1:0] live_right;
-  logic   [NUM_RANKS-1:0][     NUM_PINS-1:0]                              live_two_region;
-  vref_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                              live_rd_vref;
-  code_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                              live_gate_code;
-  rdlat_t [NUM_RANKS-1:0][    NUM_LANES-1:0]                              live_rd_lat;
-  code_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                              live_wck_code;
-  code_t  [NUM_RANKS-1:0][ NUM_CHANNELS-1:0]                              live_ca_code;
+  logic                                                       commit;
+  logic                                                       trk_step;
+  logic                                                       window;
+  logic                                                       window_nxt;
+  logic                                                       discard_nxt;
+  logic   [NUM_LANES-1:0][    NUM_RANKS-1:0][NUM_TARGETS-1:0] ovr_hit;
+  code_t  [NUM_LANES-1:0][PINS_PER_LANE-1:0]                  ovr_code;
+  vref_t  [NUM_LANES-1:0]                                     ovr_vref;
+  code_t  [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0] live_code;
+  span_t  [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0] live_left;
+  span_t  [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0] live_right;
+  logic   [NUM_RANKS-1:0][     NUM_PINS-1:0]                  live_two_region;
+  vref_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                  live_rd_vref;
+  code_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                  live_gate_code;
+  rdlat_t [NUM_RANKS-1:0][    NUM_LANES-1:0]                  live_rd_lat;
+  code_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                  live_wck_code;
+  code_t  [NUM_RANKS-1:0][ NUM_CHANNELS-1:0]                  live_ca_code;
 
   // A commit counts only while training holds the bus
   assign commit = i_commit && i_bus_held;
 
   // HANDSHAKES
   thn_apply_ctrl u_ctrl (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_upd_age      (i_cfg.upd_age),
-      .i_upd_bound    (i_cfg.upd_bound),
-      .i_upd_type     (i_cfg.upd_type),
-      .i_trk_step     (trk_step),
-      .i_seq_busy     (i_seq_busy),
-      .i_bus_held     (i_bus_held),
-      .i_lp_active    (i_lp_active),
-      .o_phyupd_req   (o_phyupd_req),
-      .o_phyupd_type  (o_phyupd_type),
-      .i_phyupd_ack   (i_phyupd_ack),
-      .i_ctrlupd_req  (i_ctrlupd_req),
-      .i_ctrlupd_fsp  (i_ctrlupd_fsp),
-      .o_ctrlupd_ack  (o_ctrlupd_ack),
-      .o_switch_abort (o_switch_abort),
-      .o_live_fsp     (o_live_fsp),
-      .o_fsp_valid    (o_fsp_valid),
-      .o_upd_busy     (o_upd_busy),
-      .o_window       (window),
-      .o_discard      (discard),
-      .o_cfg_error    (o_cfg_error),
-      .o_fsp_untrained(o_fsp_untrained)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_upd_age     (i_cfg.upd_age),
+      .i_upd_bound   (i_cfg.upd_bound),
+      .i_upd_type    (i_cfg.upd_type),
+      .i_trk_step    (trk_step),
+      .i_seq_busy    (i_seq_busy),
+      .i_bus_held    (i_bus_held),
+      .i_lp_active   (i_lp_active),
+      .i_hold        (i_hold),
+      .o_phyupd_req  (o_phyupd_req),
+      .o_phyupd_type (o_phyupd_type),
+      .i_phyupd_ack  (i_phyupd_ack),
+      .i_ctrlupd_req (i_ctrlupd_req),
+      .i_ctrlupd_fsp (i_ctrlupd_fsp),
+      .o_ctrlupd_ack (o_ctrlupd_ack),
+      .o_switch_abort(o_switch_abort),
+      .o_upd_busy    (o_upd_busy),
+      .i_live_fsp    (i_live_fsp),
+      .o_swap_req    (o_swap_req),
+      .o_swap_fsp    (o_swap_fsp),
+      .i_swap_done   (i_swap_done),
+      .o_window_nxt  (window_nxt),
+      .o_discard_nxt (discard_nxt),
+      .o_window      (window),
+      .o_cfg_error   (o_cfg_error)
   );
 
   // TRIAL OVERRIDE
@@ -138,10 +160,14 @@ module thn_apply
       .i_trk_up         (i_trk_up),
       .i_trk_down       (i_trk_down),
       .o_trk_step       (trk_step),
-      .i_window         (window),
-      .i_discard        (discard),
+      .i_window_nxt     (window_nxt),
+      .i_discard_nxt    (discard_nxt),
       .o_remeasure_req  (o_remeasure_req),
       .o_retrain_req    (o_retrain_req),
+      .o_trk_applied    (o_trk_applied),
+      .i_row_load       (i_row_load),
+      .i_row_load_sel   (i_row_load_sel),
+      .i_row_load_data  (i_row_load_data),
       .i_ovr_hit        (ovr_hit),
       .i_ovr_code       (ovr_code),
       .i_ovr_vref       (ovr_vref),
@@ -162,6 +188,35 @@ module thn_apply
       .o_live_rd_lat    (live_rd_lat),
       .o_live_wck_code  (live_wck_code),
       .o_live_ca_code   (live_ca_code)
+  );
+
+  // LIVE READ STATE
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_live_rd
+    assign o_live_rd_code[rank]  = live_code[rank][KIND_RD];
+    assign o_live_rd_left[rank]  = live_left[rank][KIND_RD];
+    assign o_live_rd_right[rank] = live_right[rank][KIND_RD];
+  end
+
+  assign o_live_rd_vref = live_rd_vref;
+
+  // ROW READOUT
+  thn_apply_row #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_row (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_row_sel   (i_row_sel),
+      .i_code      (live_code),
+      .i_left      (live_left),
+      .i_right     (live_right),
+      .i_two_region(live_two_region),
+      .i_rd_vref   (live_rd_vref),
+      .i_wr_vref   (o_wr_vref),
+      .i_gate_code (live_gate_code),
+      .i_rd_lat    (live_rd_lat),
+      .i_wck_code  (live_wck_code),
+      .i_ca_code   (live_ca_code),
+      .o_row       (o_row)
   );
 
   // RESULT READOUT
@@ -192,7 +247,7 @@ module thn_apply
 
   thn_apply_codes_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !commit && !window && !discard |=> $stable(
+    !commit && !window && !i_row_load |=> $stable(
       live_code
   ) && $stable(
       live_left
@@ -203,7 +258,7 @@ module thn_apply
   ) && $stable(
       live_rd_vref
   ))
-  else $error("thn_apply: live state changed outside a commit, grant or switch");
+  else $error("thn_apply: live state changed outside a commit, window or row load");
 
   thn_apply_phyupd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -230,8 +285,35 @@ module thn_apply
   thn_apply_ctrlupd_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_ctrlupd_ack
-  ) |-> ##[1:4] !o_ctrlupd_ack)
-  else $error("thn_apply: o_ctrlupd_ack held more than 4 cycles");
+  ) && !o_swap_req |-> ##[1:4] !o_ctrlupd_ack)
+  else $error("thn_apply: o_ctrlupd_ack of an update held more than 4 cycles");
+
+  // The swap time is the set-point store's, checked here at the handshake
+  thn_apply_switch_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_ctrlupd_ack
+  ) && o_swap_req |-> ##[1:SWITCH_LIMIT] !o_ctrlupd_ack)
+  else $error("thn_apply: switch acknowledge held more than 200 cycles");
+
+  thn_apply_swap_with_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_ctrlupd_ack
+  ) |-> o_swap_req == ($past(
+      i_ctrlupd_fsp
+  ) != $past(
+      i_live_fsp
+  )))
+  else $error("thn_apply: swap request does not match the set point of the acknowledge");
+
+  thn_apply_untrained_no_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_swap_req && !i_fsp_valid[o_swap_fsp] |-> !i_row_load)
+  else $error("thn_apply: row loaded during a switch to an untrained set point");
+
+  thn_apply_no_load_in_traffic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_row_load |-> o_swap_req || i_bus_held || i_hold)
+  else $error("thn_apply: row loaded outside a swap, a held bus or a restore");
 
   thn_apply_ctrlupd_raise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
@@ -242,17 +324,22 @@ module thn_apply
       i_phyupd_ack
   ) && !$past(
       i_bus_held
+  ) && !$past(
+      i_hold
   ))
-  else $error("thn_apply: o_ctrlupd_ack raised in a window or on a held bus");
+  else $error("thn_apply: o_ctrlupd_ack raised in a window, on a held bus or in a restore");
 
   // The port registers load one cycle after the window
+  thn_apply_applied_after_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window |=> o_trk_applied.valid)
+  else $error("thn_apply: window without its applied-step record");
+
   thn_apply_codes_show_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window |=> o_phyupd_req || o_ctrlupd_ack)
   else $error("thn_apply: new codes reached the ports after the window closed");
 
   thn_apply_window_in_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    window |-> (o_phyupd_req && i_phyupd_ack) || o_ctrlupd_ack)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window |-> o_phyupd_req || o_ctrlupd_ack)
   else $error("thn_apply: pending steps applied outside a granted window");
 `endif
 

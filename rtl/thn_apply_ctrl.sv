@@ -13,6 +13,7 @@ module thn_apply_ctrl
     input logic i_seq_busy,
     input logic i_bus_held,
     input logic i_lp_active,
+    input logic i_hold,
 
     // PHY update
     output logic       o_phyupd_req,
@@ -20,92 +21,100 @@ module thn_apply_ctrl
     input  logic       i_phyupd_ack,
 
     // Controller update and set-point switch
-    input  logic               i_ctrlupd_req,
-    input  fsp_t               i_ctrlupd_fsp,
-    output logic               o_ctrlupd_ack,
-    output logic               o_switch_abort,
-    output fsp_t               o_live_fsp,
-    output logic [NUM_FSP-1:0] o_fsp_valid,
-    output logic               o_upd_busy,
+    input  logic i_ctrlupd_req,
+    input  fsp_t i_ctrlupd_fsp,
+    output logic o_ctrlupd_ack,
+    output logic o_switch_abort,
+    output logic o_upd_busy,
+
+    // Set-point swap
+    input  fsp_t i_live_fsp,
+    output logic o_swap_req,
+    output fsp_t o_swap_fsp,
+    input  logic i_swap_done,
 
     // Commit controls and events
+    output logic o_window_nxt,
+    output logic o_discard_nxt,
     output logic o_window,
-    output logic o_discard,
-    output logic o_cfg_error,
-    output logic o_fsp_untrained
+    output logic o_cfg_error
 );
 
   // STATES
-  localparam logic [1:0] PU_IDLE = 2'd0;
-  localparam logic [1:0] PU_REQ = 2'd1;
-  localparam logic [1:0] PU_SHOW = 2'd2;  // granted, request held while the new codes show
-  localparam logic [1:0] PU_DONE = 2'd3;
+  localparam int STATE_W = 3;
 
-  localparam logic [1:0] CU_IDLE = 2'd0;
-  localparam logic [1:0] CU_ACK = 2'd1;
-  localparam logic [1:0] CU_SHOW = 2'd2;  // acknowledge held while the new codes show
-  localparam logic [1:0] CU_DONE = 2'd3;
+  localparam logic [STATE_W-1:0] PU_IDLE = 3'd0;
+  localparam logic [STATE_W-1:0] PU_REQ = 3'd1;
+  localparam logic [STATE_W-1:0] PU_WINDOW = 3'd2;  // grant registered, steps applied
+  localparam logic [STATE_W-1:0] PU_SHOW = 3'd3;  // request held while the new codes show
+  localparam logic [STATE_W-1:0] PU_DONE = 3'd4;
 
-  localparam logic [7:0] BOUND_MIN = 8'd4;  // cycles from the grant to the drop, with margin
+  localparam logic [STATE_W-1:0] CU_IDLE = 3'd0;
+  localparam logic [STATE_W-1:0] CU_ACK = 3'd1;  // window, or discard and swap request
+  localparam logic [STATE_W-1:0] CU_SWAP = 3'd2;  // set-point store moving rows
+  localparam logic [STATE_W-1:0] CU_SHOW = 3'd3;  // acknowledge held while the new codes show
+  localparam logic [STATE_W-1:0] CU_DONE = 3'd4;
+
+  localparam logic [7:0] BOUND_MIN = 8'd4;  // cycles from the grant to the drop
   localparam int AGE_W = 16;
 
-  logic [      1:0] pu_state_r;
-  logic [      1:0] pu_state_nxt;
-  logic             phyupd_req_r;
-  logic             phyupd_req_nxt;
-  logic [      1:0] phyupd_type_r;
-  logic [      1:0] phyupd_type_nxt;
-  logic [      1:0] cu_state_r;
-  logic [      1:0] cu_state_nxt;
-  logic             ctrlupd_ack_r;
-  logic             ctrlupd_ack_nxt;
-  logic             switch_r;
-  logic             switch_nxt;
-  fsp_t             target_fsp_r;
-  fsp_t             target_fsp_nxt;
-  logic             abort_r;
-  logic             abort_nxt;
-  logic             switch_hold_r;  // switch on a held bus, waits for the sequence end
-  logic             switch_hold_nxt;
-  fsp_t             live_fsp_r;
-  fsp_t             live_fsp_nxt;
-  logic             untrained_r;
-  logic             untrained_nxt;
-  logic             batch_r;
-  logic             batch_nxt;
-  logic [AGE_W-1:0] age_r;
-  logic [AGE_W-1:0] age_nxt;
-  logic             err_sent_r;
-  logic             err_sent_nxt;
-  logic [      9:0] err_key_r;
-  logic [      9:0] err_key_nxt;
-  logic             cfg_error_r;
-  logic             cfg_error_nxt;
+  logic [STATE_W-1:0] pu_state_r;
+  logic [STATE_W-1:0] pu_state_nxt;
+  logic               phyupd_req_r;
+  logic               phyupd_req_nxt;
+  logic [        1:0] phyupd_type_r;
+  logic [        1:0] phyupd_type_nxt;
+  logic [STATE_W-1:0] cu_state_r;
+  logic [STATE_W-1:0] cu_state_nxt;
+  logic               ctrlupd_ack_r;
+  logic               ctrlupd_ack_nxt;
+  logic               switch_r;
+  logic               switch_nxt;
+  fsp_t               target_fsp_r;
+  fsp_t               target_fsp_nxt;
+  logic               abort_r;
+  logic               abort_nxt;
+  logic               switch_hold_r;  // switch on a held bus, waits for the sequence end
+  logic               switch_hold_nxt;
+  logic               swap_req_r;
+  logic               swap_req_nxt;
+  logic               window_r;
+  logic               discard_r;
+  logic               batch_r;
+  logic               batch_nxt;
+  logic [  AGE_W-1:0] age_r;
+  logic [  AGE_W-1:0] age_nxt;
+  logic               err_sent_r;
+  logic               err_sent_nxt;
+  logic [        9:0] err_key_r;
+  logic [        9:0] err_key_nxt;
+  logic               cfg_error_r;
+  logic               cfg_error_nxt;
 
-  logic             grant;
-  logic             ctrl_commit;
-  logic             switch_commit;
-  logic             due;
-  logic             bound_ok;
-  logic [      9:0] cfg_key;
-  logic             raise_ok;
-  logic             ctrl_blocked;
-  logic             same_fsp;
-  logic             switch_req;
-
-  // Set-point store not built, so no set point is trained
-  assign o_fsp_valid   = '0;
+  logic               grant;
+  logic               ctrl_grant;
+  logic               due;
+  logic               bound_ok;
+  logic [        9:0] cfg_key;
+  logic               raise_ok;
+  logic               ctrl_blocked;
+  logic               same_fsp;
+  logic               switch_req;
 
   // GRANT EVENTS
-  assign grant         = pu_state_r == PU_REQ && i_phyupd_ack;
-  assign ctrl_commit   = cu_state_r == CU_ACK && !switch_r;
-  assign switch_commit = cu_state_r == CU_ACK && switch_r;
+  // The PHY-update grant is registered before it reaches the codes, so the
+  // window opens in the cycle after the grant. A controller update is
+  // decided from its request, and its window opens with the acknowledge.
+  assign grant = pu_state_r == PU_REQ && i_phyupd_ack;
+  assign ctrl_grant = cu_state_r == CU_IDLE && i_ctrlupd_req && !ctrl_blocked;
+  assign o_window_nxt = grant || (ctrl_grant && same_fsp);
+  assign o_discard_nxt = ctrl_grant && !same_fsp;
 
   // BATCH AGE
   always_comb begin
     batch_nxt = batch_r;
     age_nxt   = age_r;
-    if (grant || ctrl_commit || switch_commit) begin
+    if (window_r || discard_r) begin
       batch_nxt = i_trk_step;
       age_nxt   = '0;
     end else if (!batch_r) begin
@@ -122,14 +131,14 @@ module thn_apply_ctrl
   assign cfg_key = {i_upd_type, i_upd_bound[i_upd_type]};
   assign bound_ok = i_upd_bound[i_upd_type] >= BOUND_MIN;
   assign raise_ok = pu_state_r == PU_IDLE && due && !i_phyupd_ack && !i_lp_active && !i_seq_busy
-      && !i_bus_held && cu_state_r == CU_IDLE && !i_ctrlupd_req;
+      && !i_bus_held && cu_state_r == CU_IDLE && !i_ctrlupd_req && !i_hold;
 
   // One error per batch. A changed type or bound is checked again.
   always_comb begin
     err_sent_nxt  = err_sent_r;
     err_key_nxt   = err_key_r;
     cfg_error_nxt = 1'b0;
-    if (grant || ctrl_commit || switch_commit || !batch_r) begin
+    if (window_r || discard_r || !batch_r) begin
       err_sent_nxt = 1'b0;
     end else if (err_sent_r && cfg_key != err_key_r) begin
       err_sent_nxt = 1'b0;
@@ -155,8 +164,11 @@ module thn_apply_ctrl
       end
       PU_REQ: begin
         if (i_phyupd_ack) begin
-          pu_state_nxt = PU_SHOW;
+          pu_state_nxt = PU_WINDOW;
         end
+      end
+      PU_WINDOW: begin
+        pu_state_nxt = PU_SHOW;
       end
       PU_SHOW: begin
         pu_state_nxt   = PU_DONE;
@@ -173,10 +185,11 @@ module thn_apply_ctrl
   // CONTROLLER UPDATE AND SWITCH
   // A bus request still waiting for its grant does not hold the bus. Blocking
   // on it would deadlock a controller that grants only after its own update.
-  assign same_fsp = i_ctrlupd_fsp == live_fsp_r;
+  assign same_fsp = i_ctrlupd_fsp == i_live_fsp;
   assign switch_req = cu_state_r == CU_IDLE && i_ctrlupd_req && !same_fsp;
-  assign ctrl_blocked = i_phyupd_ack || pu_state_r == PU_SHOW || pu_state_r == PU_DONE
-      || i_bus_held || i_lp_active || (switch_hold_r && i_seq_busy);
+  assign ctrl_blocked = i_phyupd_ack || pu_state_r == PU_WINDOW || pu_state_r == PU_SHOW
+      || pu_state_r == PU_DONE || i_bus_held || i_lp_active || i_hold
+      || (switch_hold_r && i_seq_busy);
 
   // Abort level of a switch, held until the sequencer has gone idle
   assign abort_nxt = i_seq_busy && (abort_r || switch_req);
@@ -187,22 +200,23 @@ module thn_apply_ctrl
     ctrlupd_ack_nxt = ctrlupd_ack_r;
     switch_nxt      = switch_r;
     target_fsp_nxt  = target_fsp_r;
-    live_fsp_nxt    = live_fsp_r;
-    untrained_nxt   = 1'b0;
+    swap_req_nxt    = swap_req_r;
     case (cu_state_r)
       CU_IDLE: begin
-        if (i_ctrlupd_req && !ctrl_blocked) begin
+        if (ctrl_grant) begin
           cu_state_nxt    = CU_ACK;
           ctrlupd_ack_nxt = 1'b1;
           switch_nxt      = !same_fsp;
           target_fsp_nxt  = i_ctrlupd_fsp;
-          untrained_nxt   = !same_fsp && !o_fsp_valid[i_ctrlupd_fsp];
+          swap_req_nxt    = !same_fsp;
         end
       end
-      CU_ACK: begin
-        cu_state_nxt = CU_SHOW;
-        if (switch_r) begin
-          live_fsp_nxt = target_fsp_r;
+      CU_ACK, CU_SWAP: begin
+        if (!switch_r || i_swap_done) begin
+          cu_state_nxt = CU_SHOW;
+          swap_req_nxt = 1'b0;
+        end else begin
+          cu_state_nxt = CU_SWAP;
         end
       end
       CU_SHOW: begin
@@ -229,8 +243,9 @@ module thn_apply_ctrl
       target_fsp_r  <= '0;
       abort_r       <= 1'b0;
       switch_hold_r <= 1'b0;
-      live_fsp_r    <= '0;
-      untrained_r   <= 1'b0;
+      swap_req_r    <= 1'b0;
+      window_r      <= 1'b0;
+      discard_r     <= 1'b0;
       batch_r       <= 1'b0;
       age_r         <= '0;
       err_sent_r    <= 1'b0;
@@ -246,8 +261,9 @@ module thn_apply_ctrl
       target_fsp_r  <= target_fsp_nxt;
       abort_r       <= abort_nxt;
       switch_hold_r <= switch_hold_nxt;
-      live_fsp_r    <= live_fsp_nxt;
-      untrained_r   <= untrained_nxt;
+      swap_req_r    <= swap_req_nxt;
+      window_r      <= o_window_nxt;
+      discard_r     <= o_discard_nxt;
       batch_r       <= batch_nxt;
       age_r         <= age_nxt;
       err_sent_r    <= err_sent_nxt;
@@ -257,27 +273,26 @@ module thn_apply_ctrl
   end
 
   // OUTPUTS
-  assign o_phyupd_req    = phyupd_req_r;
-  assign o_phyupd_type   = phyupd_type_r;
-  assign o_ctrlupd_ack   = ctrlupd_ack_r;
-  assign o_switch_abort  = abort_r;
-  assign o_live_fsp      = live_fsp_r;
-  assign o_upd_busy      = pu_state_r != PU_IDLE || cu_state_r != CU_IDLE || abort_r;
-  assign o_window        = grant || ctrl_commit;
-  assign o_discard       = switch_commit;
-  assign o_cfg_error     = cfg_error_r;
-  assign o_fsp_untrained = untrained_r;
+  assign o_phyupd_req   = phyupd_req_r;
+  assign o_phyupd_type  = phyupd_type_r;
+  assign o_ctrlupd_ack  = ctrlupd_ack_r;
+  assign o_switch_abort = abort_r;
+  assign o_upd_busy     = pu_state_r != PU_IDLE || cu_state_r != CU_IDLE || abort_r;
+  assign o_swap_req     = swap_req_r;
+  assign o_swap_fsp     = target_fsp_r;
+  assign o_window       = window_r;
+  assign o_cfg_error    = cfg_error_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   thn_ctrl_req_matches_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    phyupd_req_r == (pu_state_r == PU_REQ || pu_state_r == PU_SHOW))
+    phyupd_req_r == (pu_state_r == PU_REQ || pu_state_r == PU_WINDOW || pu_state_r == PU_SHOW))
   else $error("thn_apply_ctrl: o_phyupd_req out of step with its state");
 
   thn_ctrl_ack_matches_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ctrlupd_ack_r == (cu_state_r == CU_ACK || cu_state_r == CU_SHOW))
+    ctrlupd_ack_r == (cu_state_r == CU_ACK || cu_state_r == CU_SWAP || cu_state_r == CU_SHOW))
   else $error("thn_apply_ctrl: o_ctrlupd_ack out of step with its state");
 
   thn_ctrl_ack_not_on_held_bus :
@@ -296,8 +311,40 @@ module thn_apply_ctrl
 
   thn_ctrl_one_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_window || o_discard |=> !o_window && !o_discard)
+    window_r || discard_r |=> !window_r && !discard_r)
   else $error("thn_apply_ctrl: two commit cycles in a row");
+
+  thn_ctrl_nothing_on_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_hold && cu_state_r == CU_IDLE && pu_state_r == PU_IDLE
+    |=> cu_state_r != CU_ACK && pu_state_r != PU_REQ)
+  else $error("thn_apply_ctrl: an update started during a restore");
+
+  thn_ctrl_swap_in_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_req_r |-> ctrlupd_ack_r && switch_r)
+  else $error("thn_apply_ctrl: o_swap_req outside a switch acknowledge");
+
+  thn_ctrl_swap_fsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_req_r && $past(
+      swap_req_r
+  ) |-> $stable(
+      target_fsp_r
+  ))
+  else $error("thn_apply_ctrl: o_swap_fsp changed under the swap request");
+
+  thn_ctrl_swap_done_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_done |-> swap_req_r)
+  else $error("thn_apply_ctrl: i_swap_done without a swap request");
+
+  thn_ctrl_switch_ack_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    swap_req_r && i_swap_done |=> ctrlupd_ack_r && !swap_req_r ##1 !ctrlupd_ack_r)
+  else $error("thn_apply_ctrl: switch acknowledge not dropped two cycles after the swap");
+
+  thn_ctrl_update_ack_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cu_state_r == CU_ACK && !switch_r |=> ctrlupd_ack_r ##1 !ctrlupd_ack_r)
+  else $error("thn_apply_ctrl: controller-update acknowledge not held exactly two cycles");
 
   thn_ctrl_type_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phyupd_req_r && $past(

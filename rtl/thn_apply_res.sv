@@ -3,8 +3,7 @@ module thn_apply_res
   import thn_pkg::*;
 #(
     parameter  int NUM_RANKS = 2,
-    localparam int NUM_KINDS = 2,
-    localparam int SPAN_W    = MARGIN_W + 1
+    localparam int NUM_KINDS = 2
 ) (
     input  logic                                                                 i_clk,
     input  logic                                                                 i_rst_n,

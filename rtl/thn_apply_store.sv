@@ -1,12 +1,11 @@
-// Live codes, windows and pending tracking steps, with the code output registers.
+// Live codes, windows and lane fields of every rank, with the code output registers.
 module thn_apply_store
   import thn_pkg::*;
 #(
     parameter  int NUM_RANKS      = 2,
     parameter  bit PER_BIT_DESKEW = 1'b1,
     localparam int NUM_KINDS      = 2,
-    localparam int NUM_TARGETS    = 6,
-    localparam int SPAN_W         = MARGIN_W + 1
+    localparam int NUM_TARGETS    = 6
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -24,11 +23,17 @@ module thn_apply_store
     input  pin_mask_t i_trk_down,
     output logic      o_trk_step,
 
-    // Update windows
-    input  logic i_window,
-    input  logic i_discard,
-    output logic o_remeasure_req,
-    output logic o_retrain_req,
+    // Update windows, registered here once per rank, kind and lane
+    input  logic         i_window_nxt,
+    input  logic         i_discard_nxt,
+    output logic         o_remeasure_req,
+    output logic         o_retrain_req,
+    output trk_applied_t o_trk_applied,
+
+    // Row load from the set-point store
+    input logic        i_row_load,
+    input row_sel_t    i_row_load_sel,
+    input lane_state_t i_row_load_data,
 
     // Trial override, one copy per lane
     input logic  [NUM_LANES-1:0][    NUM_RANKS-1:0][NUM_TARGETS-1:0] i_ovr_hit,
@@ -45,16 +50,16 @@ module thn_apply_store
     output code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] o_ca_code,
     output vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] o_wr_vref,
 
-    // Live state for the result readout
-    output code_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0]             o_live_code,
-    output logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] o_live_left,
-    output logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] o_live_right,
-    output logic   [NUM_RANKS-1:0][    NUM_PINS-1:0]                           o_live_two_region,
-    output vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                           o_live_rd_vref,
-    output code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                           o_live_gate_code,
-    output rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0]                           o_live_rd_lat,
-    output code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                           o_live_wck_code,
-    output code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0]                           o_live_ca_code
+    // Live state
+    output code_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0] o_live_code,
+    output span_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0] o_live_left,
+    output span_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0] o_live_right,
+    output logic   [NUM_RANKS-1:0][    NUM_PINS-1:0]               o_live_two_region,
+    output vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]               o_live_rd_vref,
+    output code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]               o_live_gate_code,
+    output rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0]               o_live_rd_lat,
+    output code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]               o_live_wck_code,
+    output code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0]               o_live_ca_code
 );
 
   // SIZES
@@ -66,280 +71,389 @@ module thn_apply_store
   localparam int LANES_PER_CHANNEL = NUM_LANES / NUM_CHANNELS;
   localparam vref_t VREF_RESET = 7'd64;
 
-  // LIVE STATE
-  // The window of a pin is kept as its distances from the live code to the
-  // left and right edges. A step moves the code and both distances, so the
-  // edges stay put and the guard check needs no add of edge and guard.
-  code_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_CODES-1:0]             code_r;
-  code_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_CODES-1:0]             code_nxt;
-  logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][ NUM_PINS-1:0][SPAN_W-1:0] left_r;
-  logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][ NUM_PINS-1:0][SPAN_W-1:0] left_nxt;
-  logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][ NUM_PINS-1:0][SPAN_W-1:0] right_r;
-  logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][ NUM_PINS-1:0][SPAN_W-1:0] right_nxt;
-  logic   [NUM_RANKS-1:0][    NUM_PINS-1:0]                            two_region_r;
-  logic   [NUM_RANKS-1:0][    NUM_PINS-1:0]                            two_region_nxt;
-  logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_CODES-1:0]             pend_up_r;
-  logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_CODES-1:0]             pend_up_nxt;
-  logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_CODES-1:0]             pend_down_r;
-  logic   [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_CODES-1:0]             pend_down_nxt;
-  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            rd_vref_r;
-  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            rd_vref_nxt;
-  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            wr_vref_r;
-  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            wr_vref_nxt;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            gate_r;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            gate_nxt;
-  rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0]                            rd_lat_r;
-  rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0]                            rd_lat_nxt;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            wck_r;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            wck_nxt;
-  code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0]                            ca_r;
-  code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0]                            ca_nxt;
-  logic                                                                remeasure_r;
-  logic                                                                remeasure_nxt;
-  logic                                                                retrain_r;
-  logic                                                                retrain_nxt;
-  logic                                                                trk_step;
+  // UPDATE CONTROLS
+  // The window and discard decisions are registered once per rank, kind and
+  // lane, so no single net drives the step select of every code.
+  localparam int NUM_COPIES = NUM_RANKS * NUM_KINDS * NUM_LANES;
 
-  // PORT REGISTERS
-  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0]                            port_rd_code_r;
-  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0]                            port_rd_code_nxt;
-  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0]                            port_wr_code_r;
-  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0]                            port_wr_code_nxt;
-  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            port_rd_vref_r;
-  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            port_rd_vref_nxt;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            port_gate_r;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            port_gate_nxt;
-  rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0]                            port_rd_lat_r;
-  rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0]                            port_rd_lat_nxt;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            port_wck_r;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]                            port_wck_nxt;
-  code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0]                            port_ca_r;
-  code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0]                            port_ca_nxt;
+  logic [NUM_COPIES-1:0] window_r;
+  logic [NUM_COPIES-1:0] discard_r;
+  logic                  applied_valid_r;
 
-  // CODES, WINDOWS AND PENDING STEPS
-  always_comb begin
-    code_nxt      = code_r;
-    left_nxt      = left_r;
-    right_nxt     = right_r;
-    pend_up_nxt   = pend_up_r;
-    pend_down_nxt = pend_down_r;
-    remeasure_nxt = 1'b0;
-    retrain_nxt   = 1'b0;
-    trk_step      = 1'b0;
-
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      for (int kind = 0; kind < NUM_KINDS; kind++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          for (int slot = 0; slot < CODES_PER_LANE; slot++) begin
-            automatic int   index = lane * CODES_PER_LANE + slot;
-            automatic int   first_pin = lane * PINS_PER_LANE + slot;
-            automatic logic up_room = 1'b1;
-            automatic logic down_room = 1'b1;
-            automatic logic up_ok;
-            automatic logic down_ok;
-            automatic logic commit_hit;
-            automatic logic trk_hit;
-            automatic logic req_up;
-            automatic logic req_down;
-            automatic logic step_up;
-            automatic logic step_down;
-            automatic logic dropped;
-
-            // Guarded window and code range
-            for (int offset = 0; offset < PINS_PER_CODE; offset++) begin
-              automatic logic [SPAN_W:0] left = {1'b0, left_r[rank][kind][first_pin+offset]};
-              automatic logic [SPAN_W:0] right = {1'b0, right_r[rank][kind][first_pin+offset]};
-              up_room &= right > (SPAN_W + 1)'(i_guard) && left + 1'b1 >= (SPAN_W + 1)'(i_guard);
-              down_room &= left > (SPAN_W + 1)'(i_guard) && right + 1'b1 >= (SPAN_W + 1)'(i_guard);
-            end
-            up_ok = up_room && code_r[rank][kind][index] != CODE_MAX;
-            down_ok = down_room && code_r[rank][kind][index] != '0;
-
-            commit_hit = i_commit && i_commit_data.rank == rank_t'(rank)
-                && i_commit_data.lane_mask[lane]
-                && target_e'(i_commit_data.target) == (kind == KIND_WR ? TGT_WR : TGT_RD);
-
-            step_up = i_window && !commit_hit && pend_up_r[rank][kind][index] && up_ok;
-            step_down = i_window && !commit_hit && pend_down_r[rank][kind][index] && down_ok;
-            dropped   = i_window && !commit_hit
-                && ((pend_up_r[rank][kind][index] && !up_ok)
-                || (pend_down_r[rank][kind][index] && !down_ok));
-
-            if (kind == KIND_RD) begin
-              remeasure_nxt |= dropped;
-            end else begin
-              retrain_nxt |= dropped;
-            end
-
-            // Code and window
-            if (commit_hit) begin
-              code_nxt[rank][kind][index] = i_commit_data.code[first_pin];
-              for (int offset = 0; offset < PINS_PER_CODE; offset++) begin
-                left_nxt[rank][kind][first_pin+offset] =
-                    SPAN_W'(i_commit_data.win_left[first_pin+offset]);
-                right_nxt[rank][kind][first_pin+offset] =
-                    SPAN_W'(i_commit_data.win_right[first_pin+offset]);
-              end
-            end else if (step_up) begin
-              code_nxt[rank][kind][index] = code_r[rank][kind][index] + 1'b1;
-              for (int offset = 0; offset < PINS_PER_CODE; offset++) begin
-                left_nxt[rank][kind][first_pin+offset] =
-                    left_r[rank][kind][first_pin+offset] + 1'b1;
-                right_nxt[rank][kind][first_pin+offset] =
-                    right_r[rank][kind][first_pin+offset] - 1'b1;
-              end
-            end else if (step_down) begin
-              code_nxt[rank][kind][index] = code_r[rank][kind][index] - 1'b1;
-              for (int offset = 0; offset < PINS_PER_CODE; offset++) begin
-                left_nxt[rank][kind][first_pin+offset] =
-                    left_r[rank][kind][first_pin+offset] - 1'b1;
-                right_nxt[rank][kind][first_pin+offset] =
-                    right_r[rank][kind][first_pin+offset] + 1'b1;
-              end
-            end
-
-            // Pending step
-            trk_hit  = i_trk_valid && i_trk_rank == rank_t'(rank) && i_trk_wr == kind[0];
-            req_up   = i_trk_up[first_pin];
-            req_down = i_trk_down[first_pin];
-            trk_step |= trk_hit && (req_up ^ req_down);
-
-            if (commit_hit || i_discard) begin
-              pend_up_nxt[rank][kind][index]   = 1'b0;
-              pend_down_nxt[rank][kind][index] = 1'b0;
-            end else if (trk_hit && (req_up || req_down)) begin
-              pend_up_nxt[rank][kind][index]   = req_up && !req_down;
-              pend_down_nxt[rank][kind][index] = req_down && !req_up;
-            end else if (i_window) begin
-              pend_up_nxt[rank][kind][index]   = 1'b0;
-              pend_down_nxt[rank][kind][index] = 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // LANE AND CHANNEL FIELDS
-  always_comb begin
-    two_region_nxt = two_region_r;
-    rd_vref_nxt    = rd_vref_r;
-    wr_vref_nxt    = wr_vref_r;
-    gate_nxt       = gate_r;
-    rd_lat_nxt     = rd_lat_r;
-    wck_nxt        = wck_r;
-    ca_nxt         = ca_r;
-
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      if (i_commit && i_commit_data.rank == rank_t'(rank)) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          if (i_commit_data.lane_mask[lane]) begin
-            automatic int first_pin = lane * PINS_PER_LANE;
-            case (target_e'(i_commit_data.target))
-              TGT_RD: begin
-                rd_vref_nxt[rank][lane] = i_commit_data.vref[lane];
-                for (int slot = 0; slot < PINS_PER_LANE; slot++) begin
-                  two_region_nxt[rank][first_pin+slot] = i_commit_data.two_region[first_pin+slot];
-                end
-              end
-              TGT_WR:   wr_vref_nxt[rank][lane] = i_commit_data.vref[lane];
-              TGT_GATE: gate_nxt[rank][lane] = i_commit_data.code[first_pin];
-              TGT_LAT:  rd_lat_nxt[rank][lane] = i_commit_data.code[first_pin][RDLAT_W-1:0];
-              TGT_WCK:  wck_nxt[rank][lane] = i_commit_data.code[first_pin];
-              TGT_CA:   ;  // per channel, below
-              default:  ;
-            endcase
-          end
-        end
-
-        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-          automatic int first_lane = channel * LANES_PER_CHANNEL;
-          if (target_e'(i_commit_data.target) == TGT_CA && (i_commit_data.lane_mask[first_lane]
-              || i_commit_data.lane_mask[first_lane+1])) begin
-            ca_nxt[rank][channel] = i_commit_data.code[first_lane*PINS_PER_LANE];
-          end
-        end
-      end
-    end
-  end
-
-  // OUTPUT SELECTION
-  // The port registers load from the next live value, so a commit or a step
-  // reaches the PHY in the cycle after it, together with the live flops.
-  always_comb begin
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        for (int slot = 0; slot < PINS_PER_LANE; slot++) begin
-          automatic int pin = lane * PINS_PER_LANE + slot;
-          automatic int index = PER_BIT_DESKEW ? pin : lane;
-          port_rd_code_nxt[rank][pin] = i_ovr_hit[lane][rank][TGT_RD] ?
-              i_ovr_code[lane][slot] : code_nxt[rank][KIND_RD][index];
-          port_wr_code_nxt[rank][pin] = i_ovr_hit[lane][rank][TGT_WR] ?
-              i_ovr_code[lane][slot] : code_nxt[rank][KIND_WR][index];
-        end
-
-        port_rd_vref_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_RD] ?
-            i_ovr_vref[lane] : rd_vref_nxt[rank][lane];
-        port_gate_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_GATE] ?
-            i_ovr_code[lane][0] : gate_nxt[rank][lane];
-        port_rd_lat_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_LAT] ?
-            i_ovr_code[lane][0][RDLAT_W-1:0] : rd_lat_nxt[rank][lane];
-        port_wck_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_WCK] ?
-            i_ovr_code[lane][0] : wck_nxt[rank][lane];
-      end
-
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        automatic int first_lane = channel * LANES_PER_CHANNEL;
-        port_ca_nxt[rank][channel] = (i_ovr_hit[first_lane][rank][TGT_CA]
-            || i_ovr_hit[first_lane+1][rank][TGT_CA]) ?
-            i_ovr_code[first_lane][0] : ca_nxt[rank][channel];
-      end
-    end
-  end
-
-  // REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      code_r         <= '0;
-      left_r         <= '0;
-      right_r        <= '0;
-      two_region_r   <= '0;
-      pend_up_r      <= '0;
-      pend_down_r    <= '0;
-      gate_r         <= '0;
-      rd_lat_r       <= '0;
-      wck_r          <= '0;
-      ca_r           <= '0;
-      remeasure_r    <= 1'b0;
-      retrain_r      <= 1'b0;
-      port_rd_code_r <= '0;
-      port_wr_code_r <= '0;
-      port_gate_r    <= '0;
-      port_rd_lat_r  <= '0;
-      port_wck_r     <= '0;
-      port_ca_r      <= '0;
+      window_r        <= '0;
+      discard_r       <= '0;
+      applied_valid_r <= 1'b0;
+    end else begin
+      window_r        <= {NUM_COPIES{i_window_nxt}};
+      discard_r       <= {NUM_COPIES{i_discard_nxt}};
+      applied_valid_r <= window_r[0];
+    end
+  end
+
+  // COMMIT AND LOAD DECODE
+  logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] commit_full;
+  logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] commit_win;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0]                commit_lane;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0]                load;
+  logic [NUM_RANKS-1:0]                               trk_rank_hit;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_decode_rank
+    assign trk_rank_hit[rank] = i_trk_valid && i_trk_rank == rank_t'(rank);
+
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_decode_lane
+      assign commit_lane[rank][lane] = i_commit && i_commit_data.rank == rank_t'(rank)
+          && i_commit_data.lane_mask[lane];
+      assign load[rank][lane] = i_row_load && i_row_load_sel.rank == rank_t'(rank)
+          && i_row_load_sel.lane == lane_t'(lane);
+
+      for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_decode_kind
+        localparam target_e TARGET = kind == KIND_WR ? TGT_WR : TGT_RD;
+        assign commit_full[rank][kind][lane] = commit_lane[rank][lane]
+            && target_e'(i_commit_data.target) == TARGET && !i_commit_data.win_only;
+        assign commit_win[rank][kind][lane] = commit_lane[rank][lane]
+            && target_e'(i_commit_data.target) == TARGET && i_commit_data.win_only;
+      end
+    end
+  end
+
+  // CODES AND WINDOWS
+  code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code;
+  code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_nxt;
+  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] dropped;
+  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] pend_up;
+  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] pend_down;
+  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] moved_up;
+  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] moved_down;
+  logic  [NUM_CODES-1:0]                               code_step;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
+    for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_kind
+      for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+        for (genvar slot = 0; slot < CODES_PER_LANE; slot++) begin : g_code
+          localparam int INDEX = lane * CODES_PER_LANE + slot;
+          localparam int FIRST_PIN = lane * PINS_PER_LANE + slot;
+          localparam int COPY = (rank * NUM_KINDS + kind) * NUM_LANES + lane;
+
+          code_t                     load_code;
+          span_t [PINS_PER_CODE-1:0] load_left;
+          span_t [PINS_PER_CODE-1:0] load_right;
+          span_t [PINS_PER_CODE-1:0] commit_left;
+          span_t [PINS_PER_CODE-1:0] commit_right;
+
+          if (kind == KIND_RD) begin : g_rd_source
+            assign load_code = i_row_load_data.code.rd_code[slot];
+            for (genvar offset = 0; offset < PINS_PER_CODE; offset++) begin : g_pin
+              assign load_left[offset]  = SPAN_W'(i_row_load_data.win.rd_left[slot+offset]);
+              assign load_right[offset] = SPAN_W'(i_row_load_data.win.rd_right[slot+offset]);
+            end
+          end else begin : g_wr_source
+            assign load_code = i_row_load_data.code.wr_code[slot];
+            for (genvar offset = 0; offset < PINS_PER_CODE; offset++) begin : g_pin
+              assign load_left[offset]  = SPAN_W'(i_row_load_data.win.wr_left[slot+offset]);
+              assign load_right[offset] = SPAN_W'(i_row_load_data.win.wr_right[slot+offset]);
+            end
+          end
+
+          for (genvar offset = 0; offset < PINS_PER_CODE; offset++) begin : g_commit_pin
+            assign commit_left[offset]  = SPAN_W'(i_commit_data.win_left[FIRST_PIN+offset]);
+            assign commit_right[offset] = SPAN_W'(i_commit_data.win_right[FIRST_PIN+offset]);
+          end
+
+          thn_apply_code #(
+              .PINS_PER_CODE(PINS_PER_CODE)
+          ) u_code (
+              .i_clk         (i_clk),
+              .i_rst_n       (i_rst_n),
+              .i_guard       (i_guard),
+              .i_window      (window_r[COPY]),
+              .i_discard     (discard_r[COPY]),
+              .i_load        (load[rank][lane]),
+              .i_commit      (commit_full[rank][kind][lane]),
+              .i_commit_win  (commit_win[rank][kind][lane]),
+              .i_load_code   (load_code),
+              .i_load_left   (load_left),
+              .i_load_right  (load_right),
+              .i_commit_code (i_commit_data.code[FIRST_PIN]),
+              .i_commit_left (commit_left),
+              .i_commit_right(commit_right),
+              .i_trk_hit     (trk_rank_hit[rank] && i_trk_wr == kind[0]),
+              .i_trk_up      (i_trk_up[FIRST_PIN]),
+              .i_trk_down    (i_trk_down[FIRST_PIN]),
+              .o_code        (code[rank][kind][INDEX]),
+              .o_code_nxt    (code_nxt[rank][kind][INDEX]),
+              .o_left        (o_live_left[rank][kind][FIRST_PIN+:PINS_PER_CODE]),
+              .o_right       (o_live_right[rank][kind][FIRST_PIN+:PINS_PER_CODE]),
+              .o_pend_up     (pend_up[rank][kind][INDEX]),
+              .o_pend_down   (pend_down[rank][kind][INDEX]),
+              .o_dropped     (dropped[rank][kind][INDEX]),
+              .o_moved_up    (moved_up[rank][kind][INDEX]),
+              .o_moved_down  (moved_down[rank][kind][INDEX])
+          );
+        end
+      end
+    end
+  end
+
+  // Only a request with a direction on a code's first pin starts a batch
+  for (genvar index = 0; index < NUM_CODES; index++) begin : g_step_req
+    localparam int FIRST_PIN = index / CODES_PER_LANE * PINS_PER_LANE + index % CODES_PER_LANE;
+    assign code_step[index] = i_trk_up[FIRST_PIN] ^ i_trk_down[FIRST_PIN];
+  end
+
+  assign o_trk_step = |trk_rank_hit && |code_step;
+
+  // DROPPED STEPS
+  logic remeasure_r;
+  logic retrain_r;
+  logic [NUM_RANKS-1:0] rd_dropped;
+  logic [NUM_RANKS-1:0] wr_dropped;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_dropped
+    assign rd_dropped[rank] = |dropped[rank][KIND_RD];
+    assign wr_dropped[rank] = |dropped[rank][KIND_WR];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      remeasure_r <= 1'b0;
+      retrain_r   <= 1'b0;
+    end else begin
+      remeasure_r <= |rd_dropped;
+      retrain_r   <= |wr_dropped;
+    end
+  end
+
+  assign o_remeasure_req = remeasure_r;
+  assign o_retrain_req   = retrain_r;
+
+  // APPLIED STEPS
+  // Without per-bit deskew a lane's code moves all nine of its pins.
+  logic [MAX_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0] applied_up;
+  logic [MAX_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0] applied_down;
+
+  for (genvar rank = 0; rank < MAX_RANKS; rank++) begin : g_applied_rank
+    for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_applied_kind
+      for (genvar pin = 0; pin < NUM_PINS; pin++) begin : g_applied_pin
+        localparam int INDEX = PER_BIT_DESKEW ? pin : pin / PINS_PER_LANE;
+        if (rank < NUM_RANKS) begin : g_present
+          assign applied_up[rank][kind][pin]   = moved_up[rank][kind][INDEX];
+          assign applied_down[rank][kind][pin] = moved_down[rank][kind][INDEX];
+        end else begin : g_absent
+          assign applied_up[rank][kind][pin]   = 1'b0;
+          assign applied_down[rank][kind][pin] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_trk_applied.up    = applied_up;
+  assign o_trk_applied.down  = applied_down;
+  assign o_trk_applied.valid = applied_valid_r;
+
+  // LANE FIELDS
+  vref_t  [NUM_RANKS-1:0][NUM_LANES-1:0] rd_vref_r;
+  vref_t  [NUM_RANKS-1:0][NUM_LANES-1:0] rd_vref_nxt;
+  vref_t  [NUM_RANKS-1:0][NUM_LANES-1:0] wr_vref_r;
+  vref_t  [NUM_RANKS-1:0][NUM_LANES-1:0] wr_vref_nxt;
+  code_t  [NUM_RANKS-1:0][NUM_LANES-1:0] gate_r;
+  code_t  [NUM_RANKS-1:0][NUM_LANES-1:0] gate_nxt;
+  rdlat_t [NUM_RANKS-1:0][NUM_LANES-1:0] rd_lat_r;
+  rdlat_t [NUM_RANKS-1:0][NUM_LANES-1:0] rd_lat_nxt;
+  code_t  [NUM_RANKS-1:0][NUM_LANES-1:0] wck_r;
+  code_t  [NUM_RANKS-1:0][NUM_LANES-1:0] wck_nxt;
+  logic   [NUM_RANKS-1:0][ NUM_PINS-1:0] two_region_r;
+  logic   [NUM_RANKS-1:0][ NUM_PINS-1:0] two_region_nxt;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_field_rank
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_field_lane
+      localparam int FIRST_PIN = lane * PINS_PER_LANE;
+
+      logic commit_rd;
+      logic commit_wr;
+      logic commit_gate;
+      logic commit_lat;
+      logic commit_wck;
+
+      assign commit_rd   = commit_full[rank][KIND_RD][lane];
+      assign commit_wr   = commit_full[rank][KIND_WR][lane];
+      assign commit_gate = commit_lane[rank][lane] && target_e'(i_commit_data.target) == TGT_GATE;
+      assign commit_lat  = commit_lane[rank][lane] && target_e'(i_commit_data.target) == TGT_LAT;
+      assign commit_wck  = commit_lane[rank][lane] && target_e'(i_commit_data.target) == TGT_WCK;
+
+      always_comb begin
+        if (load[rank][lane]) begin
+          rd_vref_nxt[rank][lane] = i_row_load_data.code.rd_vref;
+          two_region_nxt[rank][FIRST_PIN+:PINS_PER_LANE] = i_row_load_data.code.two_region;
+        end else if (commit_rd) begin
+          rd_vref_nxt[rank][lane] = i_commit_data.vref[lane];
+          two_region_nxt[rank][FIRST_PIN+:PINS_PER_LANE] =
+              i_commit_data.two_region[FIRST_PIN+:PINS_PER_LANE];
+        end else begin
+          rd_vref_nxt[rank][lane] = rd_vref_r[rank][lane];
+          two_region_nxt[rank][FIRST_PIN+:PINS_PER_LANE] =
+              two_region_r[rank][FIRST_PIN+:PINS_PER_LANE];
+        end
+      end
+
+      always_comb begin
+        if (load[rank][lane]) begin
+          wr_vref_nxt[rank][lane] = i_row_load_data.code.wr_vref;
+        end else if (commit_wr) begin
+          wr_vref_nxt[rank][lane] = i_commit_data.vref[lane];
+        end else begin
+          wr_vref_nxt[rank][lane] = wr_vref_r[rank][lane];
+        end
+      end
+
+      always_comb begin
+        if (load[rank][lane]) begin
+          gate_nxt[rank][lane] = i_row_load_data.code.gate_code;
+        end else if (commit_gate) begin
+          gate_nxt[rank][lane] = i_commit_data.code[FIRST_PIN];
+        end else begin
+          gate_nxt[rank][lane] = gate_r[rank][lane];
+        end
+      end
+
+      always_comb begin
+        if (load[rank][lane]) begin
+          rd_lat_nxt[rank][lane] = i_row_load_data.code.rd_lat;
+        end else if (commit_lat) begin
+          rd_lat_nxt[rank][lane] = i_commit_data.code[FIRST_PIN][RDLAT_W-1:0];
+        end else begin
+          rd_lat_nxt[rank][lane] = rd_lat_r[rank][lane];
+        end
+      end
+
+      always_comb begin
+        if (load[rank][lane]) begin
+          wck_nxt[rank][lane] = i_row_load_data.code.wck_code;
+        end else if (commit_wck) begin
+          wck_nxt[rank][lane] = i_commit_data.code[FIRST_PIN];
+        end else begin
+          wck_nxt[rank][lane] = wck_r[rank][lane];
+        end
+      end
+    end
+  end
+
+  // CHANNEL FIELDS
+  // The CA code is loaded from the row of the channel's even lane.
+  code_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] ca_r;
+  code_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] ca_nxt;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_ca_rank
+    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_ca_channel
+      localparam int FIRST_LANE = channel * LANES_PER_CHANNEL;
+
+      logic commit_ca;
+
+      assign commit_ca = (commit_lane[rank][FIRST_LANE] || commit_lane[rank][FIRST_LANE+1])
+          && target_e'(i_commit_data.target) == TGT_CA;
+
+      always_comb begin
+        if (load[rank][FIRST_LANE]) begin
+          ca_nxt[rank][channel] = i_row_load_data.code.ca_code;
+        end else if (commit_ca) begin
+          ca_nxt[rank][channel] = i_commit_data.code[FIRST_LANE*PINS_PER_LANE];
+        end else begin
+          ca_nxt[rank][channel] = ca_r[rank][channel];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          rd_vref_r[rank][lane]      <= VREF_RESET;
-          wr_vref_r[rank][lane]      <= VREF_RESET;
+          rd_vref_r[rank][lane] <= VREF_RESET;
+          wr_vref_r[rank][lane] <= VREF_RESET;
+        end
+      end
+      gate_r       <= '0;
+      rd_lat_r     <= '0;
+      wck_r        <= '0;
+      ca_r         <= '0;
+      two_region_r <= '0;
+    end else begin
+      rd_vref_r    <= rd_vref_nxt;
+      wr_vref_r    <= wr_vref_nxt;
+      gate_r       <= gate_nxt;
+      rd_lat_r     <= rd_lat_nxt;
+      wck_r        <= wck_nxt;
+      ca_r         <= ca_nxt;
+      two_region_r <= two_region_nxt;
+    end
+  end
+
+  // PORT REGISTERS
+  // They load from the next live value, so a commit or a step reaches the
+  // PHY in the cycle after it, together with the live flops.
+  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] port_rd_code_r;
+  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] port_rd_code_nxt;
+  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] port_wr_code_r;
+  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] port_wr_code_nxt;
+  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_rd_vref_r;
+  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_rd_vref_nxt;
+  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_gate_r;
+  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_gate_nxt;
+  rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0] port_rd_lat_r;
+  rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0] port_rd_lat_nxt;
+  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_wck_r;
+  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_wck_nxt;
+  code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] port_ca_r;
+  code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] port_ca_nxt;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_port_rank
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_port_lane
+      for (genvar slot = 0; slot < PINS_PER_LANE; slot++) begin : g_port_pin
+        localparam int PIN = lane * PINS_PER_LANE + slot;
+        localparam int INDEX = lane * CODES_PER_LANE + (PER_BIT_DESKEW ? slot : 0);
+
+        assign port_rd_code_nxt[rank][PIN] = i_ovr_hit[lane][rank][TGT_RD] ?
+            i_ovr_code[lane][slot] : code_nxt[rank][KIND_RD][INDEX];
+        assign port_wr_code_nxt[rank][PIN] = i_ovr_hit[lane][rank][TGT_WR] ?
+            i_ovr_code[lane][slot] : code_nxt[rank][KIND_WR][INDEX];
+        assign o_live_code[rank][KIND_RD][PIN] = code[rank][KIND_RD][INDEX];
+        assign o_live_code[rank][KIND_WR][PIN] = code[rank][KIND_WR][INDEX];
+      end
+
+      assign port_rd_vref_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_RD] ?
+          i_ovr_vref[lane] : rd_vref_nxt[rank][lane];
+      assign port_gate_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_GATE] ?
+          i_ovr_code[lane][0] : gate_nxt[rank][lane];
+      assign port_rd_lat_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_LAT] ?
+          i_ovr_code[lane][0][RDLAT_W-1:0] : rd_lat_nxt[rank][lane];
+      assign port_wck_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_WCK] ?
+          i_ovr_code[lane][0] : wck_nxt[rank][lane];
+    end
+
+    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_port_channel
+      localparam int FIRST_LANE = channel * LANES_PER_CHANNEL;
+
+      assign port_ca_nxt[rank][channel] = (i_ovr_hit[FIRST_LANE][rank][TGT_CA]
+          || i_ovr_hit[FIRST_LANE+1][rank][TGT_CA]) ?
+          i_ovr_code[FIRST_LANE][0] : ca_nxt[rank][channel];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_rd_code_r <= '0;
+      port_wr_code_r <= '0;
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
           port_rd_vref_r[rank][lane] <= VREF_RESET;
         end
       end
+      port_gate_r   <= '0;
+      port_rd_lat_r <= '0;
+      port_wck_r    <= '0;
+      port_ca_r     <= '0;
     end else begin
-      code_r         <= code_nxt;
-      left_r         <= left_nxt;
-      right_r        <= right_nxt;
-      two_region_r   <= two_region_nxt;
-      pend_up_r      <= pend_up_nxt;
-      pend_down_r    <= pend_down_nxt;
-      rd_vref_r      <= rd_vref_nxt;
-      wr_vref_r      <= wr_vref_nxt;
-      gate_r         <= gate_nxt;
-      rd_lat_r       <= rd_lat_nxt;
-      wck_r          <= wck_nxt;
-      ca_r           <= ca_nxt;
-      remeasure_r    <= remeasure_nxt;
-      retrain_r      <= retrain_nxt;
       port_rd_code_r <= port_rd_code_nxt;
       port_wr_code_r <= port_wr_code_nxt;
       port_rd_vref_r <= port_rd_vref_nxt;
@@ -351,33 +465,14 @@ module thn_apply_store
   end
 
   // OUTPUTS
-  assign o_trk_step      = trk_step;
-  assign o_remeasure_req = remeasure_r;
-  assign o_retrain_req   = retrain_r;
-  assign o_rd_code       = port_rd_code_r;
-  assign o_wr_code       = port_wr_code_r;
-  assign o_rd_vref       = port_rd_vref_r;
-  assign o_gate_code     = port_gate_r;
-  assign o_rd_lat        = port_rd_lat_r;
-  assign o_wck_code      = port_wck_r;
-  assign o_ca_code       = port_ca_r;
-  assign o_wr_vref       = wr_vref_r;
-
-  always_comb begin
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      for (int kind = 0; kind < NUM_KINDS; kind++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          for (int slot = 0; slot < PINS_PER_LANE; slot++) begin
-            automatic int pin = lane * PINS_PER_LANE + slot;
-            o_live_code[rank][kind][pin] = code_r[rank][kind][PER_BIT_DESKEW?pin : lane];
-          end
-        end
-      end
-    end
-  end
-
-  assign o_live_left       = left_r;
-  assign o_live_right      = right_r;
+  assign o_rd_code         = port_rd_code_r;
+  assign o_wr_code         = port_wr_code_r;
+  assign o_rd_vref         = port_rd_vref_r;
+  assign o_gate_code       = port_gate_r;
+  assign o_rd_lat          = port_rd_lat_r;
+  assign o_wck_code        = port_wck_r;
+  assign o_ca_code         = port_ca_r;
+  assign o_wr_vref         = wr_vref_r;
   assign o_live_two_region = two_region_r;
   assign o_live_rd_vref    = rd_vref_r;
   assign o_live_gate_code  = gate_r;
@@ -387,49 +482,91 @@ module thn_apply_store
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Every code moved by at most one and kept its pins' edges.
-  function automatic logic steps_kept_edges(
-      input code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_now,
-      input code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_old,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] left_now,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] left_old,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] right_now,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] right_old);
-    logic ok = 1'b1;
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      for (int kind = 0; kind < NUM_KINDS; kind++) begin
-        for (int index = 0; index < NUM_CODES; index++) begin
-          automatic
-          int
-          delta = int'(code_now[rank][kind][index]) - int'(code_old[rank][kind][index]);
-          ok &= delta >= -1 && delta <= 1;
-          for (int offset = 0; offset < PINS_PER_CODE; offset++) begin
-            automatic int pin = index * PINS_PER_CODE + offset;
-            ok &= int'(left_now[rank][kind][pin]) == int'(left_old[rank][kind][pin]) + delta;
-            ok &= int'(right_now[rank][kind][pin]) == int'(right_old[rank][kind][pin]) - delta;
-          end
-        end
+  // RULES OF EVERY CODE
+  // A code changes only in a load, a commit or a window. A window moves it
+  // by at most one, keeps both edges of each of its pins, stays inside the
+  // guard band and clears its pending step. The per-code check runs as a
+  // function only after a cycle with an update, because checking all codes
+  // in every cycle costs a quarter of the top simulation time.
+  code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_q;
+  span_t [NUM_RANKS-1:0][NUM_KINDS-1:0][ NUM_PINS-1:0] left_q;
+  span_t [NUM_RANKS-1:0][NUM_KINDS-1:0][ NUM_PINS-1:0] right_q;
+  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] touched_q;
+  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] commit_win_q;
+  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] trk_set_q;
+  logic  [          5:0]                               guard_q;
+  logic                                                window_q;
+  logic                                                discard_q;
+  logic                                                update_q;
+  logic                                                history_q;
+  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] trk_set;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_trk_rank
+    for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_trk_kind
+      for (genvar index = 0; index < NUM_CODES; index++) begin : g_trk_code
+        localparam int FIRST_PIN = index / CODES_PER_LANE * PINS_PER_LANE + index % CODES_PER_LANE;
+        assign trk_set[rank][kind][index] = trk_rank_hit[rank] && i_trk_wr == kind[0]
+            && (i_trk_up[FIRST_PIN] || i_trk_down[FIRST_PIN]);
       end
     end
-    return ok;
-  endfunction
+  end
 
-  // Every code that moved sits inside its guarded window.
-  function automatic logic moved_inside_guard(
+  always_ff @(posedge i_clk) begin
+    code_q       <= code;
+    left_q       <= o_live_left;
+    right_q      <= o_live_right;
+    commit_win_q <= commit_win;
+    trk_set_q    <= trk_set;
+    guard_q      <= i_guard;
+    window_q     <= window_r[0];
+    discard_q    <= discard_r[0];
+    update_q     <= window_r[0] || discard_r[0] || i_commit || i_row_load;
+    history_q    <= i_rst_n;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int kind = 0; kind < NUM_KINDS; kind++) begin
+        touched_q[rank][kind] <= commit_full[rank][kind] | commit_win[rank][kind] | load[rank];
+      end
+    end
+  end
+
+  function automatic logic codes_kept_rules(
       input code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_now,
       input code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_old,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] left_now,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] right_now,
-      input logic [5:0] guard);
+      input span_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0] left, left_old,
+      input span_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0] right, right_old,
+      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] pending,
+      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] touched_lane,
+      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] win_lane,
+      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] trk_code, input logic [5:0] guard,
+      input logic window, input logic discard);
     logic ok = 1'b1;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int kind = 0; kind < NUM_KINDS; kind++) begin
         for (int index = 0; index < NUM_CODES; index++) begin
-          if (code_now[rank][kind][index] != code_old[rank][kind][index]) begin
-            for (int offset = 0; offset < PINS_PER_CODE; offset++) begin
-              automatic int pin = index * PINS_PER_CODE + offset;
-              ok &= left_now[rank][kind][pin] >= SPAN_W'(guard);
-              ok &= right_now[rank][kind][pin] >= SPAN_W'(guard);
+          int lane = index / CODES_PER_LANE;
+          int first_pin = lane * PINS_PER_LANE + index % CODES_PER_LANE;
+          int now = int'(code_now[rank][kind][index]);
+          int old = int'(code_old[rank][kind][index]);
+          logic touched = touched_lane[rank][kind][lane];
+          logic step_cycle = window && !touched;
+          logic clear = (window || discard) && !win_lane[rank][kind][lane]
+              && !trk_code[rank][kind][index];
+          if (!touched && !window && now != old) ok = 1'b0;
+          if (step_cycle && (now - old > 1 || old - now > 1)) ok = 1'b0;
+          if (clear && pending[rank][kind][index]) ok = 1'b0;
+          for (int pin = first_pin; pin < first_pin + PINS_PER_CODE; pin++) begin
+            int left_now = int'(left[rank][kind][pin]);
+            int right_now = int'(right[rank][kind][pin]);
+            int left_was = int'(left_old[rank][kind][pin]);
+            int right_was = int'(right_old[rank][kind][pin]);
+            if (!touched && !window && (left_now != left_was || right_now != right_was)) ok = 1'b0;
+            if (step_cycle && (now - left_now != old - left_was
+                || now + right_now != old + right_was)) begin
+              ok = 1'b0;
+            end
+            if (step_cycle && ((now > old && right_now < int'(guard))
+                || (now < old && left_now < int'(guard)))) begin
+              ok = 1'b0;
             end
           end
         end
@@ -438,34 +575,39 @@ module thn_apply_store
     return ok;
   endfunction
 
-  code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_q;
-  logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] left_q;
-  logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0][SPAN_W-1:0] right_q;
-  logic [5:0] guard_q;
-  logic step_cycle_q;
-  logic clear_cycle_q;
+  thn_store_pending_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_up & pend_down) == '0)
+  else $error("thn_apply_store: a code is pending up and down");
 
-  always_ff @(posedge i_clk) begin
-    code_q        <= code_r;
-    left_q        <= left_r;
-    right_q       <= right_r;
-    guard_q       <= i_guard;
-    step_cycle_q  <= i_rst_n && i_window && !i_commit;
-    clear_cycle_q <= i_rst_n && (i_window || i_discard) && !i_trk_valid;
-  end
+  thn_store_code_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    history_q && !update_q |-> code == code_q && o_live_left == left_q && o_live_right == right_q)
+  else $error("thn_apply_store: a code or window changed outside a load, a commit or a window");
 
-  thn_live_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit && !i_window |=> $stable(
-      code_r
-  ) && $stable(
-      left_r
-  ) && $stable(
-      right_r
+  thn_store_code_rules :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    history_q && update_q |-> codes_kept_rules(
+      code,
+      code_q,
+      o_live_left,
+      left_q,
+      o_live_right,
+      right_q,
+      pend_up | pend_down,
+      touched_q,
+      commit_win_q,
+      trk_set_q,
+      guard_q,
+      window_q,
+      discard_q
   ))
-  else $error("thn_apply_store: live code changed outside a commit or a window");
+  else
+    $error(
+        "thn_apply_store: a code changed outside an update, moved by more than one, moved an edge, left its guard band, or kept a pending step"
+    );
 
-  thn_fields_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit |=> $stable(
+  thn_store_fields_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit && !i_row_load |=> $stable(
       rd_vref_r
   ) && $stable(
       wr_vref_r
@@ -480,28 +622,17 @@ module thn_apply_store
   ) && $stable(
       two_region_r
   ))
-  else $error("thn_apply_store: lane field changed outside a commit");
+  else $error("thn_apply_store: lane field changed outside a commit or a row load");
 
-  thn_window_one_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_cycle_q |-> steps_kept_edges(
-      code_r, code_q, left_r, left_q, right_r, right_q
-  ))
-  else $error("thn_apply_store: a window moved a code by more than one or moved an edge");
-
-  thn_window_guard :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_cycle_q |-> moved_inside_guard(
-      code_r, code_q, left_r, right_r, guard_q
-  ))
-  else $error("thn_apply_store: a step left its guarded window");
-
-  thn_window_clears :
+  thn_store_copies_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    clear_cycle_q |-> pend_up_r == '0 && pend_down_r == '0)
-  else $error("thn_apply_store: a pending step survived its window");
+    (window_r == '0 || &window_r) && (discard_r == '0 || &discard_r))
+  else $error("thn_apply_store: copies of the window or discard decision disagree");
 
-  thn_pending_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_up_r & pend_down_r) == '0)
-  else $error("thn_apply_store: a code is pending up and down");
+  thn_store_applied_only_after_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !applied_valid_r |-> moved_up == '0 && moved_down == '0)
+  else $error("thn_apply_store: a code moved outside a window");
 `endif
 
 endmodule

@@ -17,43 +17,56 @@ module tb_apply;
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  logic                                        rst_n;
-  cfg_t                                        cfg;
-  override_t                                   override;
-  logic                                        commit;
-  commit_t                                     commit_data;
-  logic                                        bus_held;
-  logic                                        seq_busy;
-  logic                                        lp_active;
-  logic                                        trk_valid;
-  rank_t                                       trk_rank;
-  logic                                        trk_wr;
-  pin_mask_t                                   trk_up;
-  pin_mask_t                                   trk_down;
-  logic                                        remeasure_req;
-  logic                                        retrain_req;
-  logic                                        phyupd_req;
-  logic      [          1:0]                   phyupd_type;
-  logic                                        phyupd_ack;
-  logic                                        ctrlupd_req;
-  fsp_t                                        ctrlupd_fsp;
-  logic                                        ctrlupd_ack;
-  logic                                        switch_abort;
-  fsp_t                                        live_fsp;
-  logic      [  NUM_FSP-1:0]                   fsp_valid;
-  logic                                        upd_busy;
-  code_t     [NUM_RANKS-1:0][    NUM_PINS-1:0] rd_code;
-  code_t     [NUM_RANKS-1:0][    NUM_PINS-1:0] wr_code;
-  vref_t     [NUM_RANKS-1:0][   NUM_LANES-1:0] rd_vref;
-  code_t     [NUM_RANKS-1:0][   NUM_LANES-1:0] gate_code;
-  rdlat_t    [NUM_RANKS-1:0][   NUM_LANES-1:0] rd_lat;
-  code_t     [NUM_RANKS-1:0][   NUM_LANES-1:0] wck_code;
-  code_t     [NUM_RANKS-1:0][NUM_CHANNELS-1:0] ca_code;
-  vref_t     [NUM_RANKS-1:0][   NUM_LANES-1:0] wr_vref;
-  res_sel_t                                    res_sel;
-  res_t                                        res;
-  logic                                        cfg_error;
-  logic                                        fsp_untrained;
+  logic                                           rst_n;
+  cfg_t                                           cfg;
+  override_t                                      override;
+  logic                                           commit;
+  commit_t                                        commit_data;
+  logic                                           bus_held;
+  logic                                           seq_busy;
+  logic                                           lp_active;
+  logic                                           trk_valid;
+  rank_t                                          trk_rank;
+  logic                                           trk_wr;
+  pin_mask_t                                      trk_up;
+  pin_mask_t                                      trk_down;
+  logic                                           remeasure_req;
+  logic                                           retrain_req;
+  logic                                           phyupd_req;
+  logic         [          1:0]                   phyupd_type;
+  logic                                           phyupd_ack;
+  logic                                           ctrlupd_req;
+  fsp_t                                           ctrlupd_fsp;
+  logic                                           ctrlupd_ack;
+  logic                                           switch_abort;
+  logic                                           upd_busy;
+  logic                                           hold;
+  trk_applied_t                                   trk_applied;
+  code_t        [NUM_RANKS-1:0][    NUM_PINS-1:0] live_rd_code;
+  span_t        [NUM_RANKS-1:0][    NUM_PINS-1:0] live_rd_left;
+  span_t        [NUM_RANKS-1:0][    NUM_PINS-1:0] live_rd_right;
+  vref_t        [NUM_RANKS-1:0][   NUM_LANES-1:0] live_rd_vref;
+  fsp_t                                           live_fsp;
+  logic         [  NUM_FSP-1:0]                   fsp_valid;
+  logic                                           swap_req;
+  fsp_t                                           swap_fsp;
+  logic                                           swap_done;
+  row_sel_t                                       row_sel;
+  lane_state_t                                    row;
+  logic                                           row_load;
+  row_sel_t                                       row_load_sel;
+  lane_state_t                                    row_load_data;
+  code_t        [NUM_RANKS-1:0][    NUM_PINS-1:0] rd_code;
+  code_t        [NUM_RANKS-1:0][    NUM_PINS-1:0] wr_code;
+  vref_t        [NUM_RANKS-1:0][   NUM_LANES-1:0] rd_vref;
+  code_t        [NUM_RANKS-1:0][   NUM_LANES-1:0] gate_code;
+  rdlat_t       [NUM_RANKS-1:0][   NUM_LANES-1:0] rd_lat;
+  code_t        [NUM_RANKS-1:0][   NUM_LANES-1:0] wck_code;
+  code_t        [NUM_RANKS-1:0][NUM_CHANNELS-1:0] ca_code;
+  vref_t        [NUM_RANKS-1:0][   NUM_LANES-1:0] wr_vref;
+  res_sel_t                                       res_sel;
+  res_t                                           res;
+  logic                                           cfg_error;
 
   thn_apply #(
       .NUM_RANKS     (NUM_RANKS),
@@ -68,6 +81,7 @@ module tb_apply;
       .i_bus_held     (bus_held),
       .i_seq_busy     (seq_busy),
       .i_lp_active    (lp_active),
+      .i_hold         (hold),
       .i_trk_valid    (trk_valid),
       .i_trk_rank     (trk_rank),
       .i_trk_wr       (trk_wr),
@@ -75,6 +89,11 @@ module tb_apply;
       .i_trk_down     (trk_down),
       .o_remeasure_req(remeasure_req),
       .o_retrain_req  (retrain_req),
+      .o_trk_applied  (trk_applied),
+      .o_live_rd_code (live_rd_code),
+      .o_live_rd_left (live_rd_left),
+      .o_live_rd_right(live_rd_right),
+      .o_live_rd_vref (live_rd_vref),
       .o_phyupd_req   (phyupd_req),
       .o_phyupd_type  (phyupd_type),
       .i_phyupd_ack   (phyupd_ack),
@@ -82,9 +101,17 @@ module tb_apply;
       .i_ctrlupd_fsp  (ctrlupd_fsp),
       .o_ctrlupd_ack  (ctrlupd_ack),
       .o_switch_abort (switch_abort),
-      .o_live_fsp     (live_fsp),
-      .o_fsp_valid    (fsp_valid),
       .o_upd_busy     (upd_busy),
+      .i_live_fsp     (live_fsp),
+      .i_fsp_valid    (fsp_valid),
+      .o_swap_req     (swap_req),
+      .o_swap_fsp     (swap_fsp),
+      .i_swap_done    (swap_done),
+      .i_row_sel      (row_sel),
+      .o_row          (row),
+      .i_row_load     (row_load),
+      .i_row_load_sel (row_load_sel),
+      .i_row_load_data(row_load_data),
       .o_rd_code      (rd_code),
       .o_wr_code      (wr_code),
       .o_rd_vref      (rd_vref),
@@ -95,29 +122,34 @@ module tb_apply;
       .o_wr_vref      (wr_vref),
       .i_res_sel      (res_sel),
       .o_res          (res),
-      .o_cfg_error    (cfg_error),
-      .o_fsp_untrained(fsp_untrained)
+      .o_cfg_error    (cfg_error)
   );
 
   // INPUTS OF ONE CYCLE
   typedef struct {
-    logic      commit;
-    commit_t   commit_data;
-    logic      bus_held;
-    logic      seq_busy;
-    logic      lp_active;
-    logic      trk_valid;
-    int        trk_rank;
-    int        trk_wr;
-    pin_mask_t trk_up;
-    pin_mask_t trk_down;
-    logic      phyupd_ack;
-    logic      ctrlupd_req;
-    int        ctrlupd_fsp;
-    int        guard;
-    int        upd_age;
-    int        upd_bound[4];
-    int        upd_type;
+    logic        commit;
+    commit_t     commit_data;
+    logic        bus_held;
+    logic        seq_busy;
+    logic        lp_active;
+    logic        trk_valid;
+    int          trk_rank;
+    int          trk_wr;
+    pin_mask_t   trk_up;
+    pin_mask_t   trk_down;
+    logic        phyupd_ack;
+    logic        ctrlupd_req;
+    int          ctrlupd_fsp;
+    int          live_fsp;
+    logic        hold;
+    logic        swap_done;
+    logic        row_load;
+    row_sel_t    row_load_sel;
+    lane_state_t row_load_data;
+    int          guard;
+    int          upd_age;
+    int          upd_bound[4];
+    int          upd_type;
   } cycle_in_t;
 
   // REFERENCE MODEL
@@ -136,33 +168,31 @@ module tb_apply;
     int ca[MAX_RANKS][NUM_CHANNELS];
     int pending[MAX_RANKS][2][NUM_PINS];
 
-    bit phy_requested;  // request raised, grant not yet seen
-    bit phy_showing;  // granted, request held while the new codes show
-    bit phy_closing;  // request dropped, acknowledge still high
+    int pu;  // PHY update: 0 idle, 1 requested, 2 window, 3 showing, 4 closing
+    int cu;  // controller update: 0 idle, 1 first acknowledge cycle, 2 swap, 3 showing, 4 closing
     bit req;
     int req_type;
-    bit ack;  // controller-update acknowledge
-    bit ack_granted;  // first acknowledge cycle, the window
-    bit ack_closing;
+    bit ack;
     bit switching;
     int target;
+    bit swap_req;
     bit abort;
     bit switch_hold;  // a switch met a held bus and waits for the sequence end
-    int live_fsp;
     bit batch;
     int age;
     bit err_sent;
     int err_type;
     int err_bound;
     bit cfg_error;
-    bit untrained;
     bit remeasure;
     bit retrain;
+    trk_applied_t applied;
 
     // events of the last cycle, for the directed checks
     int steps_applied;
     int steps_dropped;
     bit last_window;
+    bit last_discard;
 
     function void reset();
       for (int r = 0; r < MAX_RANKS; r++) begin
@@ -184,31 +214,29 @@ module tb_apply;
         end
         for (int c = 0; c < NUM_CHANNELS; c++) ca[r][c] = 0;
       end
-      phy_requested = 0;
-      phy_showing = 0;
-      phy_closing = 0;
+      pu = 0;
+      cu = 0;
       req = 0;
       req_type = 0;
       ack = 0;
-      ack_granted = 0;
-      ack_closing = 0;
       switching = 0;
       target = 0;
+      swap_req = 0;
       abort = 0;
       switch_hold = 0;
-      live_fsp = 0;
       batch = 0;
       age = 0;
       err_sent = 0;
       err_type = 0;
       err_bound = 0;
       cfg_error = 0;
-      untrained = 0;
       remeasure = 0;
       retrain = 0;
+      applied = '0;
       steps_applied = 0;
       steps_dropped = 0;
       last_window = 0;
+      last_discard = 0;
     endfunction
 
     function int code_index(int pin);
@@ -219,16 +247,22 @@ module tb_apply;
       return code[rank][kind][code_index(pin)];
     endfunction
 
+    function int left_span(int rank, int kind, int pin);
+      return live_code(rank, kind, pin) - left_edge[rank][kind][pin];
+    endfunction
+
+    function int right_span(int rank, int kind, int pin);
+      return right_edge[rank][kind][pin] - live_code(rank, kind, pin);
+    endfunction
+
     function bit upd_busy();
-      return phy_requested || phy_showing || phy_closing || ack || ack_closing || abort;
+      return pu != 0 || cu != 0 || abort;
     endfunction
 
     function void cycle(cycle_in_t in);
-      bit grant = phy_requested && in.phyupd_ack;
-      bit ctrl_commit = ack_granted && !switching;
-      bit switch_commit = ack_granted && switching;
-      bit switch_req = !ack && !ack_closing && in.ctrlupd_req && in.ctrlupd_fsp != live_fsp;
-      bit window = grant || ctrl_commit;
+      bit window = pu == 2 || (cu == 1 && !switching);
+      bit discard = cu == 1 && switching;
+      bit switch_req = cu == 0 && in.ctrlupd_req && in.ctrlupd_fsp != in.live_fsp;
       bit do_commit = in.commit && in.bus_held;
       bit trk_step = 0;
       bit drop_rd = 0;
@@ -239,25 +273,47 @@ module tb_apply;
       bit blocked;
       int num_codes = PER_BIT_DESKEW ? NUM_PINS : NUM_LANES;
       int pins_per_code = PER_BIT_DESKEW ? 1 : PINS_PER_LANE;
+      int load_rank = int'(in.row_load_sel.rank);
+      int load_lane = int'(in.row_load_sel.lane);
 
       steps_applied = 0;
       steps_dropped = 0;
       last_window   = window;
+      last_discard  = discard;
+      applied       = '0;
+      applied.valid = window;
 
       // Codes, windows and pending steps
       for (int r = 0; r < NUM_RANKS; r++) begin
         for (int k = 0; k < 2; k++) begin
           for (int index = 0; index < num_codes; index++) begin
             int lane = PER_BIT_DESKEW ? index / PINS_PER_LANE : index;
+            int slot = PER_BIT_DESKEW ? index % PINS_PER_LANE : 0;
             int first = PER_BIT_DESKEW ? index : index * PINS_PER_LANE;
             int wanted = k == KIND_WR ? TGT_WR : TGT_RD;
-            bit hit = do_commit && int'(in.commit_data.rank) == r
+            bit load = in.row_load && load_rank == r && load_lane == lane;
+            bit target_hit = do_commit && int'(in.commit_data.rank) == r
                 && in.commit_data.lane_mask[lane] && int'(in.commit_data.target) == wanted;
+            bit hit = target_hit && !in.commit_data.win_only;
+            bit win_hit = target_hit && in.commit_data.win_only;
             bit trk_hit = in.trk_valid && in.trk_rank == r && in.trk_wr == k;
             bit up = in.trk_up[first];
             bit down = in.trk_down[first];
-            if (hit) begin
-              int value = int'(in.commit_data.code[first]);
+            if (load) begin
+              int value = k == KIND_WR ? int'(in.row_load_data.code.wr_code[slot])
+                  : int'(in.row_load_data.code.rd_code[slot]);
+              code[r][k][index] = value;
+              for (int p = first; p < first + pins_per_code; p++) begin
+                int s = p % PINS_PER_LANE;
+                int l = k == KIND_WR ? int'(in.row_load_data.win.wr_left[s])
+                    : int'(in.row_load_data.win.rd_left[s]);
+                int rr = k == KIND_WR ? int'(in.row_load_data.win.wr_right[s])
+                    : int'(in.row_load_data.win.rd_right[s]);
+                left_edge[r][k][p]  = value - l;
+                right_edge[r][k][p] = value + rr;
+              end
+            end else if (hit || win_hit) begin
+              int value = hit ? int'(in.commit_data.code[first]) : code[r][k][index];
               code[r][k][index] = value;
               for (int p = first; p < first + pins_per_code; p++) begin
                 left_edge[r][k][p]  = value - int'(in.commit_data.win_left[p]);
@@ -267,12 +323,16 @@ module tb_apply;
               int next = code[r][k][index] + (pending[r][k][index] == STEP_UP ? 1 : -1);
               bit ok = next >= 0 && next <= 1023;
               for (int p = first; p < first + pins_per_code; p++) begin
-                if (next < left_edge[r][k][p] + in.guard) ok = 0;
-                if (next > right_edge[r][k][p] - in.guard) ok = 0;
+                if (pending[r][k][index] == STEP_DOWN && next < left_edge[r][k][p] + in.guard) ok = 0;
+                if (pending[r][k][index] == STEP_UP && next > right_edge[r][k][p] - in.guard) ok = 0;
               end
               if (ok) begin
                 code[r][k][index] = next;
                 steps_applied++;
+                for (int p = first; p < first + pins_per_code; p++) begin
+                  if (pending[r][k][index] == STEP_UP) applied.up[r][k][p] = 1'b1;
+                  else applied.down[r][k][p] = 1'b1;
+                end
               end else begin
                 steps_dropped++;
                 if (k == KIND_RD) drop_rd = 1;
@@ -280,36 +340,50 @@ module tb_apply;
               end
             end
             if (trk_hit && (up != down)) trk_step = 1;
-            if (hit || switch_commit) pending[r][k][index] = STEP_NONE;
+            if (load || hit || discard) pending[r][k][index] = STEP_NONE;
             else if (trk_hit && (up || down))
               pending[r][k][index] = (up && down) ? STEP_NONE : (up ? STEP_UP : STEP_DOWN);
-            else if (window) pending[r][k][index] = STEP_NONE;
+            else if (window && !win_hit) pending[r][k][index] = STEP_NONE;
           end
         end
 
-        // Lane and channel fields
-        if (do_commit && int'(in.commit_data.rank) == r) begin
-          for (int l = 0; l < NUM_LANES; l++) begin
-            if (in.commit_data.lane_mask[l]) begin
-              case (int'(in.commit_data.target))
-                TGT_RD: begin
-                  rd_vref[r][l] = int'(in.commit_data.vref[l]);
-                  for (int s = 0; s < PINS_PER_LANE; s++)
-                  two_region[r][l*PINS_PER_LANE+s] = in.commit_data.two_region[l*PINS_PER_LANE+s];
-                end
-                TGT_WR:   wr_vref[r][l] = int'(in.commit_data.vref[l]);
-                TGT_GATE: gate[r][l] = int'(in.commit_data.code[l*PINS_PER_LANE]);
-                TGT_LAT:  lat[r][l] = int'(in.commit_data.code[l*PINS_PER_LANE]) % 64;
-                TGT_WCK:  wck[r][l] = int'(in.commit_data.code[l*PINS_PER_LANE]);
-                default:  ;
-              endcase
-            end
+        // Lane and channel fields, a row load first
+        for (int l = 0; l < NUM_LANES; l++) begin
+          bit load = in.row_load && load_rank == r && load_lane == l;
+          bit lane_commit = do_commit && int'(in.commit_data.rank) == r
+              && in.commit_data.lane_mask[l];
+          int t = int'(in.commit_data.target);
+          if (load) begin
+            rd_vref[r][l] = int'(in.row_load_data.code.rd_vref);
+            wr_vref[r][l] = int'(in.row_load_data.code.wr_vref);
+            gate[r][l] = int'(in.row_load_data.code.gate_code);
+            lat[r][l] = int'(in.row_load_data.code.rd_lat);
+            wck[r][l] = int'(in.row_load_data.code.wck_code);
+            for (int s = 0; s < PINS_PER_LANE; s++)
+            two_region[r][l*PINS_PER_LANE+s] = in.row_load_data.code.two_region[s];
+          end else if (lane_commit) begin
+            case (t)
+              TGT_RD:
+              if (!in.commit_data.win_only) begin
+                rd_vref[r][l] = int'(in.commit_data.vref[l]);
+                for (int s = 0; s < PINS_PER_LANE; s++)
+                two_region[r][l*PINS_PER_LANE+s] = in.commit_data.two_region[l*PINS_PER_LANE+s];
+              end
+              TGT_WR:   if (!in.commit_data.win_only) wr_vref[r][l] = int'(in.commit_data.vref[l]);
+              TGT_GATE: gate[r][l] = int'(in.commit_data.code[l*PINS_PER_LANE]);
+              TGT_LAT:  lat[r][l] = int'(in.commit_data.code[l*PINS_PER_LANE]) % 64;
+              TGT_WCK:  wck[r][l] = int'(in.commit_data.code[l*PINS_PER_LANE]);
+              default:  ;
+            endcase
           end
-          for (int c = 0; c < NUM_CHANNELS; c++) begin
-            if (int'(in.commit_data.target) == TGT_CA
-                && (in.commit_data.lane_mask[2*c] || in.commit_data.lane_mask[2*c+1]))
-              ca[r][c] = int'(in.commit_data.code[c*2*PINS_PER_LANE]);
-          end
+        end
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (in.row_load && load_rank == r && load_lane == 2 * c)
+            ca[r][c] = int'(in.row_load_data.code.ca_code);
+          else if (do_commit && int'(in.commit_data.rank) == r
+              && int'(in.commit_data.target) == TGT_CA
+              && (in.commit_data.lane_mask[2*c] || in.commit_data.lane_mask[2*c+1]))
+            ca[r][c] = int'(in.commit_data.code[c*2*PINS_PER_LANE]);
         end
       end
       remeasure = drop_rd;
@@ -318,11 +392,10 @@ module tb_apply;
       // Batch and configuration error
       due = batch && age >= in.upd_age;
       bound_ok = in.upd_bound[in.upd_type] >= 4;
-      raise_ok = !phy_requested && !phy_showing && !phy_closing && due && !in.phyupd_ack
-          && !in.lp_active && !in.seq_busy && !in.bus_held && !ack && !ack_closing
-          && !in.ctrlupd_req;
+      raise_ok = pu == 0 && due && !in.phyupd_ack && !in.lp_active && !in.seq_busy
+          && !in.bus_held && cu == 0 && !in.ctrlupd_req && !in.hold;
       cfg_error = 0;
-      if (window || switch_commit || !batch) begin
+      if (window || discard || !batch) begin
         err_sent = 0;
       end else if (err_sent && (err_type != in.upd_type
                  || err_bound != in.upd_bound[in.upd_type])) begin
@@ -333,55 +406,83 @@ module tb_apply;
         err_bound = in.upd_bound[in.upd_type];
         cfg_error = 1;
       end
-      if (window || switch_commit || !batch) begin
+      if (window || discard || !batch) begin
         batch = trk_step;
         age   = 0;
       end else if (age < 65535) begin
         age++;
       end
 
-      // PHY update
-      // A waiting bus request (busy, bus not held) does not block a controller update
-      blocked = in.phyupd_ack || phy_showing || phy_closing || in.bus_held || in.lp_active
+      // Controller update, decided before the PHY-update state moves
+      // A waiting bus request (busy, bus not held) does not block it
+      blocked = in.phyupd_ack || pu >= 2 || in.bus_held || in.lp_active || in.hold
           || (switch_hold && in.seq_busy);
-      if (phy_closing) begin
-        if (!in.phyupd_ack) phy_closing = 0;
-      end else if (phy_showing) begin
-        phy_showing = 0;
-        phy_closing = 1;
-        req = 0;
-      end else if (phy_requested) begin
-        if (in.phyupd_ack) begin
-          phy_requested = 0;
-          phy_showing   = 1;
+      case (cu)
+        0:
+        if (in.ctrlupd_req && !blocked) begin
+          cu = 1;
+          ack = 1;
+          switching = in.ctrlupd_fsp != in.live_fsp;
+          target = in.ctrlupd_fsp;
+          swap_req = switching;
         end
-      end else if (raise_ok && bound_ok) begin
-        phy_requested = 1;
-        req = 1;
-        req_type = in.upd_type;
-      end
+        1, 2: begin
+          if (!switching || in.swap_done) begin
+            cu = 3;
+            swap_req = 0;
+          end else begin
+            cu = 2;
+          end
+        end
+        3: begin
+          cu  = 4;
+          ack = 0;
+        end
+        default: if (!in.ctrlupd_req) cu = 0;
+      endcase
+
+      // PHY update, the grant registered before the window
+      case (pu)
+        0:
+        if (raise_ok && bound_ok) begin
+          pu = 1;
+          req = 1;
+          req_type = in.upd_type;
+        end
+        1: if (in.phyupd_ack) pu = 2;
+        2: pu = 3;
+        3: begin
+          pu  = 4;
+          req = 0;
+        end
+        default: if (!in.phyupd_ack) pu = 0;
+      endcase
 
       // Switch abort, a level until the sequencer is idle
       abort = in.seq_busy && (abort || switch_req);
       switch_hold = in.seq_busy && (switch_hold || (switch_req && in.bus_held));
+    endfunction
 
-      // Controller update and switch, acknowledge high for two cycles
-      untrained = 0;
-      if (ack_granted) begin
-        ack_granted = 0;
-        if (switching) live_fsp = target;
-      end else if (ack) begin
-        ack = 0;
-        ack_closing = 1;
-      end else if (ack_closing) begin
-        if (!in.ctrlupd_req) ack_closing = 0;
-      end else if (in.ctrlupd_req && !blocked) begin
-        ack = 1;
-        ack_granted = 1;
-        switching = in.ctrlupd_fsp != live_fsp;
-        target = in.ctrlupd_fsp;
-        untrained = switching;
+    function lane_state_t row(int rank, int lane);
+      lane_state_t value = '0;
+      if (rank >= NUM_RANKS) return value;
+      for (int s = 0; s < PINS_PER_LANE; s++) begin
+        int p = lane * PINS_PER_LANE + s;
+        value.code.rd_code[s] = code_t'(live_code(rank, KIND_RD, p));
+        value.code.wr_code[s] = code_t'(live_code(rank, KIND_WR, p));
+        value.code.two_region[s] = two_region[rank][p];
+        value.win.rd_left[s] = margin_t'(clamp(left_span(rank, KIND_RD, p)));
+        value.win.rd_right[s] = margin_t'(clamp(right_span(rank, KIND_RD, p)));
+        value.win.wr_left[s] = margin_t'(clamp(left_span(rank, KIND_WR, p)));
+        value.win.wr_right[s] = margin_t'(clamp(right_span(rank, KIND_WR, p)));
       end
+      value.code.rd_vref   = vref_t'(rd_vref[rank][lane]);
+      value.code.wr_vref   = vref_t'(wr_vref[rank][lane]);
+      value.code.gate_code = code_t'(gate[rank][lane]);
+      value.code.rd_lat    = rdlat_t'(lat[rank][lane]);
+      value.code.wck_code  = code_t'(wck[rank][lane]);
+      value.code.ca_code   = code_t'(ca[rank][lane/2]);
+      return value;
     endfunction
 
     function res_t result(res_sel_t sel);
@@ -393,10 +494,10 @@ module tb_apply;
       lane             = p / PINS_PER_LANE;
       value.rd_code    = code_t'(live_code(r, KIND_RD, p));
       value.wr_code    = code_t'(live_code(r, KIND_WR, p));
-      value.rd_left    = margin_t'(clamp(live_code(r, KIND_RD, p) - left_edge[r][KIND_RD][p]));
-      value.rd_right   = margin_t'(clamp(right_edge[r][KIND_RD][p] - live_code(r, KIND_RD, p)));
-      value.wr_left    = margin_t'(clamp(live_code(r, KIND_WR, p) - left_edge[r][KIND_WR][p]));
-      value.wr_right   = margin_t'(clamp(right_edge[r][KIND_WR][p] - live_code(r, KIND_WR, p)));
+      value.rd_left    = margin_t'(clamp(left_span(r, KIND_RD, p)));
+      value.rd_right   = margin_t'(clamp(right_span(r, KIND_RD, p)));
+      value.wr_left    = margin_t'(clamp(left_span(r, KIND_WR, p)));
+      value.wr_right   = margin_t'(clamp(right_span(r, KIND_WR, p)));
       value.two_region = two_region[r][p];
       value.rd_vref    = vref_t'(rd_vref[r][lane]);
       value.wr_vref    = vref_t'(wr_vref[r][lane]);
@@ -521,6 +622,170 @@ module tb_apply;
     return value;
   endfunction
 
+  // SET-POINT STORE
+  // A small model of the store side: it owns the live FSP and the valid
+  // bits, writes the live rows back to a trained old set point, loads a
+  // trained new one row by row with random gaps, and answers a switch to an
+  // untrained set point at once.
+  lane_state_t stored[NUM_FSP][MAX_RANKS][NUM_LANES];
+  int fsp_state = 0;  // 0 idle, 1 write back, 2 load, 3 restore
+  int fsp_index = 0;
+  int fsp_old = 0;
+  int fsp_new = 0;
+  bit row_expect_valid = 1'b0;
+  lane_state_t row_expect;
+  bit capture_valid = 1'b0;
+  int capture_fsp = 0;
+  int capture_rank = 0;
+  int capture_lane = 0;
+  bit reload_random = 1'b1;
+  bit restore_kick = 1'b0;
+  int rows_checked = 0;
+  int rows_loaded = 0;
+  int trained_swaps = 0;
+  int untrained_swaps = 0;
+  int swap_start = -1;
+  int swap_longest = 0;
+
+  function automatic lane_state_t random_row();
+    lane_state_t value;
+    for (int s = 0; s < PINS_PER_LANE; s++) begin
+      value.code.rd_code[s] = code_t'($urandom_range(200, 800));
+      value.code.wr_code[s] = code_t'($urandom_range(200, 800));
+      value.win.rd_left[s]  = margin_t'($urandom_range(0, 127));
+      value.win.rd_right[s] = margin_t'($urandom_range(0, 127));
+      value.win.wr_left[s]  = margin_t'($urandom_range(0, 127));
+      value.win.wr_right[s] = margin_t'($urandom_range(0, 127));
+    end
+    value.code.osc_valid  = 1'($urandom_range(0, 1));
+    value.code.osc_base   = osc_t'($urandom());
+    value.code.two_region = 9'($urandom());
+    value.code.wr_vref    = vref_t'($urandom());
+    value.code.ca_code    = code_t'($urandom());
+    value.code.wck_code   = code_t'($urandom());
+    value.code.rd_lat     = rdlat_t'($urandom());
+    value.code.gate_code  = code_t'($urandom());
+    value.code.rd_vref    = vref_t'($urandom());
+    return value;
+  endfunction
+
+  function automatic void fsp_reset();
+    for (int f = 0; f < NUM_FSP; f++) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        for (int l = 0; l < NUM_LANES; l++) stored[f][r][l] = random_row();
+      end
+    end
+    fsp_valid = 4'b0110;
+    live_fsp = '0;
+    swap_done = 1'b0;
+    row_sel = '0;
+    row_load = 1'b0;
+    row_load_sel = '0;
+    row_load_data = '0;
+    fsp_state = 0;
+    row_expect_valid = 1'b0;
+    capture_valid = 1'b0;
+    restore_kick = 1'b0;
+    swap_start = -1;
+  endfunction
+
+  function automatic row_sel_t row_of(int index);
+    row_sel_t value;
+    value.rank = rank_t'(index / NUM_LANES);
+    value.lane = lane_t'(index % NUM_LANES);
+    return value;
+  endfunction
+
+  // Reads a row. The model state now is the state the row register samples.
+  function automatic void read_row(row_sel_t sel);
+    row_sel = sel;
+    row_expect = model.row(int'(sel.rank), int'(sel.lane));
+    row_expect_valid = 1'b1;
+  endfunction
+
+  function automatic void load_row(int fsp, row_sel_t sel);
+    row_load = 1'b1;
+    row_load_sel = sel;
+    row_load_data = stored[fsp][sel.rank][sel.lane];
+    rows_loaded++;
+  endfunction
+
+  task automatic drive_fsp();
+    int rows = NUM_RANKS * NUM_LANES;
+    swap_done = 1'b0;
+    row_load = 1'b0;
+    row_load_data = '0;
+    row_expect_valid = 1'b0;
+    if (capture_valid) stored[capture_fsp][capture_rank][capture_lane] = row;
+    capture_valid = 1'b0;
+
+    // Switch time from the acknowledge to its drop
+    if (ctrlupd_ack && swap_req && swap_start < 0) swap_start = cycle_count;
+    if (!ctrlupd_ack && swap_start >= 0) begin
+      if (cycle_count - swap_start > swap_longest) swap_longest = cycle_count - swap_start;
+      if (cycle_count - swap_start > 200)
+        fail($sformatf("switch acknowledge held %0d cycles", cycle_count - swap_start));
+      swap_start = -1;
+    end
+
+    case (fsp_state)
+      0: begin
+        if (swap_req) begin
+          fsp_old   = int'(live_fsp);
+          fsp_new   = int'(swap_fsp);
+          fsp_index = 0;
+          if (!fsp_valid[fsp_new]) begin
+            swap_done = 1'b1;
+            live_fsp  = swap_fsp;
+            untrained_swaps++;
+          end else begin
+            fsp_state = fsp_valid[fsp_old] ? 1 : 2;
+            trained_swaps++;
+          end
+        end else if (restore_kick) begin
+          restore_kick = 1'b0;
+          fsp_index = 0;
+          fsp_new = int'(live_fsp);
+          fsp_state = 3;
+        end else if (bus_held && reload_random && fsp_valid[live_fsp] && $urandom_range(
+                0, 63
+            ) == 0) begin
+          // reload of one row while training holds the bus
+          load_row(int'(live_fsp), row_of($urandom_range(0, rows - 1)));
+        end else begin
+          read_row(row_sel_t'($urandom()));
+        end
+      end
+      1: begin
+        if ($urandom_range(0, 7) != 0) begin
+          read_row(row_of(fsp_index));
+          capture_valid = 1'b1;
+          capture_fsp   = fsp_old;
+          capture_rank  = fsp_index / NUM_LANES;
+          capture_lane  = fsp_index % NUM_LANES;
+          fsp_index++;
+          if (fsp_index == rows) begin
+            fsp_index = 0;
+            fsp_state = 2;
+          end
+        end
+      end
+      default: begin
+        if ($urandom_range(0, 7) != 0) begin
+          load_row(fsp_new, row_of(fsp_index));
+          fsp_index++;
+          if (fsp_index == rows) begin
+            if (fsp_state == 2) begin
+              swap_done = 1'b1;
+              live_fsp  = fsp_t'(fsp_new);
+            end
+            fsp_state = 0;
+          end
+        end
+      end
+    endcase
+  endtask
+
   // PORT CHECK
   function automatic bit ovr_hits(override_t ovr, int rank, int target, int lane);
     bit lane_hit = ovr.lane_mask[lane];
@@ -538,13 +803,14 @@ module tb_apply;
       fail($sformatf("o_ctrlupd_ack %0b, model %0b", ctrlupd_ack, model.ack));
     if (switch_abort !== model.abort)
       fail($sformatf("o_switch_abort %0b, model %0b", switch_abort, model.abort));
-    if (live_fsp !== fsp_t'(model.live_fsp)) fail("o_live_fsp");
-    if (fsp_valid !== '0) fail("o_fsp_valid");
+    if (swap_req !== model.swap_req)
+      fail($sformatf("o_swap_req %0b, model %0b", swap_req, model.swap_req));
+    if (model.swap_req && swap_fsp !== fsp_t'(model.target)) fail("o_swap_fsp");
+    if (trk_applied !== model.applied) fail("o_trk_applied");
     if (upd_busy !== model.upd_busy())
       fail($sformatf("o_upd_busy %0b, model %0b", upd_busy, model.upd_busy()));
     if (cfg_error !== model.cfg_error)
       fail($sformatf("o_cfg_error %0b, model %0b", cfg_error, model.cfg_error));
-    if (fsp_untrained !== model.untrained) fail("o_fsp_untrained");
     if (remeasure_req !== model.remeasure)
       fail($sformatf("o_remeasure_req %0b, model %0b", remeasure_req, model.remeasure));
     if (retrain_req !== model.retrain)
@@ -589,6 +855,27 @@ module tb_apply;
         ) ? int'(ovr.code[c*2*PINS_PER_LANE]) : model.ca[r][c];
         if (int'(ca_code[r][c]) != want_ca) fail($sformatf("o_ca_code[%0d][%0d]", r, c));
       end
+    end
+
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        if (int'(live_rd_code[r][p]) != model.live_code(
+                r, KIND_RD, p
+            ) || int'(live_rd_left[r][p]) != model.left_span(
+                r, KIND_RD, p
+            ) || int'(live_rd_right[r][p]) != model.right_span(
+                r, KIND_RD, p
+            ))
+          fail($sformatf("live read state of pin %0d rank %0d", p, r));
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (int'(live_rd_vref[r][l]) != model.rd_vref[r][l]) fail("o_live_rd_vref");
+      end
+    end
+
+    if (row_expect_valid) begin
+      if (row !== row_expect) fail($sformatf("o_row %h, model %h", row, row_expect));
+      rows_checked++;
     end
 
     if (res_queue.size() >= RES_DELAY) begin
@@ -691,6 +978,7 @@ module tb_apply;
           commit = 1'b1;
           commit_data = random_commit($urandom_range(0, 1), $urandom_range(0, 5),
                                       $urandom_range(0, 1023), 127);
+          commit_data.win_only = 1'($urandom_range(0, 3) == 0);
         end
         if (switch_abort && train_count > 3) train_count = $urandom_range(0, 3);
         if (train_count == 0 && commit_queue.size() == 0) begin
@@ -754,21 +1042,27 @@ module tb_apply;
 
   function automatic cycle_in_t sample_inputs();
     cycle_in_t in;
-    in.commit      = commit;
-    in.commit_data = commit_data;
-    in.bus_held    = bus_held;
-    in.seq_busy    = seq_busy;
-    in.lp_active   = lp_active;
-    in.trk_valid   = trk_valid;
-    in.trk_rank    = int'(trk_rank);
-    in.trk_wr      = int'(trk_wr);
-    in.trk_up      = trk_up;
-    in.trk_down    = trk_down;
-    in.phyupd_ack  = phyupd_ack;
-    in.ctrlupd_req = ctrlupd_req;
-    in.ctrlupd_fsp = int'(ctrlupd_fsp);
-    in.guard       = int'(cfg.guard);
-    in.upd_age     = int'(cfg.upd_age);
+    in.commit        = commit;
+    in.commit_data   = commit_data;
+    in.bus_held      = bus_held;
+    in.seq_busy      = seq_busy;
+    in.lp_active     = lp_active;
+    in.trk_valid     = trk_valid;
+    in.trk_rank      = int'(trk_rank);
+    in.trk_wr        = int'(trk_wr);
+    in.trk_up        = trk_up;
+    in.trk_down      = trk_down;
+    in.phyupd_ack    = phyupd_ack;
+    in.ctrlupd_req   = ctrlupd_req;
+    in.ctrlupd_fsp   = int'(ctrlupd_fsp);
+    in.live_fsp      = int'(live_fsp);
+    in.hold          = hold;
+    in.swap_done     = swap_done;
+    in.row_load      = row_load;
+    in.row_load_sel  = row_load_sel;
+    in.row_load_data = row_load_data;
+    in.guard         = int'(cfg.guard);
+    in.upd_age       = int'(cfg.upd_age);
     for (int t = 0; t < 4; t++) in.upd_bound[t] = int'(cfg.upd_bound[t]);
     in.upd_type = int'(cfg.upd_type);
     return in;
@@ -786,14 +1080,15 @@ module tb_apply;
       drive_training();
       drive_lp();
       drive_tracking();
+      drive_fsp();
       if (res_random != 0) begin
         res_sel.rank = rank_t'($urandom_range(0, 1));
         res_sel.pin  = pin_t'($urandom_range(0, 79));
       end
 
-      if (phyupd_req && phyupd_ack && model.phy_requested) phyupd_granted++;
-      if (ctrlupd_ack && model.ack_granted) ctrlupd_acked++;
-      if (ctrlupd_ack && model.ack_granted && model.switching) switches++;
+      if (phyupd_req && phyupd_ack && model.pu == 1) phyupd_granted++;
+      if (ctrlupd_ack && model.cu == 1) ctrlupd_acked++;
+      if (ctrlupd_ack && model.cu == 1 && model.switching) switches++;
       if (switch_abort) aborts_seen++;
       if (cfg_error) cfg_errors++;
       if (remeasure_req) remeasures++;
@@ -818,6 +1113,7 @@ module tb_apply;
   task automatic wait_idle();
     int limit = 2000;
     while ((upd_busy || ctrlupd_req || phyupd_ack || seq_busy || lp_active || model.batch
+            || fsp_state != 0 || restore_kick
             || trk_queue.size() != 0 || commit_queue.size() != 0) && limit > 0) begin
       @(negedge clk);
       limit--;
@@ -861,8 +1157,10 @@ module tb_apply;
     ctrlupd_fsp = '0;
     override = '0;
     res_sel = '0;
-    phy_state = 0;
-    ctrl_state = 0;
+    hold = 1'b0;
+    fsp_reset();
+    phy_state   = 0;
+    ctrl_state  = 0;
     train_state = 0;
     trk_queue.delete();
     commit_queue.delete();
@@ -1272,7 +1570,7 @@ module tb_apply;
       rd_prev = rd_code;
     end
     if (shown != 1) fail($sformatf("codes changed in %0d cycles of one window", shown));
-    if (drop_at - grant_at != 2)
+    if (drop_at - grant_at != 3)
       fail($sformatf("o_phyupd_req dropped %0d cycles after the grant", drop_at - grant_at));
     wait_idle();
 
@@ -1298,6 +1596,132 @@ module tb_apply;
     if (ack_cycles != 2) fail($sformatf("o_ctrlupd_ack high for %0d cycles", ack_cycles));
     phy_ack_auto = 1'b1;
     wait_idle();
+  endtask
+
+  // A windows-only commit replaces the windows, keeps codes, Vref and a pending step
+  task automatic case_win_only();
+    commit_t records[$];
+    commit_t record;
+    int pin = PER_BIT_DESKEW ? 22 : 18;
+    int code_before;
+    int vref_before;
+    int granted = phyupd_granted;
+    $display("case: windows-only commit");
+    quiet();
+    wait_idle();
+    cfg.guard = 6'd2;
+    train_wide(500);
+    code_before = model.live_code(0, KIND_RD, pin);
+    vref_before = int'(rd_vref[0][pin/PINS_PER_LANE]);
+
+    // the step waits while training runs, the commit narrows the windows to 30 and 3
+    record = random_commit(0, TGT_RD, 900, 0);
+    record.lane_mask = 8'hFF;
+    record.win_only = 1'b1;
+    for (int p = 0; p < NUM_PINS; p++) begin
+      record.win_left[p]  = 7'd30;
+      record.win_right[p] = 7'd3;
+    end
+    records.push_back(record);
+    // the step arrives while the sequence runs, so no window opens before the commit
+    foreach (records[i]) commit_queue.push_back(records[i]);
+    train_random_commits = 1'b0;
+    train_rate = 1000;
+    while (train_state == 0) @(negedge clk);
+    train_rate = 0;
+    trk_queue.push_back('{rank: 0, wr: 0, up: pin_mask_t'(1) << pin, down: '0});
+    while (train_state != 0) @(negedge clk);
+    train_random_commits = 1'b1;
+    if (int'(rd_code[0][pin]) != code_before) fail("windows-only commit moved a code");
+    if (int'(rd_vref[0][pin/PINS_PER_LANE]) != vref_before) fail("windows-only commit moved Vref");
+    if (int'(live_rd_left[0][pin]) != 30 || int'(live_rd_right[0][pin]) != 3)
+      fail("windows-only commit did not replace the windows");
+    wait_idle();
+    if (phyupd_granted == granted) fail("no window after the windows-only commit");
+    if (int'(rd_code[0][pin]) != code_before + 1)
+      fail("the pending step did not survive the windows-only commit");
+  endtask
+
+  // The applied-step record follows the window by one cycle
+  task automatic case_trk_applied();
+    int seen = 0;
+    int pin = PER_BIT_DESKEW ? 40 : 36;
+    $display("case: applied-step record");
+    quiet();
+    wait_idle();
+    cfg.guard = 6'd2;
+    train_wide(300);
+    trk_queue.push_back('{rank: NUM_RANKS - 1, wr: 1, up: '0, down: pin_mask_t'(1) << pin});
+    for (int i = 0; i < 400 && seen == 0; i++) begin
+      @(posedge clk);
+      if (trk_applied.valid && trk_applied.down[NUM_RANKS-1][1][pin]) seen++;
+    end
+    if (seen == 0) fail("no applied-step record for a granted step");
+    wait_idle();
+  endtask
+
+  // Switch to a trained set point: write back, load, acknowledge after the swap
+  task automatic case_swap_trained();
+    int target = fsp_valid[1] && int'(live_fsp) != 1 ? 1 : 2;
+    int loaded = rows_loaded;
+    $display("case: switch to a trained set point");
+    quiet();
+    wait_idle();
+    ctrl_kick = 1'b1;
+    ctrl_kick_fsp = target;
+    while (ctrl_state != 0 || ctrl_kick) @(negedge clk);
+    wait_idle();
+    if (int'(live_fsp) != target) fail("live set point did not change");
+    if (rows_loaded - loaded != NUM_RANKS * NUM_LANES) fail("not every row was loaded");
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        int slot = PER_BIT_DESKEW ? p % PINS_PER_LANE : 0;
+        if (rd_code[r][p] != stored[target][r][p/PINS_PER_LANE].code.rd_code[slot])
+          fail($sformatf("read code of pin %0d rank %0d not loaded", p, r));
+      end
+    end
+  endtask
+
+  // Switch to an untrained set point: answered at once, codes kept
+  task automatic case_swap_untrained();
+    int ack_cycles = 0;
+    code_t [NUM_RANKS-1:0][NUM_PINS-1:0] codes_before = rd_code;
+    $display("case: switch to an untrained set point");
+    quiet();
+    wait_idle();
+    ctrl_kick = 1'b1;
+    ctrl_kick_fsp = 3;
+    for (int i = 0; i < 40 && (ctrl_state != 0 || ctrl_kick); i++) begin
+      @(posedge clk);
+      if (ctrlupd_ack) ack_cycles++;
+    end
+    if (ack_cycles != 2)
+      fail($sformatf("untrained switch acknowledged for %0d cycles", ack_cycles));
+    if (rd_code != codes_before) fail("untrained switch changed the codes");
+    if (int'(live_fsp) != 3) fail("live set point did not change");
+    wait_idle();
+  endtask
+
+  // Restore: no acknowledge and no request while the hold is up
+  task automatic case_restore();
+    int acked = ctrlupd_acked;
+    int raised = phyupd_raised;
+    $display("case: hold during a restore");
+    quiet();
+    wait_idle();
+    train_wide(500);
+    hold = 1'b1;
+    restore_kick = 1'b1;
+    trk_queue.push_back('{rank: 0, wr: 0, up: step_mask(3), down: '0});
+    ctrl_kick = 1'b1;
+    ctrl_kick_fsp = int'(live_fsp);
+    wait_cycles(int'(cfg.upd_age) + 60);
+    if (ctrlupd_acked != acked) fail("controller update acknowledged during a restore");
+    if (phyupd_raised != raised) fail("PHY update requested during a restore");
+    if (fsp_state != 0) fail("restore did not finish");
+    hold = 1'b0;
+    wait_idle();
+    if (ctrlupd_acked - acked != 1) fail("controller update not acknowledged after the restore");
   endtask
 
   task automatic case_random(int cycles);
@@ -1339,6 +1763,12 @@ module tb_apply;
     case_same_code_twice();
     case_saturation_and_guard();
     case_write_commit();
+    case_win_only();
+    case_trk_applied();
+    case_swap_trained();
+    case_swap_untrained();
+    case_swap_trained();
+    case_restore();
     case_random(20000);
 
     // reset in mid-traffic, then more traffic
@@ -1354,8 +1784,11 @@ module tb_apply;
         cycle_count, checks, phyupd_raised, phyupd_granted, ctrlupd_acked, switches);
     $display("windows with steps %0d, re-measures %0d, retrains %0d, cfg errors %0d, commits %0d",
              windows_with_steps, remeasures, retrains, cfg_errors, commits_done);
+    $display(
+        "switches to trained %0d, untrained %0d, longest %0d cycles, rows loaded %0d, read %0d",
+        trained_swaps, untrained_swaps, swap_longest, rows_loaded, rows_checked);
     if (phyupd_granted < 20 || ctrlupd_acked < 10 || switches < 3 || windows_with_steps < 20
-        || commits_done < 20)
+        || commits_done < 20 || trained_swaps < 3 || untrained_swaps < 2 || rows_checked < 1000)
       fail("random traffic did not reach every handshake often enough");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
