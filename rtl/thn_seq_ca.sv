@@ -13,6 +13,10 @@ module thn_seq_ca
     input logic      [     2:0] i_op_src,
     input logic      [CS_W-1:0] i_cs_ck,
 
+    // Frame source: 0 the entry's frame, 1 its aux field, 2 the address pattern
+    input logic      [             1:0] i_frame_sel,
+    input ca_frame_t [NUM_CHANNELS-1:0] i_pat_frame,
+
     // Issue request
     input logic                     i_issue,
     input logic                     i_deposit,
@@ -35,6 +39,8 @@ module thn_seq_ca
   localparam int GROUP_COUNT_W = $clog2(GROUP_W + 1);
   localparam int PREFIX_W = $clog2(CA_FRAME_W + 1);
   localparam logic [PREFIX_W-1:0] OPERAND_W = PREFIX_W'(unsigned'(VREF_W));
+  localparam logic [1:0] FRAME_AUX = 2'd1;
+  localparam logic [1:0] FRAME_PATTERN = 2'd2;
 
   // PREFIX COUNT, STAGE 1
   // Set bits per group of four, and set bits below each position inside its group.
@@ -105,6 +111,19 @@ module thn_seq_ca
     end
   end
 
+  // FRAME SOURCE
+  ca_frame_t [NUM_CHANNELS-1:0] base;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      case (i_frame_sel)
+        FRAME_AUX:     base[channel] = i_mask;
+        FRAME_PATTERN: base[channel] = i_pat_frame[channel];
+        default:       base[channel] = i_frame;
+      endcase
+    end
+  end
+
   // DEPOSIT
   logic                         deposit_en;
   ca_frame_t [NUM_CHANNELS-1:0] frame_nxt;
@@ -122,7 +141,7 @@ module thn_seq_ca
             frame_nxt[channel][bit_index] = 1'b0;
           end
         end else begin
-          frame_nxt[channel][bit_index] = i_frame[bit_index];
+          frame_nxt[channel][bit_index] = base[channel][bit_index];
         end
       end
     end
@@ -183,6 +202,9 @@ module thn_seq_ca
   thn_seq_ca_prefix_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_issue && deposit_en) |-> (mask_age_r >= 2'd1 && i_mask == mask_prev_r));
+
+  thn_seq_ca_deposit_entry_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deposit |-> i_frame_sel == '0);
 
   thn_seq_ca_cs_only_with_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ca_cs != '0) |-> (o_ca_valid != '0));

@@ -15,6 +15,7 @@ package seq_ref_pkg;
     int                           wait_cyc;
     bit                           mrr;
     int                           mrr_lane;
+    bit                           in_vset;      // part of a write-eye Vref-set run
     logic [1:0]                   mrr_dst;
     int                           mrr_latency;  // cycles from the frame to the beat, or MRR_DROP
     bit                           in_exit;
@@ -25,6 +26,8 @@ package seq_ref_pkg;
   typedef struct {
     int         entry;
     int         rank;
+    logic [3:0] kind;
+    bit         remeasure;
     lane_mask_t lane_mask;
     logic [3:0] bursts;
     logic [3:0] pattern;
@@ -42,6 +45,8 @@ package seq_ref_pkg;
     int         exact_point;   // result exactly rd_timeout cycles after the last burst
     int         abort_point;   // the test aborts after this point has started
     bit         abort_switch;
+    int         vset_point;    // a write-eye step asks for a Vref-set run before this point
+    bit         vset_fail;     // filled in by the model: the Vref-set run stops the step
   } eye_plan_t;
 
   function automatic eye_plan_t plan_pass(int points);
@@ -55,6 +60,8 @@ package seq_ref_pkg;
     plan.exact_point  = NO_POINT;
     plan.abort_point  = NO_POINT;
     plan.abort_switch = 1'b0;
+    plan.vset_point   = NO_POINT;
+    plan.vset_fail    = 1'b0;
     return plan;
   endfunction
 
@@ -79,11 +86,14 @@ package seq_ref_pkg;
     vref_t trial_wvref[NUM_LANES];
     int num_ranks;
     int rd_timeout;
+    int vset_idx[NUM_PROFILES];
+    bit live_valid;
 
     // Knobs, consumed in order
     eye_plan_t eye_plans[$];
     int mrr_latency[$];
     int abort_after_cmd;  // 1-based count of command frames, 0 for none
+    int abort_after_save;  // 1-based count of saves, 0 for none
     bit abort_switch;
 
     // Expectations
@@ -97,6 +107,9 @@ package seq_ref_pkg;
     logic [DEP_W-1:0] passed;
     bit aborted;
     int resume_entry;  // entry after the last passed search step, or the start entry
+    int saves;  // set-point saves asked for, the one before a retrain included
+    bit presave;  // the run begins with a save
+    int reloads;
 
     function new(int num_ranks, int rd_timeout);
       this.num_ranks  = num_ranks;
@@ -116,9 +129,85 @@ package seq_ref_pkg;
       return kind inside {STEP_END, STEP_CMD, STEP_MRR, STEP_WAIT};
     endfunction
 
-    // Walk the table from start. sub selects a requested sub-sequence.
+    local function bit search_kind(logic [3:0] kind);
+      return kind inside {STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT, STEP_RD_EYE,
+                          STEP_WR_EYE};
+    endfunction
+
+    // The frames of one CMD or MRR entry for one rank
+    local function cmd_exp_t make_cmd(tbl_entry_t entry, int pc, int rank, bit in_exit,
+                                      bit in_vset);
+      cmd_exp_t cmd;
+      cmd.entry      = pc;
+      cmd.rank       = rank;
+      cmd.cs         = entry.cs_ck;
+      cmd.wait_cyc   = entry.wait_cyc;
+      cmd.mrr        = entry.kind == STEP_MRR;
+      cmd.mrr_dst    = entry.mrr_dst;
+      cmd.in_exit    = in_exit;
+      cmd.in_vset    = in_vset;
+      cmd.abort_here = 1'b0;
+      cmd.mrr_lane   = 0;
+      for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+        if (entry.lane_mask[lane]) cmd.mrr_lane = lane;
+      end
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        vref_t operand;
+        cmd.chans[channel] = entry.lane_mask[2*channel] | entry.lane_mask[2*channel+1];
+        case (entry.op_src)
+          OP_WVREF_LO:    operand = live_wvref[rank][2*channel];
+          OP_WVREF_HI:    operand = live_wvref[rank][2*channel+1];
+          OP_TRIAL_WV_LO: operand = trial_wvref[2*channel];
+          OP_TRIAL_WV_HI: operand = trial_wvref[2*channel+1];
+          default:        operand = '0;
+        endcase
+        cmd.frame[channel] = (entry.op_src == OP_NONE) ? entry.frame :
+            deposit(entry.frame, entry.aux, operand);
+      end
+      cmd.mrr_latency = 0;
+      if (cmd.mrr) begin
+        cmd.mrr_latency = (mrr_latency.size() != 0) ? mrr_latency.pop_front()
+                        : 2 + ($urandom % ((rd_timeout < 20) ? rd_timeout - 1 : 18));
+      end
+      return cmd;
+    endfunction
+
+    // A Vref-set run of a write-eye step: its entries go to the step's rank only.
+    // Returns 1 when the run stops the step.
+    local function bit vset_run(int first, int rank, int search);
+      int pc;
+      pc = first;
+      forever begin
+        tbl_entry_t entry;
+        entry = table_copy[pc];
+        if (entry.kind == STEP_END) return 1'b0;
+        if (!legal_in_sub(
+                entry.kind
+            ) || (entry.kind != STEP_WAIT && entry.op_src > OP_TRIAL_WV_HI)) begin
+          stop(CAUSE_ILLEGAL, search, 0, 1'b0);
+          return 1'b1;
+        end
+        if (entry.kind != STEP_WAIT && entry.lane_mask != '0) begin
+          cmd_exp_t cmd;
+          cmd = make_cmd(entry, pc, rank, 1'b0, 1'b1);
+          cmds.push_back(cmd);
+          if (cmd.mrr && (cmd.mrr_latency == MRR_DROP || cmd.mrr_latency > rd_timeout)) begin
+            stop(CAUSE_MRR_TIMEOUT, search, 0, 1'b0);
+            return 1'b1;
+          end
+        end
+        if (pc == TBL_DEPTH - 1) begin
+          stop(CAUSE_ILLEGAL, search, 0, 1'b0);
+          return 1'b1;
+        end
+        pc++;
+      end
+    endfunction
+
+    // Walk the table from start. sub selects a requested sub-sequence, remeasure
+    // the re-measure sub-sequence, retrain a retrain run (new or resumed).
     function void run(int start, bit sub, logic [DEP_W-1:0] passed_in, bit aborted_in,
-                      int resume_in);
+                      int resume_in, bit remeasure = 1'b0, bit retrain = 1'b0);
       int         pc;
       int         search;
       bit         in_exit;
@@ -133,7 +222,7 @@ package seq_ref_pkg;
       cause        = CAUSE_NONE;
       err_entry    = 0;
       err_pin      = 0;
-      passed       = passed_in;
+      passed       = retrain ? '0 : passed_in;
       aborted      = sub ? aborted_in : 1'b0;
       resume_entry = resume_in;
       pc           = start;
@@ -141,6 +230,17 @@ package seq_ref_pkg;
       in_exit      = 1'b0;
       abort_noted  = 1'b0;
       frame_count  = 0;
+      saves        = 0;
+      reloads      = 0;
+      presave      = retrain && live_valid;
+      if (presave) begin
+        saves++;
+        if (saves == abort_after_save) begin
+          // The save completes, then the retrain stops before the bus request.
+          stop(abort_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW, start, 0, !sub);
+          return;
+        end
+      end
 
       forever begin
         int here;
@@ -155,13 +255,17 @@ package seq_ref_pkg;
             stop(CAUSE_ILLEGAL, search, 0, 1'b0);
             break;
           end
-          passed[DEP_RD_EYE] = 1'b1;
-          resume_entry       = search + 1;
-          pc                 = search + 1;
+          passed[table_copy[search].kind-STEP_CA_TRAIN] = 1'b1;
+          if (!retrain) resume_entry = search + 1;
+          pc = search + 1;
           continue;
         end
 
-        if ((in_exit || sub) && !legal_in_sub(entry.kind)) begin
+        if (in_exit && !legal_in_sub(entry.kind)) begin
+          stop(CAUSE_ILLEGAL, here, 0, 1'b0);
+          break;
+        end
+        if (sub && !legal_in_sub(entry.kind) && !(remeasure && entry.kind == STEP_RD_EYE)) begin
           stop(CAUSE_ILLEGAL, here, 0, 1'b0);
           break;
         end
@@ -170,7 +274,6 @@ package seq_ref_pkg;
           logic [NUM_CHANNELS-1:0] chans;
           bit                      timed_out;
           bit                      cut;
-          int                      first_lane;
           if (entry.op_src > OP_TRIAL_WV_HI) begin
             stop(CAUSE_ILLEGAL, here, 0, 1'b0);
             break;
@@ -178,41 +281,12 @@ package seq_ref_pkg;
           for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
             chans[channel] = entry.lane_mask[2*channel] | entry.lane_mask[2*channel+1];
           end
-          first_lane = 0;
-          for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-            if (entry.lane_mask[lane]) first_lane = lane;
-          end
           timed_out = 1'b0;
           cut       = 1'b0;
           for (int rank = 0; rank < num_ranks && chans != '0; rank++) begin
             cmd_exp_t cmd;
             if (!entry.rank_mask[rank]) continue;
-            cmd.entry    = pc;
-            cmd.chans    = chans;
-            cmd.rank     = rank;
-            cmd.cs       = entry.cs_ck;
-            cmd.wait_cyc = entry.wait_cyc;
-            cmd.mrr      = entry.kind == STEP_MRR;
-            cmd.mrr_lane = first_lane;
-            cmd.mrr_dst  = entry.mrr_dst;
-            cmd.in_exit  = in_exit;
-            for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-              vref_t operand;
-              case (entry.op_src)
-                OP_WVREF_LO:    operand = live_wvref[rank][2*channel];
-                OP_WVREF_HI:    operand = live_wvref[rank][2*channel+1];
-                OP_TRIAL_WV_LO: operand = trial_wvref[2*channel];
-                OP_TRIAL_WV_HI: operand = trial_wvref[2*channel+1];
-                default:        operand = '0;
-              endcase
-              cmd.frame[channel] = (entry.op_src == OP_NONE) ? entry.frame :
-                  deposit(entry.frame, entry.aux, operand);
-            end
-            cmd.mrr_latency = 0;
-            if (cmd.mrr) begin
-              cmd.mrr_latency = (mrr_latency.size() != 0) ? mrr_latency.pop_front()
-                              : 2 + ($urandom % ((rd_timeout < 20) ? rd_timeout - 1 : 18));
-            end
+            cmd = make_cmd(entry, pc, rank, in_exit, 1'b0);
             frame_count++;
             cmd.abort_here = frame_count == abort_after_cmd;
             cmds.push_back(cmd);
@@ -232,13 +306,13 @@ package seq_ref_pkg;
             end
           end
           if (cut) break;
-        end else if (entry.kind == STEP_RD_EYE) begin
+        end else if (search_kind(entry.kind)) begin
           bit stopped;
           if (entry.lane_mask == '0) begin
             stop(CAUSE_ILLEGAL, pc, 0, 1'b0);
             break;
           end
-          if ((entry.dep_mask & ~passed) != '0) begin
+          if (!sub && (entry.dep_mask & ~passed) != '0) begin
             stop(CAUSE_DEP_UNMET, pc, 0, 1'b0);
             break;
           end
@@ -250,16 +324,22 @@ package seq_ref_pkg;
             if (!entry.rank_mask[rank]) continue;
             step.entry     = pc;
             step.rank      = rank;
+            step.kind      = entry.kind;
+            step.remeasure = sub;
             step.lane_mask = entry.lane_mask;
             step.bursts    = entry.bursts;
             step.pattern   = entry.pattern;
             step.profile   = entry.profile;
             steps.push_back(step);
             plan = (eye_plans.size() != 0) ? eye_plans.pop_front() : plan_pass(2);
-            used_plans.push_back(plan);
+            if (entry.kind != STEP_WR_EYE) plan.vset_point = NO_POINT;
             stopped = 1'b1;
-            if (plan.abort_point != NO_POINT && plan.abort_point < plan.points) begin
-              stop(plan.abort_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW, pc, 0, 1'b1);
+            if (plan.vset_point != NO_POINT && plan.vset_point < plan.points && vset_run(
+                    vset_idx[entry.profile], rank, pc
+                )) begin
+              plan.vset_fail = 1'b1;
+            end else if (plan.abort_point != NO_POINT && plan.abort_point < plan.points) begin
+              stop(plan.abort_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW, pc, 0, !sub);
               abort_noted = 1'b1;
             end else if (plan.stray_point != NO_POINT && plan.stray_point < plan.points) begin
               stop(CAUSE_STRAY_READ, pc, 0, 1'b0);
@@ -270,16 +350,27 @@ package seq_ref_pkg;
             end else begin
               stopped = 1'b0;
             end
+            used_plans.push_back(plan);
           end
-          in_exit = 1'b1;
-          pc      = entry.exit_idx;
-          continue;
-        end else if (entry.kind inside {STEP_SAVE, STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE,
-                                        STEP_RD_LAT, STEP_WR_EYE}) begin
-          // Search kinds need a lane, even the ones not built yet
-          if (entry.kind != STEP_SAVE && entry.lane_mask == '0) stop(CAUSE_ILLEGAL, here, 0, 1'b0);
-          else stop(CAUSE_UNSUPPORTED, here, 0, 1'b0);
-          break;
+          if (sub) begin
+            // A re-measure has no exit sub-sequence and no reload.
+            if (stopped) break;
+          end else begin
+            if (stopped) reloads++;
+            in_exit = 1'b1;
+            pc      = entry.exit_idx;
+            continue;
+          end
+        end else if (entry.kind == STEP_SAVE) begin
+          if (in_exit || sub) begin
+            stop(CAUSE_ILLEGAL, here, 0, 1'b0);
+            break;
+          end
+          saves++;
+          if (saves == abort_after_save) begin
+            stop(abort_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW, pc, 0, 1'b1);
+            break;
+          end
         end else if (entry.kind != STEP_WAIT) begin
           stop(CAUSE_ILLEGAL, here, 0, 1'b0);
           break;

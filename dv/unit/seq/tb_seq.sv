@@ -9,6 +9,7 @@ module tb_seq
   localparam int RD_TIMEOUT = 48;
   localparam int RUN_LIMIT = 20000;
   localparam int EXIT_BASE = 96;
+  localparam int VSET_BASE = 100;  // one Vref-set run of up to three entries per profile
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
@@ -74,12 +75,25 @@ module tb_seq
   logic        [             1:0]                          o_mrr_dst;
   logic                                                    i_lp_active;
   vref_t       [   NUM_RANKS-1:0][NUM_LANES-1:0]           i_live_wvref;
+  ca_frame_t   [NUM_CHANNELS-1:0]                          i_pat_ca_frame;
+  logic                                                    o_ca_next;
+  logic                                                    o_save_req;
+  logic                                                    i_save_done;
+  logic                                                    o_reload_req;
+  logic                                                    i_reload_done;
+  logic                                                    i_fsp_live_valid;
+  logic                                                    i_sub_remeasure;
+  logic                                                    i_retrain_start;
+  logic                                                    i_vref_set_req;
+  lane_t                                                   o_mrr_lane;
+  rank_t                                                   o_mrr_rank;
 
   // CLOCK GATE, opened the way the power manager opens it
   logic                                                    wake;
   logic                                                    wake_q;
 
-  assign wake = i_start | i_abort | i_resume | i_tbl_req | i_switch_abort | i_sub_req | o_busy;
+  assign wake = i_start | i_abort | i_resume | i_tbl_req | i_switch_abort | i_sub_req | o_busy
+              | i_retrain_start;
 
   always @(posedge clk) wake_q <= wake;
 
@@ -108,7 +122,9 @@ module tb_seq
       .o_bus_held      (o_bus_held),
       .i_sub_req       (i_sub_req),
       .i_sub_idx       (i_sub_idx),
+      .i_sub_remeasure (i_sub_remeasure),
       .o_sub_done      (o_sub_done),
+      .i_retrain_start (i_retrain_start),
       .i_tbl_req       (i_tbl_req),
       .i_tbl_we        (i_tbl_we),
       .i_tbl_addr      (i_tbl_addr),
@@ -123,6 +139,8 @@ module tb_seq
       .o_ca_valid      (o_ca_valid),
       .o_wr_burst      (o_wr_burst),
       .o_raw_req       (o_raw_req),
+      .i_pat_ca_frame  (i_pat_ca_frame),
+      .o_ca_next       (o_ca_next),
       .o_step          (o_step),
       .o_step_start    (o_step_start),
       .o_step_abort    (o_step_abort),
@@ -134,7 +152,7 @@ module tb_seq
       .i_step_ok       (i_step_ok),
       .i_step_cause    (i_step_cause),
       .i_step_pin      (i_step_pin),
-      .i_vref_set_req  (1'b0),
+      .i_vref_set_req  (i_vref_set_req),
       .i_trial_wvref   (i_trial_wvref),
       .o_vref_set_done (o_vref_set_done),
       .o_rd_issue_valid(o_rd_issue_valid),
@@ -147,6 +165,13 @@ module tb_seq
       .o_mrr_valid     (o_mrr_valid),
       .o_mrr_data      (o_mrr_data),
       .o_mrr_dst       (o_mrr_dst),
+      .o_mrr_lane      (o_mrr_lane),
+      .o_mrr_rank      (o_mrr_rank),
+      .o_save_req      (o_save_req),
+      .i_save_done     (i_save_done),
+      .o_reload_req    (o_reload_req),
+      .i_reload_done   (i_reload_done),
+      .i_fsp_live_valid(i_fsp_live_valid),
       .i_lp_active     (i_lp_active),
       .i_live_wvref    (i_live_wvref)
   );
@@ -172,6 +197,8 @@ module tb_seq
   typedef struct {
     logic [7:0] data;
     logic [1:0] dst;
+    int         lane;
+    int         rank;
   } mrr_exp_t;
 
   // Abort requests, one counter per requesting block, so i_abort has one driver
@@ -262,6 +289,7 @@ module tb_seq
   typedef enum int {
     EYE_IDLE,
     EYE_GAP,
+    EYE_VSET,
     EYE_START,
     EYE_RESULT
   } eye_state_e;
@@ -276,11 +304,14 @@ module tb_seq
   longint     req_at;
   tag_t       tag_count;
   int         bursts_due;
-  int         bursts_seen;
-  longint     last_read_at;
+  int         frames_seen;
+  longint     last_read_at;  // last read frame or raw request of the point
+  longint     last_point_frame_at;
+  longint     last_wr_at;  // last write burst of the point
   int         point_latency;
   bit         point_issued;
   bit         result_sent;
+  bit         vset_served;
 
   task automatic eye_on_step_start();
     if (exp_steps.size() == 0 || exp_plans.size() == 0) begin
@@ -297,15 +328,17 @@ module tb_seq
     expect_eq(o_step.bursts, step_now.bursts, "step bursts");
     expect_eq(o_step.pattern, step_now.pattern, "step pattern");
     expect_eq(o_step.profile, step_now.profile, "step profile");
-    expect_eq(o_step.kind, STEP_RD_EYE, "step kind");
+    expect_eq(o_step.kind, step_now.kind, "step kind");
+    expect_eq(o_step.remeasure, step_now.remeasure, "step re-measure flag");
     settle_now = cfg.profile[step_now.profile].settle;
     if (settle_now < 4) settle_now = 4;
     bursts_due  = (step_now.bursts == 0) ? 1 : int'(step_now.bursts);
     point_index = 0;
+    vset_served = 1'b0;
     eye_delay   = $urandom_range(0, 3);
     eye_state <= EYE_GAP;
     abort_expected = plan.abort_point != NO_POINT || plan.stray_point != NO_POINT
-                   || plan.lost_point != NO_POINT;
+                   || plan.lost_point != NO_POINT || plan.vset_fail;
   endtask
 
   always @(posedge clk) begin
@@ -316,14 +349,17 @@ module tb_seq
     if (!rst_n) begin
       eye_state <= EYE_IDLE;
       tag_count <= 8'($urandom);
+      i_vref_set_req <= 1'b0;
       abort_expected = 1'b0;
       point_issued   = 1'b0;
     end else begin
+      if (o_vref_set_done && eye_state != EYE_VSET) fail("unexpected o_vref_set_done");
       if (o_step_abort) begin
         if (!abort_expected) fail("unexpected o_step_abort");
         abort_expected = 1'b0;
         drain_check    = 1'b1;
         point_issued   = 1'b0;
+        i_vref_set_req <= 1'b0;
         eye_state <= EYE_IDLE;
       end else if (o_step_start) begin
         if (eye_state != EYE_IDLE) fail("o_step_start while a step runs");
@@ -333,6 +369,10 @@ module tb_seq
           EYE_GAP: begin
             if (eye_delay != 0) begin
               eye_delay--;
+            end else if (point_index == plan.vset_point && !vset_served) begin
+              // Held until done, the way the eye holds it
+              i_vref_set_req <= 1'b1;
+              eye_state <= EYE_VSET;
             end else if (point_index == plan.points) begin
               i_step_done  <= 1'b1;
               i_step_ok    <= plan.ok;
@@ -344,10 +384,19 @@ module tb_seq
               i_point_req <= 1'b1;
               i_point_tag <= tag_count;
               req_at       = now + 1;
-              bursts_seen  = 0;
+              frames_seen  = 0;
               point_issued = 1'b0;
               result_sent  = 1'b0;
               eye_state <= EYE_START;
+            end
+          end
+          EYE_VSET: begin
+            if (o_vref_set_done) begin
+              if (plan.vset_fail) fail("Vref-set run done although it should stop the step");
+              i_vref_set_req <= 1'b0;
+              vset_served = 1'b1;
+              eye_delay   = $urandom_range(0, 3);
+              eye_state <= EYE_GAP;
             end
           end
           EYE_START: begin
@@ -388,6 +437,84 @@ module tb_seq
     end
   end
 
+  // CA PATTERN STUB, one new frame per channel on each o_ca_next. It runs on
+  // the gated clock, as the pattern generator does.
+  typedef ca_frame_t [NUM_CHANNELS-1:0] ca_set_t;
+  ca_set_t ca_taken[$];
+
+  always @(posedge clk_dut) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        i_pat_ca_frame[channel] <= CA_FRAME_W'($urandom);
+      end
+    end else if (o_ca_next) begin
+      ca_set_t taken;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        taken[channel] = i_pat_ca_frame[channel];
+        i_pat_ca_frame[channel] <= CA_FRAME_W'($urandom);
+      end
+      ca_taken.push_back(taken);
+    end
+  end
+
+  // SET-POINT STORE STUB
+  int saves_seen;
+  int reloads_seen;
+  int save_delay;
+  int reload_delay;
+  bit save_busy;
+  bit reload_busy;
+  bit presave_due;  // the next save must come before the bus request
+
+  always @(posedge clk) begin
+    i_save_done   <= 1'b0;
+    i_reload_done <= 1'b0;
+    if (!rst_n) begin
+      save_busy   = 1'b0;
+      reload_busy = 1'b0;
+    end else begin
+      if (o_save_req && !save_busy && !i_save_done) begin
+        saves_seen++;
+        save_busy  = 1'b1;
+        save_delay = $urandom_range(0, 6);
+        if (presave_due) begin
+          if (o_trn_req) fail("save before a retrain after the bus request");
+          presave_due = 1'b0;
+        end
+        if (o_search_active) fail("save during a search step");
+        if (saves_seen == model.abort_after_save) begin
+          save_delay = $urandom_range(3, 8);
+          test_aborts <= test_aborts + 1;
+        end
+      end else if (save_busy) begin
+        if (!o_save_req) fail("o_save_req dropped before i_save_done");
+        if (save_delay == 0) begin
+          i_save_done <= 1'b1;
+          save_busy = 1'b0;
+        end else begin
+          save_delay--;
+        end
+      end
+      if (o_reload_req && !reload_busy && !i_reload_done) begin
+        reloads_seen++;
+        reload_busy  = 1'b1;
+        reload_delay = $urandom_range(0, 6);
+        if (!reads_back()) fail("reload before the reads drained");
+        if (o_search_active) fail("reload while trial codes may be driven");
+      end else if (reload_busy) begin
+        if (!o_reload_req) fail("o_reload_req dropped before i_reload_done");
+        if (reload_delay == 0) begin
+          i_reload_done <= 1'b1;
+          reload_busy = 1'b0;
+        end else begin
+          reload_delay--;
+        end
+      end
+      if (o_save_req && o_reload_req) fail("save and reload together");
+      if (o_ca_valid != '0 && (o_save_req || o_reload_req)) fail("frame during a save or reload");
+    end
+  end
+
   // FRAME MONITOR
   longint last_frame_at;
   int     last_frame_wait;
@@ -411,46 +538,172 @@ module tb_seq
     end
   endtask
 
-  task automatic on_read_frame(longint at);
+  // Write data and raw requests the point frames call for
+  typedef struct {
+    longint at;
+    bit     last;
+  } due_t;
+
+  due_t wr_due [$];
+  due_t raw_due[$];
+
+  function automatic lane_mask_t lanes_of(lane_mask_t step_lanes);
     logic       [NUM_CHANNELS-1:0] chans;
     lane_mask_t                    lanes;
-    chans = chans_of(step_now.lane_mask);
+    chans = chans_of(step_lanes);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       lanes[2*channel]   = chans[channel];
       lanes[2*channel+1] = chans[channel];
     end
+    return lanes;
+  endfunction
+
+  function automatic bit level_kind(logic [3:0] kind);
+    return kind == STEP_CA_TRAIN || kind == STEP_WCK_LVL;
+  endfunction
+
+  task automatic on_point_frame(longint at);
+    logic       [NUM_CHANNELS-1:0] chans;
+    lane_mask_t                    lanes;
+    bit                            write_frame;
+    int                            index;
+    bit                            last;
+    chans = chans_of(step_now.lane_mask);
+    lanes = lanes_of(step_now.lane_mask);
     if (eye_state != EYE_START && eye_state != EYE_RESULT) begin
-      fail("read frame outside a point");
+      fail("point frame outside a point");
       return;
     end
-    if (bursts_seen == 0) begin
-      if (!o_point_start) fail("first read frame without o_point_start");
+    write_frame = step_now.kind == STEP_WR_EYE && frames_seen < bursts_due;
+    index = (step_now.kind == STEP_WR_EYE && !write_frame) ? frames_seen - bursts_due : frames_seen;
+    last = index == bursts_due - 1;
+    if (frames_seen == 0) begin
+      if (!o_point_start) fail("first frame of a point without o_point_start");
       point_latency = $urandom_range(6, 24);
-    end else begin
-      expect_eq(at, last_read_at + 1, "read frames back to back");
-    end
-    if (bursts_seen >= bursts_due) fail("too many read frames in a point");
-    expect_eq(o_ca_valid, chans, "read frame channels");
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      if (chans[channel]) expect_eq(o_ca_frame[channel], step_entry.frame, "read frame bits");
-    end
-    check_cs(chans, step_now.rank, step_entry.cs_ck);
-    expect_eq(o_rd_issue.lane_mask, lanes, "read issue lanes");
-    expect_eq(o_rd_issue.tag, i_point_tag, "read issue tag");
-    expect_eq(o_rd_issue.last, bursts_seen == bursts_due - 1, "read issue last");
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (lanes[lane]) begin
-        beat_t beat;
-        beat.at      = at + point_latency;
-        beat.data    = 8'($urandom);
-        beat.capture = 1'b0;
-        beat.is_read = 1'b1;
-        if (!add_beat(lane, beat)) fail("read beats collide");
+    end else if (index == 0) begin
+      // First read frame of a write-eye point
+      if (at < last_wr_at + 1 + step_entry.wait_cyc + 1) begin
+        fail($sformatf(
+             "read frame %0d cycles after the last write burst, wait %0d",
+             at - last_wr_at,
+             step_entry.wait_cyc
+             ));
       end
+    end else begin
+      expect_eq(at, last_point_frame_at + 1, "point frames back to back");
     end
-    bursts_seen++;
-    last_read_at = at;
-    if (bursts_seen == bursts_due) point_issued = 1'b1;
+    expect_eq(o_ca_valid, chans, "point frame channels");
+    check_cs(chans, step_now.rank, step_entry.cs_ck);
+
+    if (write_frame) begin
+      due_t due;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (chans[channel]) expect_eq(o_ca_frame[channel], step_entry.aux, "write frame bits");
+      end
+      if (o_rd_issue_valid) fail("read issue with a write frame");
+      due.at   = at + step_entry.data_lat;
+      due.last = last;
+      wr_due.push_back(due);
+    end else if (level_kind(step_now.kind)) begin
+      due_t due;
+      if (step_now.kind == STEP_CA_TRAIN) begin
+        if (ca_taken.size() == 0) begin
+          fail("CA-training frame without o_ca_next");
+        end else begin
+          ca_set_t taken;
+          taken = ca_taken.pop_front();
+          for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+            if (chans[channel]) begin
+              expect_eq(o_ca_frame[channel], taken[channel], "CA-training frame bits");
+            end
+          end
+        end
+      end else begin
+        for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+          if (chans[channel]) expect_eq(o_ca_frame[channel], step_entry.frame, "leveling frame");
+        end
+      end
+      if (o_rd_issue_valid && !o_rd_issue.capture) fail("read issue with a leveling frame");
+      due.at   = at + step_entry.data_lat;
+      due.last = last;
+      raw_due.push_back(due);
+    end else begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (chans[channel]) expect_eq(o_ca_frame[channel], step_entry.frame, "read frame bits");
+      end
+      expect_eq(o_rd_issue_valid, 1, "read issue with the read frame");
+      expect_eq(o_rd_issue.capture, 0, "read issue capture flag");
+      expect_eq(o_rd_issue.lane_mask, lanes, "read issue lanes");
+      expect_eq(o_rd_issue.tag, i_point_tag, "read issue tag");
+      expect_eq(o_rd_issue.last, last, "read issue last");
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lanes[lane]) begin
+          beat_t beat;
+          beat.at      = at + point_latency;
+          beat.data    = 8'($urandom);
+          beat.capture = 1'b0;
+          beat.is_read = 1'b1;
+          if (!add_beat(lane, beat)) fail("read beats collide");
+        end
+      end
+      last_read_at = at;
+      if (last) point_issued = 1'b1;
+    end
+    frames_seen++;
+    last_point_frame_at = at;
+  endtask
+
+  // Write bursts and raw requests, each exactly data latency after its frame
+  task automatic check_delayed(longint at);
+    lane_mask_t lanes;
+    lanes = lanes_of(step_now.lane_mask);
+    if (o_wr_burst != '0) begin
+      if (wr_due.size() == 0) begin
+        fail($sformatf("unexpected o_wr_burst, step kind %0d", step_now.kind));
+      end else begin
+        due_t due;
+        due = wr_due.pop_front();
+        expect_eq(at, due.at, "write burst cycle");
+        expect_eq(o_wr_burst, lanes, "write burst lanes");
+        if (due.last) last_wr_at = at;
+      end
+    end else if (wr_due.size() != 0 && wr_due[0].at <= at) begin
+      fail("write burst missing");
+      void'(wr_due.pop_front());
+    end
+    if (o_raw_req != '0) begin
+      if (raw_due.size() == 0) begin
+        fail("unexpected o_raw_req");
+      end else begin
+        due_t due;
+        due = raw_due.pop_front();
+        expect_eq(at, due.at, "raw request cycle");
+        expect_eq(o_raw_req, lanes, "raw request lanes");
+        expect_eq(o_rd_issue_valid, 1, "capture issue with the raw request");
+        expect_eq(o_rd_issue.capture, 1, "capture issue flag");
+        expect_eq(o_rd_issue.lane_mask, lanes, "capture issue lanes");
+        expect_eq(o_rd_issue.tag, i_point_tag, "capture issue tag");
+        expect_eq(o_rd_issue.last, due.last, "capture issue last");
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (lanes[lane]) begin
+            beat_t beat;
+            beat.at      = at + point_latency;
+            beat.data    = 8'($urandom);
+            beat.capture = 1'b1;
+            beat.is_read = 1'b1;
+            if (!add_beat(lane, beat)) fail("capture beats collide");
+          end
+        end
+        last_read_at = at;
+        if (due.last) point_issued = 1'b1;
+      end
+    end else begin
+      if (raw_due.size() != 0 && raw_due[0].at <= at) begin
+        fail("raw request missing");
+        void'(raw_due.pop_front());
+      end
+      if (o_rd_issue_valid && o_rd_issue.capture) fail("capture issue without a raw request");
+    end
   endtask
 
   task automatic on_cmd_frame(longint at);
@@ -461,6 +714,12 @@ module tb_seq
     end
     cmd = exp_cmds.pop_front();
     if (first_cmd_entry < 0) first_cmd_entry = o_status.entry;
+    if (cmd.in_vset) begin
+      if (eye_state != EYE_VSET) fail("Vref-set frame outside the run");
+      if (!o_search_active) fail("Vref-set frame without the step's trial codes");
+    end else if (eye_state == EYE_VSET) begin
+      fail($sformatf("frame of entry %0d during a Vref-set run", cmd.entry));
+    end
     if (drain_check) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (pending[lane] != 0) fail("exit frame before the reads drained");
@@ -489,6 +748,8 @@ module tb_seq
             mrr_exp_t result;
             result.data = beat.data;
             result.dst  = cmd.mrr_dst;
+            result.lane = cmd.mrr_lane;
+            result.rank = cmd.rank;
             exp_mrr.push_back(result);
           end
         end
@@ -544,12 +805,17 @@ module tb_seq
                ));
         end
         last_frame_wait = 0;
-        if (o_rd_issue_valid) on_read_frame(at);
-        else on_cmd_frame(at);
+        if ((eye_state == EYE_START || eye_state == EYE_RESULT)
+            && frames_seen < bursts_due * ((step_now.kind == STEP_WR_EYE) ? 2 : 1)) begin
+          on_point_frame(at);
+        end else begin
+          on_cmd_frame(at);
+        end
         last_frame_at = at;
-      end else if (o_rd_issue_valid) begin
+      end else if (o_rd_issue_valid && !o_rd_issue.capture) begin
         fail("read issue without a frame");
       end
+      check_delayed(now);
       if (o_mrr_valid) begin
         if (exp_mrr.size() == 0) begin
           fail("unexpected o_mrr_valid");
@@ -558,6 +824,8 @@ module tb_seq
           result = exp_mrr.pop_front();
           expect_eq(o_mrr_data, result.data, "MRR data");
           expect_eq(o_mrr_dst, result.dst, "MRR destination");
+          expect_eq(o_mrr_lane, result.lane, "MRR lane");
+          expect_eq(o_mrr_rank, result.rank, "MRR rank");
         end
       end
       if ((o_done || o_error || o_sub_done || o_step_start || o_step_abort || o_point_start
@@ -570,7 +838,6 @@ module tb_seq
       end
       if (o_trn_req && i_lp_active && !trn_req_q) fail("bus requested in low power");
       if (o_trn_req && !o_status.busy) fail("bus requested while idle");
-      if (o_wr_burst != '0 || o_raw_req != '0 || o_vref_set_done) fail("unbuilt outputs driven");
     end
   end
 
@@ -665,6 +932,33 @@ module tb_seq
     return entry;
   endfunction
 
+  function automatic tbl_entry_t search_of(logic [3:0] kind, logic [1:0] ranks, int exit_index);
+    tbl_entry_t entry;
+    entry          = search_entry(ranks, exit_index);
+    entry.kind     = kind;
+    entry.data_lat = 6'($urandom_range(0, 12));
+    entry.wait_cyc = 16'($urandom_range(0, 6));
+    return entry;
+  endfunction
+
+  // Vref-set run of every profile: a command with the trial write Vref, a
+  // command or MRR, then END. bad puts an illegal kind second.
+  task automatic put_vset(bit with_mrr, bit bad);
+    for (int profile = 0; profile < NUM_PROFILES; profile++) begin
+      tbl_entry_t entry;
+      int         first;
+      first        = VSET_BASE + 3 * profile;
+      entry        = make(STEP_CMD, 2'($urandom), random_lanes(), $urandom_range(0, 4));
+      entry.op_src = 3'($urandom_range(3, 4));
+      put(first, entry);
+      entry =
+          make(with_mrr ? STEP_MRR : STEP_CMD, 2'($urandom), random_lanes(), $urandom_range(0, 3));
+      if (bad) entry.kind = STEP_SAVE;
+      put(first + 1, entry);
+      put(first + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    end
+  endtask
+
   // Exit sub-sequence at EXIT_BASE: command, wait, MRR, end.
   task automatic put_exit(int min_wait);
     put(EXIT_BASE, make(STEP_CMD, 2'b11, random_lanes(), min_wait + $urandom_range(0, 3)));
@@ -677,14 +971,19 @@ module tb_seq
   typedef enum int {
     RUN_START,
     RUN_RESUME,
-    RUN_SUB
+    RUN_SUB,
+    RUN_RETRAIN,
+    RUN_REMEASURE
   } run_kind_e;
 
-  logic [      3:0] last_cause;
-  int               last_entry;
-  int               last_pin;
-  int               resume_entry;
-  bit               aborted_now;
+  bit retrain_now;  // the last sequence run was a retrain
+  int live_valid_mode = -1;  // the live set point's valid flag in the next runs, -1 random
+
+  logic [3:0] last_cause;
+  int last_entry;
+  int last_pin;
+  int resume_entry;
+  bit aborted_now;
   logic [DEP_W-1:0] passed_now;
 
   function automatic void randomize_operands();
@@ -704,8 +1003,10 @@ module tb_seq
     int waited;
     int errors_before;
     bit sub;
+    bit retrain;
     errors_before = errors;
-    sub           = kind == RUN_SUB;
+    sub           = kind == RUN_SUB || kind == RUN_REMEASURE;
+    retrain       = kind == RUN_RETRAIN || (kind == RUN_RESUME && retrain_now);
     if (kind == RUN_RESUME && !aborted_now) begin
       // Only reachable in a build whose ranks left the planned abort out.
       $display("%-28s skipped, nothing to resume", name);
@@ -714,9 +1015,20 @@ module tb_seq
     if (kind == RUN_RESUME) index = resume_entry;
     run_id++;
     randomize_operands();
+    i_fsp_live_valid = (live_valid_mode < 0) ? 1'($urandom) : 1'(live_valid_mode);
+    model.live_valid = i_fsp_live_valid;
+    if (kind == RUN_START) retrain_now = 1'b0;
+    if (kind == RUN_RETRAIN) retrain_now = 1'b1;
     model.run(index, sub, (kind == RUN_START) ? '0 : passed_now, aborted_now,
-              (kind == RUN_START) ? index : resume_entry);
-    exp_cmds  = model.cmds;
+              (kind inside {RUN_START, RUN_RETRAIN}) ? index : resume_entry, kind == RUN_REMEASURE,
+              retrain);
+    exp_cmds = model.cmds;
+    saves_seen = 0;
+    reloads_seen = 0;
+    presave_due = model.presave;
+    wr_due.delete();
+    raw_due.delete();
+    ca_taken.delete();
     exp_steps = model.steps;
     exp_plans = model.used_plans;
     exp_mrr.delete();
@@ -750,20 +1062,28 @@ module tb_seq
         end
       end
       RUN_RESUME: i_resume <= 1'b1;
+      RUN_RETRAIN: begin
+        cfg.retrain_idx <= tbl_idx_t'(index);
+        i_retrain_start <= 1'b1;
+      end
       default: begin
-        i_sub_req <= 1'b1;
-        i_sub_idx <= tbl_idx_t'(index);
+        i_sub_req       <= 1'b1;
+        i_sub_idx       <= tbl_idx_t'(index);
+        i_sub_remeasure <= kind == RUN_REMEASURE;
       end
     endcase
     @(posedge clk);
-    i_start  <= 1'b0;
-    i_resume <= 1'b0;
+    i_start         <= 1'b0;
+    i_resume        <= 1'b0;
+    i_retrain_start <= 1'b0;
 
     waited = 0;
     while (!(o_done || o_error || o_sub_done) && waited < RUN_LIMIT) begin
-      // A second start in mid-run must be ignored.
+      // A second start or retrain in mid-run must be ignored.
       if (waited == 7 && o_trn_req) i_start <= 1'b1;
       if (waited == 8) i_start <= 1'b0;
+      if (waited == 11 && o_trn_req) i_retrain_start <= 1'b1;
+      if (waited == 12) i_retrain_start <= 1'b0;
       @(posedge clk);
       waited++;
     end
@@ -794,7 +1114,10 @@ module tb_seq
       expect_eq(o_status.passed, passed_now, {name, ": passed"});
       expect_eq(o_status.aborted, aborted_now, {name, ": aborted"});
     end
-    if (sub) i_sub_req <= 1'b0;
+    if (sub) begin
+      i_sub_req       <= 1'b0;
+      i_sub_remeasure <= 1'b0;
+    end
 
     // A request that lost to the start runs once the sequencer is idle again.
     if (side_sub >= 0) begin
@@ -813,10 +1136,15 @@ module tb_seq
     expect_eq(exp_cmds.size(), 0, {name, ": command frames missing"});
     expect_eq(exp_steps.size(), 0, {name, ": steps missing"});
     expect_eq(exp_mrr.size(), 0, {name, ": MRR results missing"});
+    expect_eq(saves_seen, model.saves, {name, ": set-point saves"});
+    expect_eq(reloads_seen, model.reloads, {name, ": set-point reloads"});
+    expect_eq(wr_due.size() + raw_due.size(), 0, {name, ": write bursts or raw requests missing"});
+    expect_eq(ca_taken.size(), 0, {name, ": CA-training frames taken but not sent"});
     expect_eq(o_trn_req, 0, {name, ": bus still requested"});
     if (eye_state != EYE_IDLE) fail({name, ": eye stub left in a step"});
-    model.abort_after_cmd = 0;
-    model.abort_switch    = 1'b0;
+    model.abort_after_cmd  = 0;
+    model.abort_after_save = 0;
+    model.abort_switch     = 1'b0;
     model.eye_plans.delete();
     model.mrr_latency.delete();
     $display("%-28s %s (%0d cycles)", name, (errors == errors_before) ? "ok" : "FAILED", waited);
@@ -839,7 +1167,8 @@ module tb_seq
     exp_steps.delete();
     exp_plans.delete();
     exp_mrr.delete();
-    gnt_block = 1'b1;
+    gnt_block   = 1'b1;
+    retrain_now = 1'b0;
 
     @(posedge clk);
     cfg.start_idx <= tbl_idx_t'(50);
@@ -904,28 +1233,37 @@ module tb_seq
     cfg            = '0;
     cfg.rd_timeout = 16'(RD_TIMEOUT);
     for (int profile = 0; profile < NUM_PROFILES; profile++) begin
-      cfg.profile[profile].settle = 8'($urandom_range(0, 12));
+      cfg.profile[profile].settle       = 8'($urandom_range(0, 12));
+      cfg.profile[profile].vref_set_idx = tbl_idx_t'(VSET_BASE + 3 * profile);
+      model.vset_idx[profile]           = VSET_BASE + 3 * profile;
     end
-    i_start       = 1'b0;
-    i_resume      = 1'b0;
-    i_sub_req     = 1'b0;
-    i_sub_idx     = '0;
-    i_tbl_req     = 1'b0;
-    i_tbl_we      = 1'b0;
-    i_tbl_addr    = '0;
-    i_tbl_wdata   = '0;
-    i_lp_active   = 1'b0;
-    i_step_ok     = 1'b0;
-    i_step_cause  = '0;
-    i_step_pin    = '0;
-    i_point_tag   = '0;
-    last_frame_at = -100;
-    last_cause    = CAUSE_NONE;
-    last_entry    = 0;
-    last_pin      = 0;
-    aborted_now   = 1'b0;
-    passed_now    = '0;
-    resume_entry  = 0;
+    i_start          = 1'b0;
+    i_resume         = 1'b0;
+    i_sub_req        = 1'b0;
+    i_sub_idx        = '0;
+    i_tbl_req        = 1'b0;
+    i_tbl_we         = 1'b0;
+    i_tbl_addr       = '0;
+    i_tbl_wdata      = '0;
+    i_lp_active      = 1'b0;
+    i_retrain_start  = 1'b0;
+    i_sub_remeasure  = 1'b0;
+    i_fsp_live_valid = 1'b0;
+    retrain_now      = 1'b0;
+    saves_seen       = 0;
+    reloads_seen     = 0;
+    presave_due      = 1'b0;
+    i_step_ok        = 1'b0;
+    i_step_cause     = '0;
+    i_step_pin       = '0;
+    i_point_tag      = '0;
+    last_frame_at    = -100;
+    last_cause       = CAUSE_NONE;
+    last_entry       = 0;
+    last_pin         = 0;
+    aborted_now      = 1'b0;
+    passed_now       = '0;
+    resume_entry     = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) pending[lane] = 0;
     repeat ($urandom_range(3, 8)) @(posedge clk);
     rst_n <= 1'b1;
@@ -1003,7 +1341,7 @@ module tb_seq
     put(base + 1, entry);
     run("empty lane mask", RUN_START, base);
     put(base + 1, make(STEP_GATE, 2'b11, 8'h00, 0));
-    run("empty lane mask, unbuilt", RUN_START, base);
+    run("empty lane mask, gate", RUN_START, base);
     put(base + 1, search_entry(2'b11, EXIT_BASE));
 
     // Search failures: no window on rank 1, bad profile, lost result, stray read
@@ -1115,7 +1453,8 @@ module tb_seq
     put(base + 1, entry);
     run("illegal operand", RUN_START, base);
     put(base + 1, make(STEP_SAVE, 2'b01, random_lanes(), 0));
-    run("unsupported kind", RUN_START, base);
+    put(base + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    run("save entry", RUN_START, base);
     for (int index = TBL_DEPTH - 3; index < TBL_DEPTH; index++) put(index, random_command(3));
     run("past the last entry", RUN_START, TBL_DEPTH - 3);
     put(base + 1, search_entry(2'b11, 110));
@@ -1139,6 +1478,174 @@ module tb_seq
     run("sub-sequence abort", RUN_SUB, base);
     put(base + 2, search_entry(2'b01, EXIT_BASE));
     run("sub-sequence illegal", RUN_SUB, base);
+
+    // Every search kind in dependency order, a Vref-set run in the write eye, then SAVE
+    put_exit(1);
+    put_vset(1'b1, 1'b0);
+    base = 0;
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 2));
+    for (int kind = STEP_CA_TRAIN; kind <= STEP_WR_EYE; kind++) begin
+      entry = search_of(4'(kind), 2'b11, EXIT_BASE);
+      if (kind != STEP_CA_TRAIN) entry.dep_mask = 6'(1 << (kind - STEP_CA_TRAIN - 1));
+      put(base + 1 + kind - STEP_CA_TRAIN, entry);
+    end
+    put(base + 7, make(STEP_SAVE, 2'b00, 8'h00, 0));
+    put(base + 8, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 4; trial++) begin
+      for (int step = 0; step < 6 * NUM_RANKS; step++) begin
+        eye = plan_pass($urandom_range(1, 3));
+        eye.vset_point = $urandom_range(0, eye.points - 1);
+        if (trial == 1 && step == 0) eye.exact_point = 0;
+        if (trial == 1 && step == 2) eye.exact_point = eye.points - 1;
+        model.eye_plans.push_back(eye);
+      end
+      if (trial == 2) begin
+        // Longest data latency, and none
+        entry = model.table_copy[base+2];
+        entry.data_lat = 6'd63;
+        put(base + 2, entry);
+        entry = model.table_copy[base+6];
+        entry.data_lat = 6'd0;
+        put(base + 6, entry);
+      end
+      run($sformatf("all kinds %0d", trial), RUN_START, base, trial == 3);
+      expect_eq(o_status.passed, 6'h3F, "every kind passed");
+    end
+
+    // A failure in each kind: reload before the exit sub-sequence
+    for (int kind = STEP_CA_TRAIN; kind <= STEP_WR_EYE; kind++) begin
+      int at;
+      at = base + 1 + kind - STEP_CA_TRAIN;
+      for (int step = 0; step < at - base - 1; step++) begin
+        for (int rank = 0; rank < NUM_RANKS; rank++) model.eye_plans.push_back(plan_pass(1));
+      end
+      eye = plan_pass(3);
+      case ((kind + $urandom_range(
+          0, 3
+      )) % 4)
+        0: begin
+          eye.ok    = 1'b0;
+          eye.cause = CAUSE_NO_WINDOW;
+          eye.pin   = $urandom_range(0, NUM_PINS - 1);
+        end
+        1: eye.lost_point = $urandom_range(0, 2);
+        2: eye.stray_point = $urandom_range(0, 2);
+        default: eye.abort_point = $urandom_range(0, 2);
+      endcase
+      model.eye_plans.push_back(eye);
+      run($sformatf("failure in kind %0d", kind), RUN_START, base);
+      if (model.aborted) run($sformatf("resume in kind %0d", kind), RUN_RESUME, 0);
+    end
+
+    // Abort while a write-eye point's write data is still due
+    entry = model.table_copy[base+6];
+    entry.data_lat = 6'd40;
+    entry.bursts = 4'd6;
+    put(base + 6, entry);
+    for (int step = 0; step < 5 * NUM_RANKS; step++) model.eye_plans.push_back(plan_pass(1));
+    eye             = plan_pass(2);
+    eye.abort_point = 0;
+    model.eye_plans.push_back(eye);
+    run("abort with write data due", RUN_START, base);
+    run("resume in the write eye", RUN_RESUME, 0);
+
+    // Vref-set runs that stop the write eye
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 2));
+    entry = search_of(STEP_WR_EYE, 2'b11, EXIT_BASE);
+    put(base + 1, entry);
+    put(base + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    put_vset(1'b1, 1'b0);
+    eye            = plan_pass(3);
+    eye.vset_point = 1;
+    model.eye_plans.push_back(eye);
+    model.mrr_latency.push_back(MRR_DROP);
+    run("vref-set mrr lost", RUN_START, base);
+    put_vset(1'b0, 1'b1);
+    eye            = plan_pass(2);
+    eye.vset_point = 0;
+    model.eye_plans.push_back(eye);
+    run("vref-set illegal entry", RUN_START, base);
+    put_vset(1'b0, 1'b0);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      eye            = plan_pass(3);
+      eye.vset_point = rank + 1;
+      model.eye_plans.push_back(eye);
+    end
+    run("vref-set runs", RUN_START, base);
+
+    // SAVE: abort during it, then resume after it
+    base = 20;
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 1));
+    put(base + 1, make(STEP_SAVE, 2'b00, 8'h00, 0));
+    put(base + 2, make(STEP_CMD, 2'b11, random_lanes(), 1));
+    put(base + 3, make(STEP_SAVE, 2'b11, random_lanes(), 0));
+    put(base + 4, make(STEP_END, 2'b00, 8'h00, 0));
+    run("two saves", RUN_START, base);
+    model.abort_after_save = 2;
+    run("abort in save", RUN_START, base);
+    run("resume after save abort", RUN_RESUME, 0);
+    put(base + 3, make(STEP_CMD, 2'b11, random_lanes(), 1));
+    put(EXIT_BASE + 1, make(STEP_SAVE, 2'b00, 8'h00, 0));
+    put(base + 1, search_of(STEP_GATE, 2'b11, EXIT_BASE));
+    run("save in exit", RUN_START, base);
+    put_exit(1);
+
+    // Retrain: from its own entry, a save first when the live set point is valid
+    base = 30;
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 1));
+    put(base + 1, search_of(STEP_WCK_LVL, 2'b11, EXIT_BASE));
+    put(base + 2, make(STEP_MRR, 2'b11, random_lanes(), 1));
+    entry          = search_of(STEP_RD_EYE, 2'b11, EXIT_BASE);
+    entry.dep_mask = 6'(1 << DEP_WCK_LVL);
+    put(base + 3, entry);
+    put(base + 4, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 3; trial++) begin
+      run($sformatf("retrain %0d", trial), RUN_RETRAIN, base);
+    end
+    for (int rank = 0; rank < NUM_RANKS; rank++) model.eye_plans.push_back(plan_pass(1));
+    eye             = plan_pass(3);
+    eye.abort_point = 1;
+    model.eye_plans.push_back(eye);
+    run("retrain abort", RUN_RETRAIN, base);
+    expect_eq(resume_entry, base, "retrain resumes at its first entry");
+    run("retrain resume", RUN_RESUME, 0);
+    model.abort_after_save = 1;
+    live_valid_mode        = 1;
+    run("retrain abort in save", RUN_RETRAIN, base);
+    run("retrain resume after save", RUN_RESUME, 0);
+    live_valid_mode = 0;
+    run("retrain without a valid set", RUN_RETRAIN, base);
+    live_valid_mode = -1;
+    run("start after retrain", RUN_START, base);
+
+    // Re-measure sub-sequence: read-eye entries inside, no dependency, no exit
+    base = 70;
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 2));
+    entry          = search_of(STEP_RD_EYE, 2'b11, 127);
+    entry.dep_mask = 6'h3F;
+    put(base + 1, entry);
+    put(base + 2, make(STEP_MRR, 2'b11, random_lanes(), 0));
+    put(base + 3, search_of(STEP_RD_EYE, 2'($urandom_range(1, 3)), 127));
+    put(base + 4, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 3; trial++) begin
+      run($sformatf("re-measure %0d", trial), RUN_REMEASURE, base);
+    end
+    model.eye_plans.push_back(plan_pass(2));
+    eye       = plan_pass(2);
+    eye.ok    = 1'b0;
+    eye.cause = CAUSE_NO_WINDOW;
+    eye.pin   = 11;
+    model.eye_plans.push_back(eye);
+    run("re-measure failure", RUN_REMEASURE, base);
+    eye             = plan_pass(3);
+    eye.abort_point = 1;
+    model.eye_plans.push_back(eye);
+    run("re-measure abort", RUN_REMEASURE, base);
+    run("re-measure as plain sub", RUN_SUB, base);
+    put(base + 3, search_of(STEP_GATE, 2'b11, 127));
+    run("re-measure with a gate entry", RUN_REMEASURE, base);
+    put(base + 3, make(STEP_SAVE, 2'b11, random_lanes(), 0));
+    run("re-measure with a save", RUN_REMEASURE, base);
 
     // Requests that must be ignored
     i_lp_active <= 1'b1;

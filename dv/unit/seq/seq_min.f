@@ -1,0 +1,2 @@
+-f dv/unit/seq/seq.f
+-GNUM_RANKS=1
