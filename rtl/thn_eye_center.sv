@@ -1,4 +1,4 @@
-// Centers, margins and minimum-margin check of the read-eye search.
+// Centers, margins and minimum-margin check of the eye search.
 module thn_eye_center
   import thn_pkg::*;
 #(
@@ -9,6 +9,8 @@ module thn_eye_center
     input  code_t   [COUNT-1:0] i_right,
     input  logic    [COUNT-1:0] i_empty,
     input  logic    [COUNT-1:0] i_mask,
+    input  logic                i_fixed,
+    input  code_t   [COUNT-1:0] i_fixed_code,
     input  margin_t             i_min_margin,
     output code_t   [COUNT-1:0] o_center,
     output margin_t [COUNT-1:0] o_win_left,
@@ -32,13 +34,15 @@ module thn_eye_center
 
   always_ff @(posedge i_clk) begin
     for (int window = 0; window < COUNT; window++) begin
-      center_r[window] <= code_t'((sum_t'(i_left[window]) + sum_t'(i_right[window])) >> 1);
+      center_r[window] <= i_fixed ? i_fixed_code[window] :
+          code_t'((sum_t'(i_left[window]) + sum_t'(i_right[window])) >> 1);
     end
   end
 
   // MARGINS
-  // A margin below zero can only occur in an empty window, which fails on
-  // its own, so it is clamped to zero.
+  // A margin below zero means the code lies outside its window. The search
+  // only meets it in an empty window, a re-measure when an edge crossed the
+  // live code, and both fail.
   function automatic margin_t clamp(diff_t value);
     if (value < 0) begin
       return '0;
@@ -51,17 +55,20 @@ module thn_eye_center
   margin_t [COUNT-1:0] win_left_r;
   margin_t [COUNT-1:0] win_right_r;
   logic    [COUNT-1:0] empty_r;
+  diff_t   [COUNT-1:0] diff_left;
+  diff_t   [COUNT-1:0] diff_right;
+
+  for (genvar window = 0; window < COUNT; window++) begin : g_diff
+    assign diff_left[window] = diff_t'({1'b0, center_r[window]}) - diff_t'({1'b0, i_left[window]});
+    assign diff_right[window] = diff_t'({1'b0, i_right[window]}) - diff_t'({1'b0, center_r[window]});
+  end
 
   always_ff @(posedge i_clk) begin
     for (int window = 0; window < COUNT; window++) begin
-      win_left_r[window] <= clamp(
-          diff_t'({1'b0, center_r[window]}) - diff_t'({1'b0, i_left[window]})
-      );
-      win_right_r[window] <= clamp(
-          diff_t'({1'b0, i_right[window]}) - diff_t'({1'b0, center_r[window]})
-      );
+      win_left_r[window]  <= clamp(diff_left[window]);
+      win_right_r[window] <= clamp(diff_right[window]);
+      empty_r[window]     <= i_empty[window] || diff_left[window] < 0 || diff_right[window] < 0;
     end
-    empty_r <= i_empty;
   end
 
   // MINIMUM MARGIN
@@ -85,7 +92,8 @@ module thn_eye_center
     // verilog_format: off
     property center_within_window;
       @(posedge i_clk)
-        $stable(i_left[window]) && $stable(i_right[window]) && i_left[window] <= i_right[window]
+        !i_fixed && $stable(i_left[window]) && $stable(i_right[window]) &&
+            i_left[window] <= i_right[window]
         |=> center_r[window] >= $past(i_left[window]) && center_r[window] <= $past(i_right[window]);
     endproperty
     // verilog_format: on

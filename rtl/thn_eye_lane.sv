@@ -14,6 +14,9 @@ module thn_eye_lane
     // TRIAL CODE AND FINE EDGES
     input  logic                      i_code_load,
     input  code_t                     i_code,
+    input  logic                      i_remeasure,
+    input  code_t                     i_span_start,
+    input  code_t                     i_live_code,
     input  logic                      i_setup,
     input  logic                      i_setup_right,
     input  code_t                     i_setup_offset,
@@ -23,7 +26,8 @@ module thn_eye_lane
     output code_t                     o_code,
     output code_t                     o_left,
     output code_t                     o_right,
-    output logic                      o_empty
+    output logic                      o_empty,
+    output logic                      o_inner_fail
 );
 
   // COMMON COARSE RUN
@@ -64,73 +68,49 @@ module thn_eye_lane
   // FINE EDGE SCAN
   // Tracking the last failing left point and the first failing right point
   // of any pin gives the largest left edge and the smallest right edge of
-  // the lane's pins, so the pins need no edges of their own.
+  // the lane's pins, so the pins need no edges of their own. A re-measure
+  // always scans from the start of its span.
   logic  lane_pass;
+  logic  has_scan;
   code_t setup_code;
-  code_t code_inc;
+  code_t right_init;
 
-  code_t code_r;
-  code_t code_nxt;
-  code_t left_r;
-  code_t left_nxt;
-  code_t right_r;
-  code_t right_nxt;
-  logic  found_r;
-  logic  found_nxt;
-
-  assign lane_pass  = i_pass == '1;
-  assign setup_code = (i_setup_right ? run_right : run_left) + i_setup_offset;
-  assign code_inc   = code_r + code_t'(1);
+  assign lane_pass = i_pass == '1;
 
   always_comb begin
-    code_nxt  = code_r;
-    left_nxt  = left_r;
-    right_nxt = right_r;
-    found_nxt = found_r;
-    if (i_code_load) begin
-      code_nxt = i_code;
-    end else if (i_setup && !i_setup_right) begin
-      code_nxt = has_left_r ? setup_code : run_left;
-      left_nxt = code_nxt;
-    end else if (i_setup) begin
-      code_nxt  = has_right_r ? setup_code : run_left;
-      right_nxt = run_right;
-      found_nxt = 1'b0;
-    end else if (i_left_result && has_left_r) begin
-      code_nxt = code_inc;
-      if (!lane_pass) begin
-        left_nxt = code_inc;
-      end
-    end else if (i_right_result && has_right_r) begin
-      code_nxt = code_inc;
-      if (!found_r && lane_pass) begin
-        right_nxt = code_r;
-      end
-      if (!lane_pass) begin
-        found_nxt = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      code_r  <= '0;
-      found_r <= 1'b0;
+    if (i_remeasure) begin
+      has_scan   = 1'b1;
+      setup_code = i_span_start;
+      right_init = i_span_start - code_t'(1);
     end else begin
-      code_r  <= code_nxt;
-      found_r <= found_nxt;
+      has_scan   = i_setup_right ? has_right_r : has_left_r;
+      setup_code = (i_setup_right ? run_right : run_left) + i_setup_offset;
+      right_init = run_right;
     end
   end
 
-  // Edges are loaded by the setup of their own side before any use.
-  always_ff @(posedge i_clk) begin
-    left_r  <= left_nxt;
-    right_r <= right_nxt;
-  end
+  thn_eye_edge u_edge (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_code_load   (i_code_load),
+      .i_code        (i_code),
+      .i_setup       (i_setup),
+      .i_setup_right (i_setup_right),
+      .i_has_scan    (has_scan),
+      .i_setup_code  (setup_code),
+      .i_hold_code   (run_left),
+      .i_right_init  (right_init),
+      .i_limit_en    (i_remeasure),
+      .i_limit       (i_live_code),
+      .i_left_result (i_left_result),
+      .i_right_result(i_right_result),
+      .i_pass        (lane_pass),
+      .o_code        (o_code),
+      .o_left        (o_left),
+      .o_right       (o_right),
+      .o_inner_fail  (o_inner_fail)
+  );
 
-  assign o_code  = code_r;
-  assign o_left  = left_r;
-  assign o_right = right_r;
   assign o_empty = empty_r;
 
   // ASSERTIONS
@@ -153,17 +133,9 @@ module thn_eye_lane
 
   thn_eye_lane_settled_at_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_setup |-> run_left == expected_left && run_right == expected_right &&
+    i_setup && !i_remeasure |-> run_left == expected_left && run_right == expected_right &&
         has_left_r == (i_best_first != '1) && has_right_r == (i_best_last != '1))
   else $error("thn_eye_lane: fine pass set up before the coarse runs settled");
-
-  logic [3:0] commands;
-
-  assign commands = {i_code_load, i_setup, i_left_result, i_right_result};
-
-  thn_eye_lane_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(commands))
-  else $error("thn_eye_lane: two commands in one cycle");
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Pass record, run tracker and fine edge scan of one pin in the read-eye search.
+// Pass record, run tracker and fine edge scan of one pin in the eye search.
 module thn_eye_pin
   import thn_pkg::*;
 #(
@@ -36,6 +36,9 @@ module thn_eye_pin
     // TRIAL CODE AND FINE EDGES
     input  logic  i_code_load,
     input  code_t i_code,
+    input  logic  i_remeasure,
+    input  code_t i_span_start,
+    input  code_t i_live_code,
     input  logic  i_setup,
     input  logic  i_setup_right,
     input  code_t i_setup_offset,
@@ -43,7 +46,8 @@ module thn_eye_pin
     input  logic  i_right_result,
     output code_t o_code,
     output code_t o_left,
-    output code_t o_right
+    output code_t o_right,
+    output logic  o_inner_fail
 );
 
   typedef logic [LEN_W-1:0] len_t;
@@ -224,76 +228,45 @@ module thn_eye_pin
   assign o_best_last  = best_last_r;
 
   // FINE EDGE SCAN
-  // A pin without a scan on one side holds the low end of its coarse run,
-  // which passed, and its edge stays at the coarse run end.
-  logic  has_left;
-  logic  has_right;
+  // A re-measure always scans from the start of its span, and its right
+  // edge starts one below the span.
+  logic  has_scan;
   code_t setup_code;
-  code_t code_inc;
-
-  code_t code_r;
-  code_t code_nxt;
-  code_t left_r;
-  code_t left_nxt;
-  code_t right_r;
-  code_t right_nxt;
-  logic  found_r;
-  logic  found_nxt;
-
-  assign has_left   = !best_first_r;
-  assign has_right  = !best_last_r;
-  assign setup_code = (i_setup_right ? best_right_r : best_left_r) + i_setup_offset;
-  assign code_inc   = code_r + code_t'(1);
+  code_t right_init;
 
   always_comb begin
-    code_nxt  = code_r;
-    left_nxt  = left_r;
-    right_nxt = right_r;
-    found_nxt = found_r;
-    if (i_code_load) begin
-      code_nxt = i_code;
-    end else if (i_setup && !i_setup_right) begin
-      code_nxt = has_left ? setup_code : best_left_r;
-      left_nxt = code_nxt;
-    end else if (i_setup) begin
-      code_nxt  = has_right ? setup_code : best_left_r;
-      right_nxt = best_right_r;
-      found_nxt = 1'b0;
-    end else if (i_left_result && has_left) begin
-      code_nxt = code_inc;
-      if (!i_pass) begin
-        left_nxt = code_inc;
-      end
-    end else if (i_right_result && has_right) begin
-      code_nxt = code_inc;
-      if (!found_r && i_pass) begin
-        right_nxt = code_r;
-      end
-      if (!i_pass) begin
-        found_nxt = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      code_r  <= '0;
-      found_r <= 1'b0;
+    if (i_remeasure) begin
+      has_scan   = 1'b1;
+      setup_code = i_span_start;
+      right_init = i_span_start - code_t'(1);
     end else begin
-      code_r  <= code_nxt;
-      found_r <= found_nxt;
+      has_scan   = i_setup_right ? !best_last_r : !best_first_r;
+      setup_code = (i_setup_right ? best_right_r : best_left_r) + i_setup_offset;
+      right_init = best_right_r;
     end
   end
 
-  // Edges are loaded by the setup of their own side before any use.
-  always_ff @(posedge i_clk) begin
-    left_r  <= left_nxt;
-    right_r <= right_nxt;
-  end
-
-  assign o_code  = code_r;
-  assign o_left  = left_r;
-  assign o_right = right_r;
+  thn_eye_edge u_edge (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_code_load   (i_code_load),
+      .i_code        (i_code),
+      .i_setup       (i_setup),
+      .i_setup_right (i_setup_right),
+      .i_has_scan    (has_scan),
+      .i_setup_code  (setup_code),
+      .i_hold_code   (best_left_r),
+      .i_right_init  (right_init),
+      .i_limit_en    (i_remeasure),
+      .i_limit       (i_live_code),
+      .i_left_result (i_left_result),
+      .i_right_result(i_right_result),
+      .i_pass        (i_pass),
+      .o_code        (o_code),
+      .o_left        (o_left),
+      .o_right       (o_right),
+      .o_inner_fail  (o_inner_fail)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -204,6 +204,8 @@ package eye_tb_pkg;
     bit en;
     int target;
     bit pass[NUM_PINS];
+    bit set_before;  // a Vref-set run completed since the previous point
+    int set_vref[NUM_LANES];
   endclass
 
   // OUTCOME OF A STEP
@@ -227,6 +229,7 @@ package eye_tb_pkg;
     int lane_mask;
     int rank;
     bit per_bit;
+    bit write;
     eye_point points[$];
     int used;
     string errors[$];
@@ -246,12 +249,14 @@ package eye_tb_pkg;
     int skipped_lane_rows;
     int rows;
 
-    function new(eye_profile prof, int lane_mask, int rank, bit per_bit, eye_point points[$]);
+    function new(eye_profile prof, int lane_mask, int rank, bit per_bit, eye_point points[$],
+                 bit write = 0);
       this.prof      = prof;
       this.lane_mask = lane_mask;
       this.rank      = rank;
       this.per_bit   = per_bit;
       this.points    = points;
+      this.write     = write;
       used           = 0;
     endfunction
 
@@ -267,16 +272,43 @@ package eye_tb_pkg;
       if (errors.size() < 12) errors.push_back(message);
     endfunction
 
-    function void take(string what, int code[NUM_PINS], int vref[NUM_LANES]);
+    // A write-eye point that opens a row or the fine delay pass must follow
+    // a Vref-set run at that row's Vref, and no other point may.
+    function void take(string what, int code[NUM_PINS], int vref[NUM_LANES], bit opens = 0);
       eye_point point;
+      int target;
       foreach (taken[pin]) taken[pin] = 0;
       if (used >= points.size()) begin
         error($sformatf("missing point %0d (%s)", used, what));
         used++;
         return;
       end
-      point = points[used];
-      if (!point.en || point.target != int'(TGT_RD) || point.rank != rank ||
+      point  = points[used];
+      target = write ? int'(TGT_WR) : int'(TGT_RD);
+      if (point.set_before != (write && opens)) begin
+        error($sformatf(
+              "point %0d (%s): Vref-set run before it %0d, expected %0d",
+              used,
+              what,
+              point.set_before,
+              write && opens
+              ));
+      end else if (point.set_before) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (point.set_vref[lane] != vref[lane]) begin
+            error($sformatf(
+                  "point %0d (%s): lane %0d write Vref set to %0d, expected %0d",
+                  used,
+                  what,
+                  lane,
+                  point.set_vref[lane],
+                  vref[lane]
+                  ));
+            break;
+          end
+        end
+      end
+      if (!point.en || point.target != target || point.rank != rank ||
           point.lane_mask != lane_mask) begin
         error($sformatf(
               "point %0d (%s): override en %0d target %0d rank %0d mask %02x",
@@ -333,7 +365,7 @@ package eye_tb_pkg;
       rows++;
       for (int j = 0; j < count; j++) begin
         foreach (code[pin]) code[pin] = delay[j];
-        take($sformatf("%s point %0d", what, j), code, vref);
+        take($sformatf("%s point %0d", what, j), code, vref, j == 0);
         foreach (code[pin]) pass[pin][j] = taken[pin];
       end
 
@@ -415,6 +447,8 @@ package eye_tb_pkg;
       int lane_right[NUM_LANES];
       bit fail[NUM_PINS];
       int step;
+      int last_vref;
+      int fine_vref[NUM_LANES];
 
       result = new();
       result.ok = 0;
@@ -441,7 +475,8 @@ package eye_tb_pkg;
         row($sformatf("coarse row %0d", i), vref, skip, i == 0);
       end
 
-      // Fine Vref rows
+      // Fine Vref rows. Lanes outside the mask stay at the last coarse row.
+      last_vref = prof.vref_start + (prof.vref_count - 1) * prof.vref_step;
       if (prof.vref_step > 1) begin
         center_vref = best_vref;
         for (int k = 1 - prof.vref_step; k < prof.vref_step; k++) begin
@@ -450,10 +485,13 @@ package eye_tb_pkg;
             vref[lane] = center_vref[lane] + k;
             skip[lane] = vref[lane] < 0 || vref[lane] > VREF_TOP;
             if (skip[lane]) vref[lane] = best_vref[lane];
+            if (!lane_on(lane)) vref[lane] = last_vref;
           end
           row($sformatf("fine row %0d", k), vref, skip, 0);
         end
       end
+
+      foreach (fine_vref[lane]) fine_vref[lane] = lane_on(lane) ? best_vref[lane] : last_vref;
 
       // Lanes without a passing point
       for (int pin = 0; pin < NUM_PINS; pin++) begin
@@ -499,14 +537,14 @@ package eye_tb_pkg;
         foreach (code[pin]) begin
           code[pin] = (low_index[pin] > 0) ? delay[low_index[pin]] - step + k : delay[low_index[pin]];
         end
-        take($sformatf("left scan %0d", k), code, best_vref);
+        take($sformatf("left scan %0d", k), code, fine_vref, k == 1);
         foreach (code[pin]) if (low_index[pin] > 0 && !taken[pin]) fail_left[pin] = k;
       end
       for (int k = 1; k < step; k++) begin
         foreach (code[pin]) begin
           code[pin] = (high_index[pin] < count - 1) ? delay[high_index[pin]] + k : delay[low_index[pin]];
         end
-        take($sformatf("right scan %0d", k), code, best_vref);
+        take($sformatf("right scan %0d", k), code, fine_vref);
         foreach (code[pin]) begin
           if (high_index[pin] < count - 1 && !taken[pin] && fail_right[pin] == step)
             fail_right[pin] = k;
@@ -574,6 +612,186 @@ package eye_tb_pkg;
     endfunction
   endclass
 
+  // REFERENCE RE-MEASURE
+  // A left and a right scan of 2 * half + 1 points around the stored edges
+  // of each window, at the live Vref. The left scan counts only points at or
+  // below the live code, the right scan only points at or above it, and a
+  // side whose innermost counted point fails is lost. Without deskew a
+  // window is a lane, at the live state of its pin 0, passing a point only
+  // when all nine pins do.
+  class eye_remeasure_ref;
+    int lane_mask;
+    int rank;
+    bit per_bit;
+    int half;
+    int code[NUM_PINS];
+    int left[NUM_PINS];
+    int right[NUM_PINS];
+    int vref[NUM_LANES];
+    eye_point points[$];
+    int used;
+    string errors[$];
+
+    function new(int lane_mask, int rank, bit per_bit, int guard, int code[NUM_PINS],
+                 int left[NUM_PINS], int right[NUM_PINS], int vref[NUM_LANES], eye_point points[$]);
+      this.lane_mask = lane_mask;
+      this.rank      = rank;
+      this.per_bit   = per_bit;
+      this.half      = guard + 3;
+      this.code      = code;
+      this.left      = left;
+      this.right     = right;
+      this.vref      = vref;
+      this.points    = points;
+      used           = 0;
+    endfunction
+
+    function void error(string message);
+      if (errors.size() < 12) errors.push_back(message);
+    endfunction
+
+    function bit pin_on(int pin);
+      return lane_mask[pin/PINS_PER_LANE];
+    endfunction
+
+    // Pass of each pin's window at one point, after checking its settings
+    function void take(string what, int want[NUM_PINS], output bit pass[NUM_PINS]);
+      eye_point point;
+      foreach (pass[pin]) pass[pin] = 0;
+      if (used >= points.size()) begin
+        error($sformatf("missing point %0d (%s)", used, what));
+        used++;
+        return;
+      end
+      point = points[used];
+      if (!point.en || point.target != int'(TGT_RD) || point.rank != rank ||
+          point.lane_mask != lane_mask || point.set_before) begin
+        error($sformatf(
+              "point %0d (%s): override en %0d target %0d rank %0d mask %02x",
+              used,
+              what,
+              point.en,
+              point.target,
+              point.rank,
+              point.lane_mask
+              ));
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_mask[lane] && point.vref[lane] != vref[lane]) begin
+          error($sformatf(
+                "point %0d (%s): lane %0d Vref %0d, expected the live %0d",
+                used,
+                what,
+                lane,
+                point.vref[lane],
+                vref[lane]
+                ));
+          break;
+        end
+      end
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (pin_on(pin) && point.code[pin] != want[pin]) begin
+          error($sformatf(
+                "point %0d (%s): pin %0d code %0d, expected %0d",
+                used,
+                what,
+                pin,
+                point.code[pin],
+                want[pin]
+                ));
+          break;
+        end
+      end
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (per_bit) begin
+          pass[pin] = point.pass[pin];
+        end else begin
+          int base;
+          base      = (pin / PINS_PER_LANE) * PINS_PER_LANE;
+          pass[pin] = 1;
+          for (int other = base; other < base + PINS_PER_LANE; other++) begin
+            if (!point.pass[other]) pass[pin] = 0;
+          end
+        end
+      end
+      used++;
+    endfunction
+
+    function eye_outcome predict();
+      eye_outcome result;
+      int live[NUM_PINS];
+      int left_start[NUM_PINS];
+      int right_start[NUM_PINS];
+      int left_edge[NUM_PINS];
+      int right_edge[NUM_PINS];
+      bit left_fail[NUM_PINS];
+      bit right_fail[NUM_PINS];
+      bit right_seen[NUM_PINS];
+      bit found[NUM_PINS];
+      int want[NUM_PINS];
+      bit pass[NUM_PINS];
+      int top;
+
+      result       = new();
+      result.ok    = 0;
+      result.cause = int'(CAUSE_NONE);
+      result.pin   = 0;
+      top          = CODE_TOP - 2 * half;
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        int source;
+        source           = per_bit ? pin : (pin / PINS_PER_LANE) * PINS_PER_LANE;
+        live[pin]        = code[source];
+        left_start[pin]  = clip(code[source] - left[source] - half, 0, top);
+        right_start[pin] = clip(code[source] + right[source] - half, 0, top);
+        left_edge[pin]   = left_start[pin];
+        right_edge[pin]  = right_start[pin] - 1;
+        left_fail[pin]   = 0;
+        right_fail[pin]  = 0;
+        right_seen[pin]  = 0;
+        found[pin]       = 0;
+      end
+
+      for (int k = 0; k <= 2 * half; k++) begin
+        foreach (want[pin]) want[pin] = left_start[pin] + k;
+        take($sformatf("left scan %0d", k), want, pass);
+        foreach (pass[pin]) begin
+          if (want[pin] <= live[pin]) begin
+            if (!pass[pin]) left_edge[pin] = want[pin] + 1;
+            left_fail[pin] = !pass[pin];
+          end
+        end
+      end
+      for (int k = 0; k <= 2 * half; k++) begin
+        foreach (want[pin]) want[pin] = right_start[pin] + k;
+        take($sformatf("right scan %0d", k), want, pass);
+        foreach (pass[pin]) begin
+          if (want[pin] >= live[pin]) begin
+            if (!right_seen[pin] && !pass[pin]) right_fail[pin] = 1;
+            right_seen[pin] = 1;
+            if (!found[pin] && pass[pin]) right_edge[pin] = want[pin];
+            if (!pass[pin]) found[pin] = 1;
+          end
+        end
+      end
+      if (used != points.size())
+        error($sformatf("%0d points measured, expected %0d", points.size(), used));
+
+      for (int pin = NUM_PINS - 1; pin >= 0; pin--) begin
+        result.code[pin]       = live[pin];
+        result.win_left[pin]   = clip(live[pin] - left_edge[pin], 0, WIN_TOP);
+        result.win_right[pin]  = clip(right_edge[pin] - live[pin], 0, WIN_TOP);
+        result.two_region[pin] = 0;
+        if (pin_on(pin) && (left_fail[pin] || right_fail[pin])) begin
+          result.cause = int'(CAUSE_NO_WINDOW);
+          result.pin   = pin;
+        end
+      end
+      result.vref = vref;
+      result.ok   = result.cause == int'(CAUSE_NONE);
+      return result;
+    endfunction
+  endclass
+
   // DRIVER, RESPONDER AND CHECKS
   // Plays the sequencer and the compare unit: answers each point request
   // after a random delay with pass bits from the hidden eyes.
@@ -602,6 +820,22 @@ package eye_tb_pkg;
     bit dut_commit;
     commit_t dut_commit_data;
 
+    // Write eye: the DRAM write Vref each lane was last set to
+    bit write_step;
+    int dram_vref[NUM_LANES];
+    bit vset_in_flight;
+    longint vset_at;
+    vref_t [NUM_LANES-1:0] vset_snapshot;
+    bit set_pending;
+    int set_vref[NUM_LANES];
+    int vref_sets;
+
+    // Live read state seen by a re-measure, per rank
+    int live_code[MAX_RANKS][NUM_PINS];
+    int live_left[MAX_RANKS][NUM_PINS];
+    int live_right[MAX_RANKS][NUM_PINS];
+    int live_vref[MAX_RANKS][NUM_LANES];
+
     function new(virtual eye_if vif, bit per_bit, longint unsigned seed);
       this.vif     = vif;
       this.per_bit = per_bit;
@@ -612,6 +846,28 @@ package eye_tb_pkg;
       last_tag     = 0;
       delay_min    = 1;
       delay_max    = 12;
+      vref_sets    = 0;
+      foreach (dram_vref[lane]) dram_vref[lane] = 64;
+      for (int rank = 0; rank < MAX_RANKS; rank++) begin
+        foreach (live_code[rank][pin]) begin
+          live_code[rank][pin]  = rng.range(0, CODE_TOP);
+          live_left[rank][pin]  = rng.range(0, 255);
+          live_right[rank][pin] = rng.range(0, 255);
+        end
+        foreach (live_vref[rank][lane]) live_vref[rank][lane] = rng.range(0, VREF_TOP);
+      end
+    endfunction
+
+    function void drive_live();
+      for (int rank = 0; rank < MAX_RANKS; rank++) begin
+        foreach (live_code[rank][pin]) begin
+          vif.live_rd_code[rank][pin]  = code_t'(live_code[rank][pin]);
+          vif.live_rd_left[rank][pin]  = span_t'(live_left[rank][pin]);
+          vif.live_rd_right[rank][pin] = span_t'(live_right[rank][pin]);
+        end
+        foreach (live_vref[rank][lane])
+        vif.live_rd_vref[rank][lane] = vref_t'(live_vref[rank][lane]);
+      end
     endfunction
 
     function void fail(string message);
@@ -628,10 +884,18 @@ package eye_tb_pkg;
       point.lane_mask = int'(value.lane_mask);
       foreach (point.code[pin]) point.code[pin] = int'(value.code[pin]);
       foreach (point.vref[lane]) point.vref[lane] = int'(value.vref[lane]);
+      // A write point is seen at the DRAM write Vref set last, not at the
+      // override's Vref.
       foreach (point.pass[pin]) begin
-        point.pass[pin] = value.lane_mask[pin/PINS_PER_LANE] &&
-            model.pins[pin].pass(point.code[pin], point.vref[pin/PINS_PER_LANE], rng);
+        point.pass[pin] = value.lane_mask[pin/PINS_PER_LANE] && model.pins[pin].pass(
+            point.code[pin],
+            write_step ? dram_vref[pin/PINS_PER_LANE] : point.vref[pin/PINS_PER_LANE],
+            rng
+        );
       end
+      point.set_before = set_pending;
+      point.set_vref   = set_vref;
+      set_pending      = 0;
       return point;
     endfunction
 
@@ -671,10 +935,46 @@ package eye_tb_pkg;
     task automatic tick();
       @(negedge vif.clk);
       cycle++;
-      vif.point_valid = 1'b0;
+      vif.point_valid   = 1'b0;
+      vif.vref_set_done = 1'b0;
       if (!vif.rst_n) return;
 
-      if (vif.vref_set_req !== 1'b0 || vif.trial_wvref !== '0) fail("write-eye outputs active");
+      if (!write_step && (vif.vref_set_req !== 1'b0 || vif.trial_wvref !== '0)) begin
+        fail("write-eye outputs active outside a write-eye step");
+      end
+      if (!vif.busy && (vif.trial_override !== '0 || vif.commit_data !== '0 ||
+                        vif.point_tag !== '0 || vif.step_cause !== '0 ||
+                        vif.step_pin !== '0 || vif.trial_wvref !== '0)) begin
+        fail("shared output not zero while the unit is idle");
+      end
+
+      // Vref-set runs, answered after a random delay
+      if (vif.vref_set_req) begin
+        if (!vset_in_flight) begin
+          if (!step_open) fail("Vref-set request outside a step");
+          if (in_flight) fail("Vref-set request while a point is in flight");
+          vset_in_flight = 1;
+          vset_snapshot  = vif.trial_wvref;
+          vset_at        = cycle + longint'(rng.range(1, 30));
+        end else if (vif.trial_wvref !== vset_snapshot) begin
+          fail("trial write Vref changed during its Vref-set run");
+        end
+        if (vif.point_req) fail("point request during a Vref-set run");
+        if (vset_in_flight && !hold_results && cycle >= vset_at) begin
+          vif.vref_set_done = 1'b1;
+          if (set_pending) fail("two Vref-set runs without a point between them");
+          foreach (dram_vref[lane]) begin
+            dram_vref[lane] = int'(vset_snapshot[lane]);
+            set_vref[lane]  = int'(vset_snapshot[lane]);
+          end
+          set_pending    = 1;
+          vset_in_flight = 0;
+          vref_sets++;
+        end
+      end else if (vset_in_flight) begin
+        if (!aborted) fail("Vref-set request dropped before its done");
+        vset_in_flight = 0;
+      end
       if (vif.commit && !(vif.step_done && vif.step_ok)) fail("commit without an ok step done");
       if (vif.step_done && vif.step_ok && !vif.commit) fail("ok step done without commit");
       if ((vif.point_req || vif.commit || vif.step_done || vif.trial_override.en) && !vif.busy) begin
@@ -733,33 +1033,42 @@ package eye_tb_pkg;
       vif.point_valid   = 1'b0;
       vif.vref_set_done = 1'b0;
       repeat (cycles) tick();
-      in_flight = 0;
-      step_open = 0;
-      last_tag  = 0;
-      vif.rst_n = 1'b1;
+      in_flight      = 0;
+      step_open      = 0;
+      last_tag       = 0;
+      vset_in_flight = 0;
+      set_pending    = 0;
+      write_step     = 0;
+      vif.rst_n      = 1'b1;
     endtask
 
-    task automatic start(eye_profile prof, int slot, int rank, int lane_mask, int kind);
+    task automatic start(eye_profile prof, int slot, int rank, int lane_mask, int kind,
+                         bit remeasure = 0, int guard = 4);
       cfg_t  cfg;
       step_t step;
       cfg               = vif.cfg;
       cfg.profile[slot] = prof.pack();
+      cfg.guard         = 6'(guard);
       vif.cfg           = cfg;
-      step              = '0;
-      step.entry        = tbl_idx_t'(rng.range(0, TBL_DEPTH - 1));
-      step.profile      = 2'(slot);
-      step.bursts       = 4'(rng.range(0, 15));
-      step.pattern      = 4'(rng.range(0, 8));
-      step.lane_mask    = lane_mask_t'(lane_mask);
-      step.rank         = rank_t'(rank);
-      step.kind         = 4'(kind);
-      vif.step          = step;
-      vif.step_start    = 1'b1;
+      drive_live();
+      step           = '0;
+      step.remeasure = remeasure;
+      step.entry     = tbl_idx_t'(rng.range(0, TBL_DEPTH - 1));
+      step.profile   = 2'(slot);
+      step.bursts    = 4'(rng.range(0, 15));
+      step.pattern   = 4'(rng.range(0, 8));
+      step.lane_mask = lane_mask_t'(lane_mask);
+      step.rank      = rank_t'(rank);
+      step.kind      = 4'(kind);
+      vif.step       = step;
+      vif.step_start = 1'b1;
       points.delete();
       done_seen    = 0;
       aborted      = 0;
       hold_results = 0;
-      step_open    = kind == int'(STEP_RD_EYE);
+      step_open    = kind == int'(STEP_RD_EYE) || kind == int'(STEP_WR_EYE);
+      write_step   = kind == int'(STEP_WR_EYE);
+      set_pending  = 0;
       tick();
       vif.step_start = 1'b0;
     endtask
@@ -804,6 +1113,8 @@ package eye_tb_pkg;
     int skipped_lane_rows;
     int center_checks;
     int total_points;
+    int write_steps;
+    int remeasures;
 
     function new(virtual eye_if vif, bit per_bit);
       longint unsigned seed;
@@ -815,7 +1126,7 @@ package eye_tb_pkg;
 
     // Runs a step to its end and compares it with the reference search.
     task automatic check_step(string name, eye_profile prof, int lane_mask,
-                              eye_outcome expected_out);
+                              eye_outcome expected_out, bit write = 0);
       eye_ref     search;
       eye_outcome expected;
       int         rank;
@@ -823,19 +1134,21 @@ package eye_tb_pkg;
 
       rank = env.rng.range(0, MAX_RANKS - 1);
       slot = env.rng.range(0, NUM_PROFILES - 1);
-      env.start(prof, slot, rank, lane_mask, int'(STEP_RD_EYE));
+      env.start(prof, slot, rank, lane_mask, write ? int'(STEP_WR_EYE) : int'(STEP_RD_EYE));
       env.wait_done(4_000_000);
       if (!env.done_seen) return;
+      if (env.set_pending) env.fail({name, ": Vref-set run without a point after it"});
 
       steps++;
+      if (write) write_steps++;
       total_points += env.points.size();
-      search   = new(prof, lane_mask, rank, per_bit, env.points);
+      search   = new(prof, lane_mask, rank, per_bit, env.points, write);
       expected = search.predict();
       foreach (search.errors[index]) env.fail({name, ": ", search.errors[index]});
       lone_points += search.lone_points;
       skipped_lane_rows += search.skipped_lane_rows;
-      compare(name, lane_mask, rank, expected);
-      if (expected_out != null) compare({name, " (stated)"}, lane_mask, rank, expected_out);
+      compare(name, lane_mask, rank, expected, write);
+      if (expected_out != null) compare({name, " (stated)"}, lane_mask, rank, expected_out, write);
       if (env.dut.ok) begin
         commits++;
         for (int pin = 0; pin < NUM_PINS; pin++) begin
@@ -852,7 +1165,8 @@ package eye_tb_pkg;
                env.dut.ok ? "commit" : "fail", env.dut.cause, env.dut.pin, env.points.size());
     endtask
 
-    function void compare(string name, int lane_mask, int rank, eye_outcome expected);
+    function void compare(string name, int lane_mask, int rank, eye_outcome expected, bit write = 0,
+                          bit remeasure = 0);
       eye_outcome dut;
       dut = env.dut;
       if (dut.ok != expected.ok || dut.cause != expected.cause || dut.pin != expected.pin) begin
@@ -869,9 +1183,11 @@ package eye_tb_pkg;
         return;
       end
       if (!dut.ok) return;
-      if (env.dut_commit_data.target != TGT_RD || env.dut_commit_data.rank != rank_t'(rank) ||
-          env.dut_commit_data.lane_mask != lane_mask_t'(lane_mask)) begin
-        env.fail($sformatf("%s: commit target, rank or lane mask wrong", name));
+      if (env.dut_commit_data.target != (write ? TGT_WR : TGT_RD) ||
+          env.dut_commit_data.rank != rank_t'(rank) ||
+          env.dut_commit_data.lane_mask != lane_mask_t'(lane_mask) ||
+          env.dut_commit_data.win_only != remeasure) begin
+        env.fail($sformatf("%s: commit target, rank, lane mask or window-only flag wrong", name));
       end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (lane_mask[lane] && dut.vref[lane] != expected.vref[lane]) begin
@@ -1158,11 +1474,11 @@ package eye_tb_pkg;
       eye_profile prof;
       int         kinds[4];
       prof  = new(0, 4, 16, 40, 0, 1, 0);
-      kinds = '{int'(STEP_CA_TRAIN), int'(STEP_GATE), int'(STEP_WR_EYE), int'(STEP_CMD)};
+      kinds = '{int'(STEP_CA_TRAIN), int'(STEP_GATE), int'(STEP_RD_LAT), int'(STEP_CMD)};
       foreach (kinds[index]) begin
         int kind;
         kind = kinds[index];
-        env.start(prof, 0, 0, 'hFF, kind);
+        env.start(prof, 0, 0, 'hFF, kind, index % 2 == 1);
         repeat (100) begin
           env.tick();
           if (env.vif.point_req || env.vif.step_done || env.vif.busy) begin
@@ -1170,6 +1486,194 @@ package eye_tb_pkg;
             break;
           end
         end
+      end
+    endtask
+
+    // WRITE EYE
+    // The same search on the write codes, each row behind a Vref-set run.
+    task automatic wr_lone_point();
+      eye_profile prof;
+      int         earlier;
+      prof = new(0, 4, 16, 40, 0, 1, 15);
+      env.model.set_all(10, 50);
+      foreach (env.model.pins[pin]) env.model.pins[pin].lone_code = 28;
+      earlier = lone_points;
+      check_step("wr_lone_point", prof, 'hFF, stated(30, 20, 20, 0, 40), 1);
+      if (lone_points != earlier + 1) env.fail("wr_lone_point: point 28 not measured again");
+    endtask
+
+    // Two regions whose Vref matters: a diamond eye with its best write Vref
+    // at 34, between coarse rows 30 and 38.
+    task automatic wr_two_regions();
+      eye_profile prof;
+      prof = new(64, 8, 32, 30, 4, 3, 10);
+      env.model.set_all(100, 300, 34, 5);
+      foreach (env.model.pins[pin]) begin
+        env.model.pins[pin].diamond  = 1;
+        env.model.pins[pin].gap_low  = 161 + pin % 5;
+        env.model.pins[pin].gap_high = 199;
+      end
+      check_step("wr_two_regions", prof, 'h5A, stated(250, 50, 50, 1, 34), 1);
+    endtask
+
+    task automatic wr_random(int count);
+      for (int index = 0; index < count; index++) begin
+        eye_profile prof;
+        prof = random_profile();
+        random_model(prof, env.rng.chance(30) ? env.rng.range(1, 2) : 0);
+        check_step($sformatf("wr_random_%0d", index), prof, random_mask(), null, 1);
+      end
+    endtask
+
+    // RE-MEASURE
+    function void set_live(int rank, int code, int left, int right, int vref);
+      foreach (env.live_code[rank][pin]) begin
+        env.live_code[rank][pin]  = code;
+        env.live_left[rank][pin]  = left;
+        env.live_right[rank][pin] = right;
+      end
+      foreach (env.live_vref[rank][lane]) env.live_vref[rank][lane] = vref;
+    endfunction
+
+    function void scramble_live(int rank);
+      foreach (env.live_code[rank][pin]) begin
+        env.live_code[rank][pin]  = env.rng.range(0, CODE_TOP);
+        env.live_left[rank][pin]  = env.rng.range(0, 255);
+        env.live_right[rank][pin] = env.rng.range(0, 255);
+      end
+      foreach (env.live_vref[rank][lane]) env.live_vref[rank][lane] = env.rng.range(0, VREF_TOP);
+    endfunction
+
+    task automatic check_remeasure(string name, int rank, int lane_mask, int guard,
+                                   eye_outcome expected_out);
+      eye_remeasure_ref search;
+      eye_outcome       expected;
+      eye_profile       prof;
+      scramble_live(1 - rank);
+      prof = random_profile();
+      env.start(prof, env.rng.range(0, NUM_PROFILES - 1), rank, lane_mask, int'(STEP_RD_EYE), 1,
+                guard);
+      env.wait_done(200_000);
+      if (!env.done_seen) return;
+
+      steps++;
+      remeasures++;
+      total_points += env.points.size();
+      search = new(
+          lane_mask,
+          rank,
+          per_bit,
+          guard,
+          env.live_code[rank],
+          env.live_left[rank],
+          env.live_right[rank],
+          env.live_vref[rank],
+          env.points
+      );
+      expected = search.predict();
+      foreach (search.errors[index]) env.fail({name, ": ", search.errors[index]});
+      compare(name, lane_mask, rank, expected, 0, 1);
+      if (expected_out != null) compare({name, " (stated)"}, lane_mask, rank, expected_out, 0, 1);
+      if (env.dut.ok) commits++;
+      else failures++;
+      $display("%-26s guard %0d mask %02x: %s cause %0d pin %0d, %0d points", name, guard,
+               lane_mask, env.dut.ok ? "commit" : "fail", env.dut.cause, env.dut.pin,
+               env.points.size());
+    endtask
+
+    // True eye 100..200 at Vref 64 and a live code of 150. With a guard of 4
+    // each scan covers the stored edge plus and minus 7.
+    task automatic remeasure_moved();
+      env.model.set_all(100, 200, 64, 200);
+      set_live(0, 150, 56, 56, 64);
+      check_remeasure("remeasure_inward", 0, 'hFF, 4, stated(150, 50, 50, 0, 64));
+      set_live(1, 150, 45, 45, 64);
+      check_remeasure("remeasure_outward", 1, 'hFF, 4, stated(150, 50, 50, 0, 64));
+      set_live(0, 150, 32, 32, 64);
+      check_remeasure("remeasure_no_edge", 0, 'hFF, 4, stated(150, 39, 39, 0, 64));
+      env.model.set_all(0, 60, 64, 200);
+      set_live(1, 30, 28, 25, 64);
+      check_remeasure("remeasure_code_zero", 1, 'hFF, 4, stated(30, 30, 30, 0, 64));
+    endtask
+
+    // Pin 40 lost its left side past the span: its scan fails throughout.
+    // Every other pin finds no edge and keeps the span end.
+    task automatic remeasure_lost();
+      env.model.set_all(60, 240, 64, 200);
+      env.model.pins[40].low = 120;
+      set_live(0, 150, 70, 70, 64);
+      check_remeasure("remeasure_lost", 0, 'hF0, 4, stated_fail(
+                      int'(CAUSE_NO_WINDOW), per_bit ? 40 : 36));
+      env.model.pins[40].low = 60;
+      check_remeasure("remeasure_wide", 0, 'hF0, 4, stated(150, 77, 77, 0, 64));
+    endtask
+
+    // Outward movement of an edge: mostly inside the span, sometimes past
+    // it. Inward it stays 4 steps clear of the span's inner end, so jitter
+    // alone cannot fail that point.
+    function int edge_shift(int guard);
+      if (env.rng.chance(85)) return env.rng.range((guard > 0) ? 1 - guard : 0, guard + 2);
+      return env.rng.range(guard + 4, guard + 12);
+    endfunction
+
+    task automatic remeasure_random(int count);
+      for (int index = 0; index < count; index++) begin
+        int rank;
+        int guard;
+        int lane_mask;
+        rank      = env.rng.range(0, MAX_RANKS - 1);
+        guard     = env.rng.chance(70) ? env.rng.range(0, 8) : env.rng.range(0, 63);
+        lane_mask = random_mask();
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          int lane_code;
+          int lane_left;
+          int lane_right;
+          int vref;
+          lane_code = env.rng.chance(10) ? env.rng.range(0, 40) : env.rng.range(40, CODE_TOP);
+          lane_left = env.rng.range(8, 60);
+          lane_right = env.rng.range(8, 60);
+          vref = env.rng.range(0, VREF_TOP);
+          env.live_vref[rank][lane] = vref;
+          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+            eye_pin_model eye;
+            int code;
+            code = per_bit ? clip(lane_code + env.rng.range(-6, 6), 0, CODE_TOP) : lane_code;
+            env.live_code[rank][pin] = code;
+            env.live_left[rank][pin] = per_bit ? lane_left + env.rng.range(-4, 4) : lane_left;
+            env.live_right[rank][pin] = per_bit ? lane_right + env.rng.range(-4, 4) : lane_right;
+            eye = new(
+                clip(
+                    code - env.live_left[rank][pin] - edge_shift(guard), 0, CODE_TOP
+                ),
+                clip(
+                    code + env.live_right[rank][pin] + edge_shift(guard), 0, CODE_TOP
+                ),
+                vref + env.rng.range(
+                    -3, 3
+                ),
+                60
+            );
+            eye.diamond = env.rng.chance(30);
+            if (env.rng.chance(30)) begin
+              eye.jitter     = env.rng.range(1, 3);
+              eye.jitter_pct = 30;
+            end
+            env.model.pins[pin] = eye;
+          end
+        end
+        // Now and then one pin loses its left edge past the span.
+        if (env.rng.chance(25)) begin
+          int pin;
+          pin = env.rng.range(0, NUM_PINS - 1);
+          env.model.pins[pin].low = clip(
+              env.live_code[rank][pin] - env.live_left[rank][pin] + guard + 4 + env.rng.range(
+                  0, 8
+              ),
+              0,
+              CODE_TOP
+          );
+        end
+        check_remeasure($sformatf("remeasure_random_%0d", index), rank, lane_mask, guard, null);
       end
     endtask
 
@@ -1280,7 +1784,8 @@ package eye_tb_pkg;
         if (prof.is_bad()) continue;
         random_model(prof, 0);
         answered = env.rng.range(0, 40);
-        env.start(prof, 1, 0, random_mask(), int'(STEP_RD_EYE));
+        env.start(prof, 1, 0, random_mask(),
+                  (index % 2 == 1) ? int'(STEP_WR_EYE) : int'(STEP_RD_EYE), index % 4 == 2);
         while (!env.done_seen && env.points.size() < answered) env.tick();
         linger = env.rng.range(0, 12);
         while (!env.done_seen && linger > 0) begin
@@ -1346,6 +1851,18 @@ package eye_tb_pkg;
           "fine_vref_at_limits": fine_vref_at_limits();
           "short_profiles": short_profiles();
           "profile_errors": profile_errors();
+          "wr_lone_point": wr_lone_point();
+          "wr_two_regions": wr_two_regions();
+          "wr_eye": begin
+            wr_lone_point();
+            wr_two_regions();
+            wr_random(12);
+          end
+          "remeasure": begin
+            remeasure_moved();
+            remeasure_lost();
+            remeasure_random(30);
+          end
           default: env.fail({"unknown case ", only});
         endcase
         if (steps == 0) env.fail("no step ran");
@@ -1365,17 +1882,25 @@ package eye_tb_pkg;
       short_profiles();
       profile_errors();
       other_kinds();
+      wr_lone_point();
+      wr_two_regions();
+      remeasure_moved();
+      remeasure_lost();
       aborts(12);
       resets(4);
       random_steps(random_count);
+      wr_random(random_count / 4);
+      remeasure_random(random_count / 2);
 
       $display("tb_eye PER_BIT_DESKEW=%0d: %0d steps, %0d commits, %0d failed steps, %0d points",
                per_bit, steps, commits, failures, total_points);
       $display(
           "  %0d lone re-measures, %0d steps with two-region pins, %0d skipped lane rows, %0d center checks",
           lone_points, two_region_commits, skipped_lane_rows, center_checks);
+      $display("  %0d write-eye steps, %0d Vref-set runs, %0d re-measures", write_steps,
+               env.vref_sets, remeasures);
       if (lone_points == 0 || two_region_commits == 0 || skipped_lane_rows == 0 ||
-          center_checks == 0) begin
+          center_checks == 0 || write_steps == 0 || env.vref_sets == 0 || remeasures == 0) begin
         env.fail("a required case was not exercised");
       end
       finish();

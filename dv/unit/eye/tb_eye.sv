@@ -1,4 +1,4 @@
-// Unit testbench of the read-eye search.
+// Unit testbench of the read-eye, write-eye and re-measure search.
 module tb_eye #(
     parameter bit PER_BIT_DESKEW = 1'b1
 );
@@ -12,6 +12,7 @@ module tb_eye #(
   eye_if vif (.clk(clk));
 
   thn_eye #(
+      .NUM_RANKS     (MAX_RANKS),
       .PER_BIT_DESKEW(PER_BIT_DESKEW)
   ) u_dut (
       .i_clk          (clk),
@@ -27,6 +28,10 @@ module tb_eye #(
       .o_vref_set_req (vif.vref_set_req),
       .o_trial_wvref  (vif.trial_wvref),
       .i_vref_set_done(vif.vref_set_done),
+      .i_live_rd_code (vif.live_rd_code),
+      .i_live_rd_left (vif.live_rd_left),
+      .i_live_rd_right(vif.live_rd_right),
+      .i_live_rd_vref (vif.live_rd_vref),
       .o_override     (vif.trial_override),
       .o_commit       (vif.commit),
       .o_commit_data  (vif.commit_data),

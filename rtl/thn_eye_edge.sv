@@ -1,0 +1,155 @@
+// Trial code and fine edge scan of one pin or one lane in the eye search.
+module thn_eye_edge
+  import thn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // COARSE POINTS
+    input logic  i_code_load,
+    input code_t i_code,
+
+    // SCAN SETUP
+    input logic  i_setup,
+    input logic  i_setup_right,
+    input logic  i_has_scan,
+    input code_t i_setup_code,
+    input code_t i_hold_code,
+    input code_t i_right_init,
+    input logic  i_limit_en,
+    input code_t i_limit,
+
+    // SCAN RESULTS
+    input  logic  i_left_result,
+    input  logic  i_right_result,
+    input  logic  i_pass,
+    output code_t o_code,
+    output code_t o_left,
+    output code_t o_right,
+    output logic  o_inner_fail
+);
+
+  // A scan without a point on its side holds i_hold_code, which passed in the
+  // coarse pass, and keeps the edge it was set up with. With the limit on, a
+  // left scan only counts points at or below it and a right scan only points
+  // at or above it.
+  code_t code_inc;
+  logic  left_counts;
+  logic  right_counts;
+
+  code_t code_r;
+  code_t code_nxt;
+  code_t left_r;
+  code_t left_nxt;
+  code_t right_r;
+  code_t right_nxt;
+  logic  has_scan_r;
+  logic  has_scan_nxt;
+  logic  found_r;
+  logic  found_nxt;
+  logic  first_r;
+  logic  first_nxt;
+  logic  left_fail_r;
+  logic  left_fail_nxt;
+  logic  right_fail_r;
+  logic  right_fail_nxt;
+
+  assign code_inc     = code_r + code_t'(1);
+  assign left_counts  = !i_limit_en || code_r <= i_limit;
+  assign right_counts = !i_limit_en || code_r >= i_limit;
+
+  always_comb begin
+    code_nxt       = code_r;
+    left_nxt       = left_r;
+    right_nxt      = right_r;
+    has_scan_nxt   = has_scan_r;
+    found_nxt      = found_r;
+    first_nxt      = first_r;
+    left_fail_nxt  = left_fail_r;
+    right_fail_nxt = right_fail_r;
+    if (i_code_load) begin
+      code_nxt = i_code;
+    end else if (i_setup) begin
+      code_nxt     = i_has_scan ? i_setup_code : i_hold_code;
+      has_scan_nxt = i_has_scan;
+      if (i_setup_right) begin
+        right_nxt      = i_right_init;
+        found_nxt      = 1'b0;
+        first_nxt      = 1'b1;
+        right_fail_nxt = 1'b0;
+      end else begin
+        left_nxt      = code_nxt;
+        left_fail_nxt = 1'b0;
+      end
+    end else if (i_left_result && has_scan_r) begin
+      code_nxt = code_inc;
+      if (left_counts) begin
+        left_fail_nxt = !i_pass;
+        if (!i_pass) begin
+          left_nxt = code_inc;
+        end
+      end
+    end else if (i_right_result && has_scan_r) begin
+      code_nxt = code_inc;
+      if (right_counts) begin
+        first_nxt = 1'b0;
+        if (!found_r && i_pass) begin
+          right_nxt = code_r;
+        end
+        if (!i_pass) begin
+          found_nxt = 1'b1;
+        end
+        if (first_r && !i_pass) begin
+          right_fail_nxt = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_r       <= '0;
+      has_scan_r   <= 1'b0;
+      found_r      <= 1'b0;
+      first_r      <= 1'b0;
+      left_fail_r  <= 1'b0;
+      right_fail_r <= 1'b0;
+    end else begin
+      code_r       <= code_nxt;
+      has_scan_r   <= has_scan_nxt;
+      found_r      <= found_nxt;
+      first_r      <= first_nxt;
+      left_fail_r  <= left_fail_nxt;
+      right_fail_r <= right_fail_nxt;
+    end
+  end
+
+  // Edges are loaded by the setup of their own side before any use.
+  always_ff @(posedge i_clk) begin
+    left_r  <= left_nxt;
+    right_r <= right_nxt;
+  end
+
+  assign o_code       = code_r;
+  assign o_left       = left_r;
+  assign o_right      = right_r;
+  assign o_inner_fail = left_fail_r || right_fail_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [3:0] commands;
+
+  assign commands = {i_code_load, i_setup, i_left_result, i_right_result};
+
+  thn_eye_edge_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(commands))
+  else $error("thn_eye_edge: two commands in one cycle");
+
+  thn_eye_edge_right_after_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_right_result && has_scan_r && right_counts && !found_r && i_pass |->
+        code_r >= right_r || first_r)
+  else $error("thn_eye_edge: right edge moved down");
+`endif
+
+endmodule
