@@ -12,6 +12,7 @@ module thn_cmp
     input lane_data_t [NUM_LANES-1:0] i_rd_data,
     input lane_mask_t                 i_rd_valid,
     input lane_mask_t                 i_rd_capture,
+    input lane_mask_t                 i_preamble,
     input lane_data_t [NUM_LANES-1:0] i_exp_data,
     input lane_data_t [NUM_LANES-1:0] i_exp_mask,
 
@@ -38,6 +39,7 @@ module thn_cmp
   typedef logic [PINS_PER_LANE-1:0] lane_pins_t;
 
   typedef struct packed {
+    logic capture;
     logic last;
     tag_t tag;
   } burst_t;
@@ -56,7 +58,7 @@ module thn_cmp
   count_t     [NUM_LANES-1:0]                 count_r;
 
   assign push = i_rd_issue_valid ? i_rd_issue.lane_mask : '0;
-  assign beat = i_rd_valid & ~i_rd_capture;
+  assign beat = i_rd_valid;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_fifo
     assign fifo_empty[lane] = count_r[lane] == '0;
@@ -65,8 +67,10 @@ module thn_cmp
 
     // A beat that finds its FIFO empty is stray, even if a push lands in the
     // same cycle, because a read can never return in the cycle it is issued.
-    assign pop[lane] = beat[lane] && !fifo_empty[lane];
-    assign stray[lane] = beat[lane] && fifo_empty[lane];
+    // So is a beat of the other kind than the oldest issue.
+    assign pop[lane] = beat[lane] && !fifo_empty[lane] &&
+        fifo_head[lane].capture == i_rd_capture[lane];
+    assign stray[lane] = beat[lane] && !pop[lane];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -95,7 +99,11 @@ module thn_cmp
     // Entries are written before they are read, so the storage has no reset.
     always_ff @(posedge i_clk) begin
       if (push[lane] && !fifo_full[lane]) begin
-        fifo_r[lane][wr_ptr_r[lane]] <= '{last: i_rd_issue.last, tag: i_rd_issue.tag};
+        fifo_r[lane][wr_ptr_r[lane]] <= '{
+            capture: i_rd_issue.capture,
+            last: i_rd_issue.last,
+            tag: i_rd_issue.tag
+        };
       end
     end
   end : g_fifo
@@ -106,6 +114,7 @@ module thn_cmp
   lane_mask_t                 s0_stray_r;
   burst_t     [NUM_LANES-1:0] s0_burst_r;
   lane_data_t [NUM_LANES-1:0] s0_data_r;
+  lane_mask_t                 s0_preamble_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -120,8 +129,9 @@ module thn_cmp
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (pop[lane]) begin
-        s0_burst_r[lane] <= fifo_head[lane];
-        s0_data_r[lane]  <= i_rd_data[lane];
+        s0_burst_r[lane]    <= fifo_head[lane];
+        s0_data_r[lane]     <= i_rd_data[lane];
+        s0_preamble_r[lane] <= i_preamble[lane];
       end
     end
   end
@@ -131,6 +141,7 @@ module thn_cmp
   lane_mask_t                 s1_valid_r;
   burst_t     [NUM_LANES-1:0] s1_burst_r;
   lane_pins_t [NUM_LANES-1:0] s1_fail_r;
+  lane_mask_t                 s1_preamble_r;
 
   always_comb begin
     lane_data_t diff;
@@ -156,8 +167,9 @@ module thn_cmp
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (s0_valid_r[lane]) begin
-        s1_burst_r[lane] <= s0_burst_r[lane];
-        s1_fail_r[lane]  <= s1_fail_nxt[lane];
+        s1_burst_r[lane]    <= s0_burst_r[lane];
+        s1_fail_r[lane]     <= s1_fail_nxt[lane];
+        s1_preamble_r[lane] <= s0_preamble_r[lane];
       end
     end
   end
@@ -218,21 +230,30 @@ module thn_cmp
   tag_t       [NUM_LANES-1:0]                    count_tag_nxt;
   lane_pins_t [NUM_LANES-1:0]                    pass_r;
   lane_pins_t [NUM_LANES-1:0]                    pass_nxt;
+  vote_t      [NUM_LANES-1:0]                    seen_cnt_r;
+  vote_t      [NUM_LANES-1:0]                    missed_cnt_r;
+  vote_t      [NUM_LANES-1:0]                    seen_cnt_nxt;
+  vote_t      [NUM_LANES-1:0]                    missed_cnt_nxt;
+  lane_mask_t                                    preamble_r;
+  lane_mask_t                                    preamble_nxt;
   lane_mask_t                                    s2_valid_r;
 
   always_comb begin
     logic  restart;
     vote_t pass_sum;
     vote_t fail_sum;
-    restart       = 1'b0;
-    pass_sum      = '0;
-    fail_sum      = '0;
-    pass_cnt_nxt  = pass_cnt_r;
-    fail_cnt_nxt  = fail_cnt_r;
-    counting_nxt  = counting_r;
-    count_tag_nxt = count_tag_r;
-    pass_nxt      = pass_r;
-    lane_done     = '0;
+    restart        = 1'b0;
+    pass_sum       = '0;
+    fail_sum       = '0;
+    pass_cnt_nxt   = pass_cnt_r;
+    fail_cnt_nxt   = fail_cnt_r;
+    seen_cnt_nxt   = seen_cnt_r;
+    missed_cnt_nxt = missed_cnt_r;
+    preamble_nxt   = preamble_r;
+    counting_nxt   = counting_r;
+    count_tag_nxt  = count_tag_r;
+    pass_nxt       = pass_r;
+    lane_done      = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       restart = !counting_r[lane] || count_tag_r[lane] != s1_burst_r[lane].tag;
       if (s1_valid_r[lane]) begin
@@ -248,6 +269,19 @@ module thn_cmp
           fail_cnt_nxt[lane][pin] = fail_sum;
           pass_nxt[lane][pin]     = pass_sum > fail_sum;
         end
+
+        // Preamble detect, voted beside the pins
+        pass_sum = restart ? '0 : seen_cnt_r[lane];
+        fail_sum = restart ? '0 : missed_cnt_r[lane];
+        if (s1_preamble_r[lane]) begin
+          pass_sum = (pass_sum == VOTE_MAX) ? VOTE_MAX : pass_sum + vote_t'(1);
+        end else begin
+          fail_sum = (fail_sum == VOTE_MAX) ? VOTE_MAX : fail_sum + vote_t'(1);
+        end
+        seen_cnt_nxt[lane] = pass_sum;
+        missed_cnt_nxt[lane] = fail_sum;
+        preamble_nxt[lane] = pass_sum > fail_sum;
+
         count_tag_nxt[lane] = s1_burst_r[lane].tag;
         counting_nxt[lane] = !s1_burst_r[lane].last;
         lane_done[lane]     = s1_burst_r[lane].last && open_r[lane] &&
@@ -258,19 +292,25 @@ module thn_cmp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pass_cnt_r  <= '0;
-      fail_cnt_r  <= '0;
-      counting_r  <= '0;
-      count_tag_r <= '0;
-      pass_r      <= '0;
+      pass_cnt_r   <= '0;
+      fail_cnt_r   <= '0;
+      seen_cnt_r   <= '0;
+      missed_cnt_r <= '0;
+      counting_r   <= '0;
+      count_tag_r  <= '0;
+      pass_r       <= '0;
+      preamble_r   <= '0;
     end else if (i_seq_start) begin
       counting_r <= '0;
     end else begin
-      pass_cnt_r  <= pass_cnt_nxt;
-      fail_cnt_r  <= fail_cnt_nxt;
-      counting_r  <= counting_nxt;
-      count_tag_r <= count_tag_nxt;
-      pass_r      <= pass_nxt;
+      pass_cnt_r   <= pass_cnt_nxt;
+      fail_cnt_r   <= fail_cnt_nxt;
+      seen_cnt_r   <= seen_cnt_nxt;
+      missed_cnt_r <= missed_cnt_nxt;
+      counting_r   <= counting_nxt;
+      count_tag_r  <= count_tag_nxt;
+      pass_r       <= pass_nxt;
+      preamble_r   <= preamble_nxt;
     end
   end
 
@@ -294,6 +334,7 @@ module thn_cmp
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       point_nxt.pass[lane*PINS_PER_LANE+:PINS_PER_LANE] = open_r[lane] ? pass_r[lane] : '0;
       point_nxt.lane_pass[lane] = open_r[lane] && (&pass_r[lane]);
+      point_nxt.preamble[lane] = open_r[lane] && preamble_r[lane];
     end
   end
 

@@ -10,15 +10,18 @@ module thn_patgen
 
     input step_t      i_step,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic       i_step_start,
     input logic       i_point_start,
     input lane_mask_t i_wr_burst,
     input lane_mask_t i_rd_valid,
     input lane_mask_t i_rd_capture,
+    input logic       i_ca_next,
 
-    output lane_data_t [NUM_LANES-1:0] o_wr_data,
-    output lane_mask_t                 o_wr_en,
-    output lane_data_t [NUM_LANES-1:0] o_exp_data,
-    output lane_data_t [NUM_LANES-1:0] o_exp_mask
+    output ca_frame_t  [NUM_CHANNELS-1:0] o_ca_frame,
+    output lane_data_t [   NUM_LANES-1:0] o_wr_data,
+    output lane_mask_t                    o_wr_en,
+    output lane_data_t [   NUM_LANES-1:0] o_exp_data,
+    output lane_data_t [   NUM_LANES-1:0] o_exp_mask
 );
 
   // SIZES
@@ -40,6 +43,52 @@ module thn_patgen
   typedef logic [$clog2(DQ_PINS+1)-1:0] ones_t;
 
   localparam ones_t DBI_LIMIT = ones_t'(DQ_PINS / 2);  // invert above this many ones
+
+  // ADDRESS PATTERN
+  localparam int CA_BITS = 7;
+  localparam int CA_GROUPS = CA_FRAME_W / CA_BITS;
+  localparam int UI_PER_GROUP = UI_PER_CYCLE / CA_GROUPS;
+  localparam int NUM_FRAMES = 1 << BEAT_W;
+
+  typedef ca_frame_t [NUM_FRAMES-1:0] frame_table_t;
+
+  // Group g of frame k walks a one over CA bit (k + g) mod 7, inverted on odd groups
+  function automatic frame_table_t address_frames();
+    frame_table_t frames;
+    for (int k = 0; k < NUM_FRAMES; k++) begin
+      for (int group = 0; group < CA_GROUPS; group++) begin
+        for (int ca = 0; ca < CA_BITS; ca++) begin
+          frames[k][group*CA_BITS+ca] = (ca == (k + group) % CA_BITS) ^ group[0];
+        end
+      end
+    end
+    return frames;
+  endfunction
+
+  function automatic lane_data_t address_feedback(ca_frame_t frame);
+    lane_data_t bits;
+    bits = '0;
+    for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
+      for (int ca = 0; ca < CA_BITS; ca++) begin
+        bits[ui*PINS_PER_LANE+ca] = frame[(ui/UI_PER_GROUP)*CA_BITS+ca];
+      end
+    end
+    return bits;
+  endfunction
+
+  function automatic lane_data_t address_mask();
+    lane_data_t bits;
+    bits = '0;
+    for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
+      for (int ca = 0; ca < CA_BITS; ca++) begin
+        bits[ui*PINS_PER_LANE+ca] = 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
+  localparam frame_table_t ADDRESS_FRAMES = address_frames();
+  localparam lane_data_t ADDRESS_MASK = address_mask();
 
   // LFSR MATRICES
   // Each row names the initial state bits whose XOR gives one output bit, or
@@ -159,6 +208,13 @@ module thn_patgen
     endcase
   end
 
+  // Capture steps compare raw captures, and CA training always uses the address pattern
+  logic is_address;
+  logic is_capture;
+
+  assign is_address = i_step.kind == STEP_CA_TRAIN;
+  assign is_capture = is_address || i_step.kind == STEP_WCK_LVL;
+
   // STATIC PART OF THE BEAT
   // RDC, fixed and mask patterns depend only on configuration.
   lane_data_t rdc_data;
@@ -170,7 +226,9 @@ module thn_patgen
       for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
         rdc_data[ui*PINS_PER_LANE+pin]   = i_cfg.rdc_pattern[ui] ^ i_cfg.rdc_invert[pin];
         fixed_data[ui*PINS_PER_LANE+pin] = i_cfg.fixed_pattern[ui] ^ i_cfg.fixed_invert[pin];
-        if (is_rdc) begin
+        if (is_address) begin
+          exp_mask[ui*PINS_PER_LANE+pin] = ADDRESS_MASK[ui*PINS_PER_LANE+pin];
+        end else if (is_rdc) begin
           exp_mask[ui*PINS_PER_LANE+pin] = 1'b1;
         end else if (!is_known) begin
           exp_mask[ui*PINS_PER_LANE+pin] = 1'b0;
@@ -222,7 +280,7 @@ module thn_patgen
   lane_mask_t [  NUM_GEN-1:0]              advance;
 
   assign advance[GEN_WR]  = i_wr_burst;
-  assign advance[GEN_EXP] = i_rd_valid & ~i_rd_capture;
+  assign advance[GEN_EXP] = i_rd_valid & (is_capture ? i_rd_capture : ~i_rd_capture);
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     prbs_t seed;
@@ -284,7 +342,9 @@ module thn_patgen
           raw = fixed_data;
         end
 
-        if (is_rdc) begin
+        if (is_address) begin
+          gen_data[lane][gen] = (gen == GEN_EXP) ? address_feedback(ADDRESS_FRAMES[beat]) : '0;
+        end else if (is_rdc) begin
           gen_data[lane][gen] = rdc_data;
         end else if (!is_known) begin
           gen_data[lane][gen] = '0;
@@ -315,6 +375,39 @@ module thn_patgen
       state_r <= state_nxt;
       beat_r  <= beat_nxt;
     end
+  end
+
+  // CA FRAMES
+  // The burst count restarts with every step and wraps after the last burst
+  // of a point, so an aborted point cannot shift the next step's frames.
+  beat_t     frame_index_r;
+  beat_t     frame_index_nxt;
+  beat_t     last_burst;
+  ca_frame_t frame_r;
+
+  assign last_burst = (i_step.bursts == '0) ? '0 : beat_t'(i_step.bursts - 4'd1);
+
+  always_comb begin
+    frame_index_nxt = frame_index_r;
+    if (i_step_start || !is_address) begin
+      frame_index_nxt = '0;
+    end else if (i_ca_next) begin
+      frame_index_nxt = (frame_index_r == last_burst) ? '0 : frame_index_r + beat_t'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_index_r <= '0;
+      frame_r       <= ADDRESS_FRAMES[0];
+    end else begin
+      frame_index_r <= frame_index_nxt;
+      frame_r       <= ADDRESS_FRAMES[frame_index_nxt];
+    end
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_ca_frame
+    assign o_ca_frame[channel] = frame_r;
   end
 
   // OUTPUT REGISTERS

@@ -10,6 +10,7 @@ module tb_cmp;
   localparam int ERRCNT_MAX = 65535;
 
   typedef struct packed {
+    logic capture;
     logic last;
     tag_t tag;
   } entry_t;
@@ -18,6 +19,7 @@ module tb_cmp;
     int   cycle;
     tag_t tag;
     logic last;
+    logic capture;
   } return_t;
 
   // REFERENCE MODEL
@@ -29,6 +31,9 @@ module tb_cmp;
     tag_t                           count_tag      [NUM_LANES];
     int                             pass_cnt       [NUM_LANES] [PINS_PER_LANE];
     int                             fail_cnt       [NUM_LANES] [PINS_PER_LANE];
+    int                             seen_cnt       [NUM_LANES];
+    int                             missed_cnt     [NUM_LANES];
+    logic                           lane_pre       [NUM_LANES];
     lane_mask_t                     open;
     lane_mask_t                     done;
     tag_t                           point_tag;
@@ -48,6 +53,9 @@ module tb_cmp;
         last_beat[lane]  = -100;
         last_stray[lane] = -100;
         lane_bits[lane]  = '0;
+        lane_pre[lane]   = 1'b0;
+        seen_cnt[lane]   = 0;
+        missed_cnt[lane] = 0;
         for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
           pass_cnt[lane][pin] = 0;
           fail_cnt[lane][pin] = 0;
@@ -85,11 +93,12 @@ module tb_cmp;
     endfunction
 
     // Returns 1 if the beat was stray
-    function bit beat(int cycle, int lane, lane_data_t rd, lane_data_t exp, lane_data_t mask);
+    function bit beat(int cycle, int lane, lane_data_t rd, lane_data_t exp, lane_data_t mask,
+                      bit capture, bit preamble);
       entry_t                     head;
       logic   [PINS_PER_LANE-1:0] fail;
       logic   [PINS_PER_LANE-1:0] pass;
-      if (fifo[lane].size() == 0) begin
+      if (fifo[lane].size() == 0 || fifo[lane][0].capture != capture) begin
         last_stray[lane] = cycle;
         return 1'b1;
       end
@@ -110,7 +119,11 @@ module tb_cmp;
           pass_cnt[lane][pin] = 0;
           fail_cnt[lane][pin] = 0;
         end
+        seen_cnt[lane]   = 0;
+        missed_cnt[lane] = 0;
       end
+      if (preamble) seen_cnt[lane] = (seen_cnt[lane] < VOTE_MAX) ? seen_cnt[lane] + 1 : VOTE_MAX;
+      else missed_cnt[lane] = (missed_cnt[lane] < VOTE_MAX) ? missed_cnt[lane] + 1 : VOTE_MAX;
       for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
         if (fail[pin])
           fail_cnt[lane][pin] = (fail_cnt[lane][pin] < VOTE_MAX) ?
@@ -125,6 +138,7 @@ module tb_cmp;
       if (head.last && open[lane] && head.tag == point_tag) begin
         done[lane]      = 1'b1;
         lane_bits[lane] = pass;
+        lane_pre[lane]  = seen_cnt[lane] > missed_cnt[lane];
       end
       return 1'b0;
     endfunction
@@ -139,6 +153,7 @@ module tb_cmp;
           if (open[lane]) begin
             result.pass[lane*PINS_PER_LANE+:PINS_PER_LANE] = lane_bits[lane];
             result.lane_pass[lane] = &lane_bits[lane];
+            result.preamble[lane] = lane_pre[lane];
           end
         end
         results[cycle+4] = result;
@@ -147,7 +162,7 @@ module tb_cmp;
       end
     endfunction
 
-    function void push(lane_mask_t mask, tag_t tag, logic last);
+    function void push(lane_mask_t mask, tag_t tag, logic last, logic capture);
       if (open == '0 || tag != point_tag) begin
         open      = mask;
         done      = '0;
@@ -156,7 +171,7 @@ module tb_cmp;
         open |= mask;
       end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (mask[lane]) fifo[lane].push_back('{last: last, tag: tag});
+        if (mask[lane]) fifo[lane].push_back('{capture: capture, last: last, tag: tag});
       end
     endfunction
 
@@ -190,6 +205,7 @@ module tb_cmp;
   lane_data_t [NUM_LANES-1:0]               rd_data;
   lane_mask_t                               rd_valid;
   lane_mask_t                               rd_capture;
+  lane_mask_t                               preamble;
   lane_data_t [NUM_LANES-1:0]               exp_data;
   lane_data_t [NUM_LANES-1:0]               exp_mask;
   logic                                     point_valid;
@@ -207,6 +223,7 @@ module tb_cmp;
       .i_rd_data       (rd_data),
       .i_rd_valid      (rd_valid),
       .i_rd_capture    (rd_capture),
+      .i_preamble      (preamble),
       .i_exp_data      (exp_data),
       .i_exp_mask      (exp_mask),
       .o_point_valid   (point_valid),
@@ -227,14 +244,16 @@ module tb_cmp;
   int         cycle_count;
   int         errors;
   int         checks;
-  return_t    returns                                     [NUM_LANES] [            $];
-  int         last_return                                 [NUM_LANES];
+  return_t    returns                                               [NUM_LANES] [            $];
+  int         last_return                                           [NUM_LANES];
   lane_mask_t exp_pending;
-  lane_data_t exp_next                                    [NUM_LANES];
-  lane_data_t mask_next                                   [NUM_LANES];
+  lane_data_t exp_next                                              [NUM_LANES];
+  lane_data_t mask_next                                             [NUM_LANES];
 
   // Per-point stimulus knobs
-  int         fail_rate                                   [NUM_LANES] [PINS_PER_LANE];
+  int         fail_rate                                             [NUM_LANES] [PINS_PER_LANE];
+  int         preamble_rate                                         [NUM_LANES];
+  bit         capture_point;  // the point's issues are raw captures
   int         mask_mode;
   bit         in_reset;
   bit         checking;  // off until the first reset edge
@@ -248,6 +267,8 @@ module tb_cmp;
   int         captures_sent;
   int         saturated_seen;
   int         split_votes;
+  int         capture_points;
+  int         preamble_seen                                         [        2];
 
   // ONE CYCLE
   // Checks the outputs of the current cycle at the falling edge, then drives
@@ -271,6 +292,8 @@ module tb_cmp;
       end
       points_seen++;
       lane_pass_seen += $countones(point.lane_pass);
+      preamble_seen[0] += $countones(~point.preamble & model.results[cycle_count].lane_pass);
+      preamble_seen[1] += $countones(point.preamble);
       lane_fail_seen += $countones(~point.lane_pass);
     end
     if (want_valid) model.results.delete(cycle_count);
@@ -345,6 +368,7 @@ module tb_cmp;
       rd_issue       = rd_issue_t'($urandom);
       rd_valid       = lane_mask_t'($urandom);
       rd_capture     = lane_mask_t'($urandom);
+      preamble       = lane_mask_t'($urandom);
       seq_start      = 1'($urandom);
       exp_pending    = '0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -363,9 +387,11 @@ module tb_cmp;
       rd_issue.lane_mask = issue_mask;
       rd_issue.tag       = tag;
       rd_issue.last      = last;
+      rd_issue.capture   = capture_point;
     end
     rd_valid   = '0;
     rd_capture = '0;
+    preamble   = lane_mask_t'($urandom);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int word = 0; word < LANE_BITS; word += 32) begin
         rd_data[lane][word+:32]  = $urandom;
@@ -382,28 +408,35 @@ module tb_cmp;
     // Beats of this cycle
     beats = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      bit kind;
+      kind = capture_point;
       if (returns[lane].size() != 0 && returns[lane][0].cycle == cycle_count) begin
+        kind = returns[lane][0].capture;
         void'(returns[lane].pop_front());
         beats[lane] = 1'b1;
       end else if (model.fifo[lane].size() == 0 && $urandom_range(0, 999) < stray_rate) begin
+        kind        = 1'($urandom);
         beats[lane] = 1'b1;
       end else if ($urandom_range(0, 999) < capture_rate) begin
-        rd_valid[lane]   = 1'b1;
-        rd_capture[lane] = 1'b1;
+        // A beat of the other kind than the point's is stray
+        kind        = !capture_point;
+        beats[lane] = 1'b1;
         captures_sent++;
       end
       if (beats[lane]) begin
         make_beat(lane, rd, exp, mask);
         rd_valid[lane]    = 1'b1;
+        rd_capture[lane]  = kind;
+        preamble[lane]    = $urandom_range(0, 99) < preamble_rate[lane];
         rd_data[lane]     = rd;
         exp_pending[lane] = 1'b1;
         exp_next[lane]    = exp;
         mask_next[lane]   = mask;
-        void'(model.beat(cycle_count, lane, rd, exp, mask));
+        void'(model.beat(cycle_count, lane, rd, exp, mask, kind, preamble[lane]));
       end
     end
     model.end_of_beats(cycle_count);
-    if (issue) model.push(issue_mask, tag, last);
+    if (issue) model.push(issue_mask, tag, last, capture_point);
     if (start) model.seq_start(cycle_count);
     cycle_count++;
   endtask
@@ -418,6 +451,7 @@ module tb_cmp;
     if (item.cycle <= last_return[lane]) item.cycle = last_return[lane] + 1;
     item.tag          = tag;
     item.last         = last;
+    item.capture      = capture_point;
     last_return[lane] = item.cycle;
     returns[lane].push_back(item);
   endtask
@@ -494,8 +528,12 @@ module tb_cmp;
     captures_sent  = 0;
     saturated_seen = 0;
     split_votes    = 0;
-    in_reset       = 1'b0;
-    checking       = 1'b0;
+    capture_points = 0;
+    preamble_seen  = '{0, 0};
+    capture_point  = 1'b0;
+    foreach (preamble_rate[lane]) preamble_rate[lane] = 0;
+    in_reset = 1'b0;
+    checking = 1'b0;
     for (int lane = 0; lane < NUM_LANES; lane++) last_return[lane] = -1;
     tag = tag_t'($urandom);
     model.reset(0);
@@ -522,6 +560,11 @@ module tb_cmp;
         end
       end
       if (bursts % 2 == 0) split_votes++;
+      capture_point = $urandom_range(0, 2) == 0;
+      if (capture_point) capture_points++;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        preamble_rate[lane] = 50 * $urandom_range(0, 2);
+      end
       run_point(tag, random_lanes(), bursts, issued, $urandom_range(LAT_MIN, LAT_MAX), 3,
                 $urandom_range(0, 9) == 0, 20, 30);
       idle($urandom_range(0, 8));
@@ -573,7 +616,8 @@ module tb_cmp;
 
     // Enough happened for the checks to mean something
     if (points_seen < NUM_POINTS / 2 || lane_pass_seen == 0 || lane_fail_seen == 0 ||
-        strays_seen == 0 || captures_sent == 0 || saturated_seen == 0 || points_aborted == 0) begin
+        strays_seen == 0 || captures_sent == 0 || saturated_seen == 0 || points_aborted == 0 ||
+        capture_points < NUM_POINTS / 5 || preamble_seen[0] == 0 || preamble_seen[1] == 0) begin
       errors++;
       $display("TEST FAILED: thin stimulus, points %0d pass %0d fail %0d strays %0d", points_seen,
                lane_pass_seen, lane_fail_seen, strays_seen);

@@ -6,6 +6,26 @@ module tb_patgen;
   localparam int DQ_PINS = PINS_PER_LANE - 1;
   localparam int DMI_PIN = PINS_PER_LANE - 1;
 
+  // ADDRESS PATTERN
+  // Frame k: bit 7g + n is 1 when n = (k + g) mod 7, inverted on odd groups g.
+  function automatic ca_frame_t address_frame(int k);
+    ca_frame_t frame;
+    for (int g = 0; g < 4; g++) begin
+      for (int n = 0; n < 7; n++) frame[7*g+n] = (n == (k + g) % 7) ^ (g % 2 == 1);
+    end
+    return frame;
+  endfunction
+
+  // The DRAM echoes CA bit n of group g on DQn in UI 4g to 4g+3
+  function automatic lane_data_t address_echo(ca_frame_t frame);
+    lane_data_t data;
+    data = '0;
+    for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
+      for (int n = 0; n < 7; n++) data[ui*PINS_PER_LANE+n] = frame[7*(ui/4)+n];
+    end
+    return data;
+  endfunction
+
   // SERIAL LFSR
   // Kept as an integer shifted one output at a time, unlike the matrix form
   // of the design.
@@ -37,14 +57,16 @@ module tb_patgen;
     lfsr_model       lfsr;
     int              beat;
     logic      [3:0] pattern;
+    bit              address;
 
     function new(int lane_in);
       lane = lane_in;
       lfsr = new();
     endfunction
 
-    function void restart(logic [3:0] pattern_in, cfg_t cfg);
+    function void restart(logic [3:0] pattern_in, bit address_in, cfg_t cfg);
       pattern = pattern_in;
+      address = address_in;
       beat    = 0;
       case (pattern)
         PAT_PRBS7:  lfsr.load(7, 6, longint'(cfg.prbs_seed[lane]));
@@ -61,6 +83,11 @@ module tb_patgen;
       lane_data_t data;
       int         ones;
       bit         prbs;
+      if (address) begin
+        data = address_echo(address_frame(beat % 16));
+        beat++;
+        return data;
+      end
       prbs = pattern inside {PAT_PRBS7, PAT_PRBS15, PAT_PRBS23, PAT_PRBS31};
 
       for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
@@ -111,7 +138,9 @@ module tb_patgen;
       lane_data_t bits;
       for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
         for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
-          if (pattern == PAT_RDC) begin
+          if (address) begin
+            bits[ui*PINS_PER_LANE+pin] = pin < 7;
+          end else if (pattern == PAT_RDC) begin
             bits[ui*PINS_PER_LANE+pin] = 1'b1;
           end else if (pattern > PAT_FIXED) begin
             bits[ui*PINS_PER_LANE+pin] = 1'b0;
@@ -127,28 +156,34 @@ module tb_patgen;
   endclass
 
   // DUT
-  logic                       clk;
-  logic                       rst_n;
-  cfg_t                       cfg;
-  step_t                      step;
-  logic                       point_start;
-  lane_mask_t                 wr_burst;
-  lane_mask_t                 rd_valid;
-  lane_mask_t                 rd_capture;
-  lane_data_t [NUM_LANES-1:0] wr_data;
-  lane_mask_t                 wr_en;
-  lane_data_t [NUM_LANES-1:0] exp_data;
-  lane_data_t [NUM_LANES-1:0] exp_mask;
+  logic                          clk;
+  logic                          rst_n;
+  cfg_t                          cfg;
+  step_t                         step;
+  logic                          step_start;
+  logic                          point_start;
+  logic                          ca_next;
+  ca_frame_t  [NUM_CHANNELS-1:0] ca_frame;
+  lane_mask_t                    wr_burst;
+  lane_mask_t                    rd_valid;
+  lane_mask_t                    rd_capture;
+  lane_data_t [   NUM_LANES-1:0] wr_data;
+  lane_mask_t                    wr_en;
+  lane_data_t [   NUM_LANES-1:0] exp_data;
+  lane_data_t [   NUM_LANES-1:0] exp_mask;
 
   thn_patgen u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_cfg        (cfg),
       .i_step       (step),
+      .i_step_start (step_start),
       .i_point_start(point_start),
       .i_wr_burst   (wr_burst),
       .i_rd_valid   (rd_valid),
       .i_rd_capture (rd_capture),
+      .i_ca_next    (ca_next),
+      .o_ca_frame   (ca_frame),
       .o_wr_data    (wr_data),
       .o_wr_en      (wr_en),
       .o_exp_data   (exp_data),
@@ -172,6 +207,9 @@ module tb_patgen;
   int                         errors;
   int                         checks;
   int                         beats_seen    [       16] [4];
+  int                         frame_index;
+  int                         frames_seen   [       16];
+  int                         capture_beats [        2];
 
   function automatic logic [30:0] random_seed(int width);
     logic [30:0] seed;
@@ -200,6 +238,14 @@ module tb_patgen;
   endtask
 
   task automatic check_outputs();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      checks++;
+      if (ca_frame[channel] !== address_frame(frame_index)) begin
+        errors++;
+        $display("TEST FAILED: channel %0d CA frame %h, want frame %0d %h at %0t", channel,
+                 ca_frame[channel], frame_index, address_frame(frame_index), $time);
+      end
+    end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       checks++;
       if (wr_en[lane] !== want_wr_en[lane]) begin
@@ -222,27 +268,46 @@ module tb_patgen;
   endtask
 
   // Drives one cycle and predicts what the outputs show after its edge
-  task automatic cycle(bit start, lane_mask_t wr, lane_mask_t rd, lane_mask_t capture);
+  task automatic cycle(bit start, lane_mask_t wr, lane_mask_t rd, lane_mask_t capture,
+                       bit new_step = 1'b0, bit next_frame = 1'b0);
+    bit address;
+    bit capture_step;
+    int last_burst;
     @(negedge clk);
     check_outputs();
-    point_start = start;
-    wr_burst    = wr;
-    rd_valid    = rd;
-    rd_capture  = capture;
+    address      = step.kind == STEP_CA_TRAIN;
+    capture_step = address || step.kind == STEP_WCK_LVL;
+    point_start  = start;
+    step_start   = new_step;
+    ca_next      = next_frame;
+    wr_burst     = wr;
+    rd_valid     = rd;
+    rd_capture   = capture;
     if (start) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        wr_gen[lane].restart(step.pattern, cfg);
-        exp_gen[lane].restart(step.pattern, cfg);
+        wr_gen[lane].restart(step.pattern, 1'b0, cfg);
+        exp_gen[lane].restart(step.pattern, address, cfg);
       end
     end
+
+    // Frame count of the next CA burst
+    last_burst = (step.bursts == 0) ? 0 : int'(step.bursts) - 1;
+    if (address && next_frame && !new_step) frames_seen[frame_index]++;
+    if (new_step || !address) frame_index = 0;
+    else if (next_frame) frame_index = (frame_index == last_burst) ? 0 : (frame_index + 1) % 16;
+
     want_wr_en = wr;
-    want_exp   = rd & ~capture;
+    want_exp   = rd & (capture_step ? capture : ~capture);
+    if (capture_step) capture_beats[address] += $countones(want_exp);
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (wr[lane]) want_wr_data[lane] = wr_gen[lane].next_beat(cfg);
+      if (wr[lane]) begin
+        want_wr_data[lane] = wr_gen[lane].next_beat(cfg);
+        if (address) want_wr_data[lane] = '0;
+      end
       if (want_exp[lane]) begin
         want_exp_mask[lane] = exp_gen[lane].mask(cfg);
         want_exp_data[lane] = exp_gen[lane].next_beat(cfg);
-        beats_seen[step.pattern][cfg.dmi_mode]++;
+        if (!address) beats_seen[step.pattern][cfg.dmi_mode]++;
       end
     end
   endtask
@@ -255,6 +320,8 @@ module tb_patgen;
       wr_burst    = lane_mask_t'($urandom);
       rd_valid    = lane_mask_t'($urandom);
       rd_capture  = lane_mask_t'($urandom);
+      step_start  = 1'($urandom);
+      ca_next     = 1'($urandom);
       @(negedge clk);
       if (wr_en !== '0) begin
         errors++;
@@ -262,6 +329,9 @@ module tb_patgen;
       end
     end
     rst_n       = 1'b1;
+    frame_index = 0;
+    step_start  = 1'b0;
+    ca_next     = 1'b0;
     point_start = 1'b0;
     wr_burst    = '0;
     rd_valid    = '0;
@@ -281,10 +351,14 @@ module tb_patgen;
     lane_mask_t       rd;
     lane_mask_t       capture;
     bit               start;
+    bit               capture_step;
 
     errors = 0;
     checks = 0;
     foreach (beats_seen[i, j]) beats_seen[i][j] = 0;
+    foreach (frames_seen[i]) frames_seen[i] = 0;
+    capture_beats = '{0, 0};
+    frame_index   = 0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       wr_gen[lane]  = new(lane);
       exp_gen[lane] = new(lane);
@@ -300,6 +374,16 @@ module tb_patgen;
       randomize_cfg(dmi_mode);
       step         = step_t'({$urandom, $urandom});
       step.pattern = pattern;
+      // Read and write steps, then CA training, then WCK leveling, then reads again
+      case (trial / 40)
+        1: begin
+          step.kind = STEP_CA_TRAIN;
+          if (trial % 5 == 0) step.bursts = 4'd15;
+        end
+        2: step.kind = STEP_WCK_LVL;
+        default: step.kind = 4'($urandom_range(0, 1)) ? STEP_RD_EYE : STEP_WR_EYE;
+      endcase
+      capture_step = step.kind inside {STEP_CA_TRAIN, STEP_WCK_LVL};
       wr_density   = $urandom_range(1, 8);
       rd_density   = $urandom_range(1, 8);
       length       = $urandom_range(40, 160);
@@ -315,13 +399,15 @@ module tb_patgen;
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           wr[lane] = $urandom_range(0, 9) < wr_density;
           rd[lane] = $urandom_range(0, 9) < rd_density;
-          capture[lane] = rd[lane] && $urandom_range(0, 9) == 0;
+          capture[lane] = rd[lane] &&
+              (capture_step ? $urandom_range(0, 9) < 8 : $urandom_range(0, 9) == 0);
         end
         if (i == 0 && $urandom_range(0, 1) == 0) begin
           wr = '0;
           rd = '0;
         end
-        cycle(start, wr, rd, capture);
+        cycle(start, wr, rd, capture, (i == 0 && $urandom_range(0, 1) == 0) || $urandom_range(0, 99
+              ) == 0, $urandom_range(0, 2) == 0);
         start = $urandom_range(0, 49) == 0;
       end
       cycle(1'b0, '0, '0, '0);
@@ -329,6 +415,18 @@ module tb_patgen;
     end
     @(negedge clk);
     check_outputs();
+
+    // Coverage of the address frames and capture beats
+    for (int k = 0; k < 15; k++) begin
+      if (frames_seen[k] == 0) begin
+        errors++;
+        $display("TEST FAILED: address frame %0d was never sent", k);
+      end
+    end
+    if (capture_beats[0] == 0 || capture_beats[1] == 0) begin
+      errors++;
+      $display("TEST FAILED: capture beats not checked in both capture steps");
+    end
 
     // Coverage of the pattern and DMI space
     for (int p = 0; p <= PAT_ADDRESS; p++) begin
