@@ -1,0 +1,964 @@
+// Unit testbench of thn_drift, with a reference model of the drift tracking rules.
+module tb_drift #(
+    parameter int NUM_RANKS = 2,
+    parameter bit PER_BIT_DESKEW = 1'b1,
+    parameter bit INBAND_TRACKING = 1'b1
+);
+  import thn_pkg::*;
+
+  localparam int CHAN_PINS = 2 * PINS_PER_LANE;
+  localparam int LAT_MIN = 6;  // beat to step request, in cycles
+  localparam int LAT_MAX = 5 + 2 * NUM_RANKS;
+  localparam int KIND_RD = 0;
+  localparam int KIND_WR = 1;
+  localparam tbl_idx_t START_IDX = 7'd10;
+  localparam tbl_idx_t READ_IDX = 7'd20;
+  localparam tbl_idx_t REMEASURE_IDX = 7'd30;
+
+  // DUT PORTS
+  logic                                                        clk = 1'b0;
+  logic                                                        rst_n = 1'b0;
+  cfg_t                                                        cfg;
+  logic                                                        bus_held = 1'b0;
+  logic                                                        seq_busy = 1'b0;
+  logic                                                        lp_active = 1'b0;
+  logic                                                        switch_pulse = 1'b0;
+  logic         [NUM_LANES-1:0]                                rd_valid = '0;
+  logic         [NUM_LANES-1:0]                                rd_capture = '0;
+  rank_t        [NUM_LANES-1:0]                                rd_rank = '0;
+  logic         [NUM_LANES-1:0][PINS_PER_LANE-1:0]             rd_early = '0;
+  logic         [NUM_LANES-1:0][PINS_PER_LANE-1:0]             rd_late = '0;
+  logic                                                        sub_req;
+  tbl_idx_t                                                    sub_idx;
+  logic                                                        sub_remeasure;
+  logic                                                        sub_done = 1'b0;
+  logic                                                        retrain_start;
+  logic                                                        retrain_event;
+  logic                                                        mrr_valid = 1'b0;
+  logic         [          7:0]                                mrr_data = '0;
+  logic         [          1:0]                                mrr_dst = '0;
+  lane_t                                                       mrr_lane = '0;
+  rank_t                                                       mrr_rank = '0;
+  logic                                                        trk_valid;
+  rank_t                                                       trk_rank;
+  logic                                                        trk_wr;
+  pin_mask_t                                                   trk_up;
+  pin_mask_t                                                   trk_down;
+  trk_applied_t                                                trk_applied;
+  logic                                                        remeasure_req = 1'b0;
+  logic                                                        retrain_req = 1'b0;
+  logic                                                        commit = 1'b0;
+  commit_t                                                     commit_data;
+  osc_t         [NUM_RANKS-1:0][NUM_LANES-1:0]                 osc_base;
+  logic         [NUM_RANKS-1:0][NUM_LANES-1:0]                 osc_valid;
+  logic                                                        base_load = 1'b0;
+  row_sel_t                                                    base_sel = '0;
+  osc_t                                                        base_value = '0;
+  logic                                                        base_valid = 1'b0;
+  logic                                                        busy;
+
+  thn_drift #(
+      .NUM_RANKS      (NUM_RANKS),
+      .PER_BIT_DESKEW (PER_BIT_DESKEW),
+      .INBAND_TRACKING(INBAND_TRACKING)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_bus_held     (bus_held),
+      .i_seq_busy     (seq_busy),
+      .i_lp_active    (lp_active),
+      .i_switch       (switch_pulse),
+      .i_rd_valid     (rd_valid),
+      .i_rd_capture   (rd_capture),
+      .i_rd_rank      (rd_rank),
+      .i_rd_early     (rd_early),
+      .i_rd_late      (rd_late),
+      .o_sub_req      (sub_req),
+      .o_sub_idx      (sub_idx),
+      .o_sub_remeasure(sub_remeasure),
+      .i_sub_done     (sub_done),
+      .o_retrain_start(retrain_start),
+      .o_retrain_event(retrain_event),
+      .i_mrr_valid    (mrr_valid),
+      .i_mrr_data     (mrr_data),
+      .i_mrr_dst      (mrr_dst),
+      .i_mrr_lane     (mrr_lane),
+      .i_mrr_rank     (mrr_rank),
+      .o_trk_valid    (trk_valid),
+      .o_trk_rank     (trk_rank),
+      .o_trk_wr       (trk_wr),
+      .o_trk_up       (trk_up),
+      .o_trk_down     (trk_down),
+      .i_trk_applied  (trk_applied),
+      .i_remeasure_req(remeasure_req),
+      .i_retrain_req  (retrain_req),
+      .i_commit       (commit),
+      .i_commit_data  (commit_data),
+      .o_osc_base     (osc_base),
+      .o_osc_valid    (osc_valid),
+      .i_base_load    (base_load),
+      .i_base_sel     (base_sel),
+      .i_base_value   (base_value),
+      .i_base_valid   (base_valid),
+      .o_busy         (busy)
+  );
+
+  always #5 clk = !clk;
+
+  // CHECKS
+  int errors = 0;
+  int cycle = 0;
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors <= 30) $display("[cycle %0d] TEST FAILED: %s", cycle, what);
+  endfunction
+
+  // IN-BAND REFERENCE MODEL
+  typedef struct {
+    bit up;
+    int beat;
+  } event_t;
+
+  int     sum          [MAX_RANKS][NUM_PINS];
+  int     last_dir     [MAX_RANKS][NUM_PINS];  // 0 none, 1 up, 2 down
+  event_t expected     [MAX_RANKS][NUM_PINS][$];
+  int     inband_steps = 0;
+
+  function automatic int filter_of(input int pin);
+    return PER_BIT_DESKEW ? pin : (pin / PINS_PER_LANE) * PINS_PER_LANE;
+  endfunction
+
+  function automatic void model_clear_lane(input int rank, input int lane);
+    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+      sum[rank][pin]      = 0;
+      last_dir[rank][pin] = 0;
+      expected[rank][pin].delete();
+    end
+  endfunction
+
+  // One cycle of beats, as the filters see them
+  function automatic void model_beats(input int now);
+    int limit;
+    limit = (cfg.el_thr == 0) ? 1 : int'(cfg.el_thr);
+    if (!INBAND_TRACKING || !cfg.inband_en || bus_held) return;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!rd_valid[lane] || rd_capture[lane] || int'(rd_rank[lane]) >= NUM_RANKS) continue;
+      for (int slot = 0; slot < (PER_BIT_DESKEW ? PINS_PER_LANE : 1); slot++) begin
+        automatic int rank = int'(rd_rank[lane]);
+        automatic int filter = lane * PINS_PER_LANE + slot;
+        automatic int delta = 0;
+        automatic int up_limit;
+        automatic int down_limit;
+        if (PER_BIT_DESKEW) begin
+          delta = int'(rd_early[lane][slot]) - int'(rd_late[lane][slot]);
+        end else begin
+          delta = $countones(rd_early[lane]) - $countones(rd_late[lane]);
+        end
+        sum[rank][filter] += delta;
+        if (sum[rank][filter] > 511) sum[rank][filter] = 511;
+        if (sum[rank][filter] < -511) sum[rank][filter] = -511;
+        up_limit   = limit + ((last_dir[rank][filter] == 2) ? int'(cfg.el_hyst) : 0);
+        down_limit = limit + ((last_dir[rank][filter] == 1) ? int'(cfg.el_hyst) : 0);
+        if (sum[rank][filter] >= up_limit || sum[rank][filter] <= -down_limit) begin
+          automatic bit up = sum[rank][filter] >= up_limit;
+          sum[rank][filter] = 0;
+          last_dir[rank][filter] = up ? 1 : 2;
+          inband_steps++;
+          for (int pin = filter; pin < filter + (PER_BIT_DESKEW ? 1 : PINS_PER_LANE); pin++) begin
+            expected[rank][pin].push_back('{up: up, beat: now});
+          end
+        end
+      end
+    end
+  endfunction
+
+  // A read step seen on the port matches the newest expected step of its pin
+  // that could have been sent by now. Older ones were replaced in the queue.
+  function automatic void match_inband(input int rank, input int pin, input bit up, input int now);
+    int taken = 0;
+    bit last_up = 1'b0;
+    while (expected[rank][pin].size() > 0 && expected[rank][pin][0].beat + LAT_MIN <= now) begin
+      last_up = expected[rank][pin][0].up;
+      void'(expected[rank][pin].pop_front());
+      taken++;
+    end
+    if (taken == 0) begin
+      fail($sformatf("read step rank %0d pin %0d up %0d with no filter step due", rank, pin, up));
+    end else if (last_up != up) begin
+      fail($sformatf("read step rank %0d pin %0d in the wrong direction", rank, pin));
+    end
+  endfunction
+
+  function automatic void check_inband_late(input int now);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (expected[rank][pin].size() > 0 && expected[rank][pin][0].beat + LAT_MAX < now) begin
+          fail($sformatf("filter step of rank %0d pin %0d (beat %0d) not sent", rank, pin,
+                         expected[rank][pin][0].beat));
+          void'(expected[rank][pin].pop_front());
+        end
+      end
+    end
+  endfunction
+
+  // OSCILLATOR REFERENCE MODEL
+  int      base        [MAX_RANKS][NUM_LANES];
+  bit      base_ok     [MAX_RANKS][NUM_LANES];
+  int      count       [MAX_RANKS][NUM_LANES];
+  bit      count_ok    [MAX_RANKS][NUM_LANES];
+  int      low_byte    [MAX_RANKS][NUM_LANES];
+  bit      low_ok      [MAX_RANKS][NUM_LANES];
+  bit      in_flight   [MAX_RANKS][NUM_LANES];
+  bit      flight_up   [MAX_RANKS][NUM_LANES];
+  bit      [CHAN_PINS-1:0] remain[MAX_RANKS][NUM_LANES];
+  int      owed_since  [MAX_RANKS][NUM_LANES];
+  int      base_change [MAX_RANKS][NUM_LANES];
+  int      hidden      [MAX_RANKS][NUM_LANES];  // counts the DRAM reports
+  int      retrain_expected = 0;
+  int      retrain_seen = 0;
+  int      osc_steps = 0;
+  int      baseline_moves = 0;
+
+  function automatic bit tracked(input int lane);
+    if (!cfg.osc_en) return 1'b0;
+    if (lane % 2 == 0) return 1'b1;
+    return !INBAND_TRACKING || !cfg.inband_en;
+  endfunction
+
+  function automatic int owes(input int rank, input int lane);  // 0 no, 1 up, 2 down
+    int diff;
+    if (!tracked(lane) || cfg.osc_step_thr == 0 || !base_ok[rank][lane]) return 0;
+    if (!count_ok[rank][lane] || in_flight[rank][lane]) return 0;
+    diff = count[rank][lane] - base[rank][lane];
+    if (diff <= -int'(cfg.osc_step_thr)) return 1;
+    if (diff >= int'(cfg.osc_step_thr)) return 2;
+    return 0;
+  endfunction
+
+  function automatic void forget_osc(input int rank, input int lane);
+    count_ok[rank][lane]  = 1'b0;
+    in_flight[rank][lane] = 1'b0;
+    owed_since[rank][lane] = -1;
+  endfunction
+
+  function automatic void model_byte(input int rank, input int lane, input bit high,
+                                     input int value, input int now);
+    if (rank >= NUM_RANKS) return;
+    if (!high) begin
+      low_byte[rank][lane] = value;
+      low_ok[rank][lane]   = 1'b1;
+      return;
+    end
+    if (!low_ok[rank][lane]) return;
+    low_ok[rank][lane]   = 1'b0;
+    count[rank][lane]    = value * 256 + low_byte[rank][lane];
+    count_ok[rank][lane] = 1'b1;
+    if (!base_ok[rank][lane]) begin
+      base[rank][lane]        = count[rank][lane];
+      base_ok[rank][lane]     = 1'b1;
+      base_change[rank][lane] = now;
+    end else if (tracked(lane)) begin
+      automatic int diff = count[rank][lane] - base[rank][lane];
+      if (diff > int'(cfg.osc_retrain_thr) || diff < -int'(cfg.osc_retrain_thr)) begin
+        retrain_expected++;
+      end
+    end
+  endfunction
+
+  // An oscillator step seen on the port
+  function automatic void match_osc(input int rank, input int kind, input pin_mask_t pins,
+                                    input bit up);
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      automatic int lane = 2 * chan + (kind == KIND_RD ? 1 : 0);
+      automatic logic [CHAN_PINS-1:0] part = pins[chan*CHAN_PINS+:CHAN_PINS];
+      if (part == '0) continue;
+      if (!in_flight[rank][lane]) begin
+        automatic int due = owes(rank, lane);
+        if (due == 0 || (due == 1) != up) begin
+          fail($sformatf("oscillator step rank %0d lane %0d up %0d not owed", rank, lane, up));
+          continue;
+        end
+        if (part != '1) fail("first oscillator step does not cover the channel's 18 codes");
+        trace($sformatf("in flight rank %0d lane %0d up %0d", rank, lane, up));
+        in_flight[rank][lane] = 1'b1;
+        flight_up[rank][lane] = up;
+        remain[rank][lane]    = '1;
+        owed_since[rank][lane] = -1;
+        osc_steps++;
+      end else if (flight_up[rank][lane] != up || (part & ~remain[rank][lane]) != '0) begin
+        fail($sformatf("oscillator step rank %0d lane %0d asks codes already stepped", rank,
+                       lane));
+      end
+    end
+  endfunction
+
+  function automatic void trace(input string what);
+    if ($test$plusargs("trace")) $display("[cycle %0d] %s", cycle, what);
+  endfunction
+
+  function automatic void model_applied(input trk_applied_t applied, input int now);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        automatic int kind = (lane % 2 == 0) ? KIND_WR : KIND_RD;
+        automatic int chan = lane / 2;
+        automatic logic [CHAN_PINS-1:0] moved;
+        if (!in_flight[rank][lane]) continue;
+        moved = flight_up[rank][lane] ? applied.up[rank][kind][chan*CHAN_PINS+:CHAN_PINS]
+            : applied.down[rank][kind][chan*CHAN_PINS+:CHAN_PINS];
+        remain[rank][lane] &= ~moved;
+        trace($sformatf("applied rank %0d lane %0d moved %h remain %h", rank, lane, moved,
+                        remain[rank][lane]));
+        if (remain[rank][lane] == '0) begin
+          in_flight[rank][lane] = 1'b0;
+          base[rank][lane] += flight_up[rank][lane] ? -int'(cfg.osc_step_thr)
+              : int'(cfg.osc_step_thr);
+          if (base[rank][lane] < 0) base[rank][lane] = 0;
+          if (base[rank][lane] > 65535) base[rank][lane] = 65535;
+          base_change[rank][lane] = now;
+          baseline_moves++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_osc(input int now);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (owes(rank, lane) != 0) begin
+          if (owed_since[rank][lane] < 0) owed_since[rank][lane] = now;
+          else if (now - owed_since[rank][lane] > 14) begin
+            fail($sformatf("owed step of rank %0d lane %0d not made", rank, lane));
+            owed_since[rank][lane] = now;
+          end
+        end else begin
+          owed_since[rank][lane] = -1;
+        end
+        if (now - base_change[rank][lane] > 4) begin
+          if (osc_valid[rank][lane] != base_ok[rank][lane]) begin
+            fail($sformatf("baseline valid of rank %0d lane %0d is %0d", rank, lane,
+                           osc_valid[rank][lane]));
+            base_change[rank][lane] = now;
+          end else if (base_ok[rank][lane] && int'(osc_base[rank][lane]) != base[rank][lane]) begin
+            fail($sformatf("baseline of rank %0d lane %0d is %0d, expected %0d", rank, lane,
+                           osc_base[rank][lane], base[rank][lane]));
+            base_change[rank][lane] = now;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // APPLY MODEL
+  int           pending      [MAX_RANKS][2][NUM_PINS];  // 0 none, 1 up, 2 down
+  trk_applied_t applied_next;
+  int           windows = 0;
+
+  function automatic void apply_window(input int drop_percent);
+    trace("window");
+    applied_next = '0;
+    applied_next.valid = 1'b1;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int pin = 0; pin < NUM_PINS; pin++) begin
+          if (pending[rank][kind][pin] != 0 && int'($urandom_range(99)) >= drop_percent) begin
+            if (pending[rank][kind][pin] == 1) applied_next.up[rank][kind][pin] = 1'b1;
+            else applied_next.down[rank][kind][pin] = 1'b1;
+          end
+          pending[rank][kind][pin] = 0;
+        end
+      end
+    end
+    windows++;
+  endfunction
+
+  // Before a window, every code a step is in flight for must be pending again,
+  // or be asked for in the window's own cycle
+  function automatic void check_reasked();
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        automatic int kind = (lane % 2 == 0) ? KIND_WR : KIND_RD;
+        if (!in_flight[rank][lane]) continue;
+        for (int bit_index = 0; bit_index < CHAN_PINS; bit_index++) begin
+          automatic int pin = (lane / 2) * CHAN_PINS + bit_index;
+          automatic bit arriving = trk_valid && int'(trk_rank) == rank && int'(trk_wr) == kind
+              && (flight_up[rank][lane] ? trk_up[pin] : trk_down[pin]);
+          if (remain[rank][lane][bit_index] && !arriving
+              && pending[rank][kind][pin] != (flight_up[rank][lane] ? 1 : 2)) begin
+            fail($sformatf("owed step of rank %0d lane %0d not asked again on pin %0d", rank,
+                           lane, pin));
+            return;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // SEQUENCER MODEL
+  typedef struct {
+    int       cycle;
+    tbl_idx_t idx;
+    bit       remeasure;
+  } request_t;
+
+  request_t requests[$];
+  int       serve_left = 0;
+  int       serve_delay = 0;
+  int       serve_byte = 0;
+  bit       serving = 1'b0;
+  tbl_idx_t serve_idx;
+  bit       serve_rem;
+  int       last_done = -1;
+  bit       hold_bus = 1'b0;  // the test keeps the sequencer busy
+  int       retrain_starts = 0;
+
+  // Round bookkeeping from the spec
+  int       round_phase = 0;  // 0 idle, 1 start, 2 run, 3 read
+  int       round_since = 0;  // end of the previous round, or end of the start
+  bit       round_cancelled = 1'b0;
+  int       rounds = 0;
+  int       blocked_since = -1;
+
+  // BEAT DRIVER SETTINGS
+  int       beat_percent = 0;
+  int       early_percent = 50;
+  int       late_percent = 30;
+  int       held_percent = 0;
+  int       drop_percent = 0;
+  int       window_gap = 0;
+  int       next_window = 0;
+  bit       lp_request = 1'b0;  // low power from the next cycle on
+  int       forced_beat = 0;  // 1 early, 2 late on pin 0 of lane 0, rank 0
+  bit       commit_once = 1'b0;  // one-cycle inputs of the next cycle
+  bit       load_once = 1'b0;
+  bit       remeasure_once = 1'b0;
+  bit       retrain_once = 1'b0;
+
+  // One cycle: outputs of this cycle are checked, then the inputs of this
+  // cycle are driven and fed to the model.
+  task automatic step_cycle(input bit do_switch = 1'b0);
+    @(negedge clk);
+    cycle++;
+
+    // Outputs
+    if (trk_valid) begin
+      trace($sformatf("trk rank %0d wr %0d up %h down %h", trk_rank, trk_wr, trk_up, trk_down));
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (trk_up[pin] && trk_down[pin]) fail("a pin stepped both ways");
+      end
+      if (!trk_wr && INBAND_TRACKING && cfg.inband_en) begin
+        for (int pin = 0; pin < NUM_PINS; pin++) begin
+          if (trk_up[pin] || trk_down[pin]) match_inband(int'(trk_rank), pin, trk_up[pin], cycle);
+        end
+      end else begin
+        if (trk_up != '0) match_osc(int'(trk_rank), trk_wr ? KIND_WR : KIND_RD, trk_up, 1'b1);
+        if (trk_down != '0) match_osc(int'(trk_rank), trk_wr ? KIND_WR : KIND_RD, trk_down, 1'b0);
+      end
+    end
+    check_inband_late(cycle);
+    if (retrain_event) retrain_seen++;
+    if (retrain_start) begin
+      retrain_starts++;
+      if (seq_busy || bus_held) fail("retrain started while the sequencer was busy");
+    end
+
+    // Sub-sequence requests against the round rules
+    if (sub_req && !serving) begin
+      requests.push_back('{cycle: cycle, idx: sub_idx, remeasure: sub_remeasure});
+      if (sub_remeasure) begin
+        if (sub_idx != REMEASURE_IDX) fail("re-measure request with the wrong entry");
+      end else if (sub_idx == START_IDX) begin
+        if (round_phase != 0) fail("oscillator start asked for in the middle of a round");
+        if (cycle < round_since + int'(cfg.osc_interval)) fail("oscillator start too early");
+        if (blocked_since < 0 && cycle > round_since + int'(cfg.osc_interval) + 2)
+          fail("oscillator start late");
+        round_phase = 1;
+        round_cancelled = 1'b0;
+      end else if (sub_idx == READ_IDX) begin
+        if (round_phase != 2) fail("oscillator read asked for outside a round");
+        if (cycle < round_since + int'(cfg.osc_run)) fail("oscillator read too early");
+        if (blocked_since < 0 && cycle > round_since + int'(cfg.osc_run) + 2)
+          fail("oscillator read late");
+        round_phase = 3;
+      end else begin
+        fail($sformatf("sub-sequence request for entry %0d", sub_idx));
+      end
+      serving     = 1'b1;
+      serve_idx   = sub_idx;
+      serve_rem   = sub_remeasure;
+      serve_delay = 2 + $urandom_range(6);
+      serve_byte  = 0;
+    end
+
+    // Inputs of this cycle
+    lp_active = lp_request;
+    commit = commit_once;
+    base_load = load_once;
+    remeasure_req = remeasure_once;
+    retrain_req = retrain_once;
+    commit_once = 1'b0;
+    load_once = 1'b0;
+    remeasure_once = 1'b0;
+    retrain_once = 1'b0;
+    if (base_load) begin
+      automatic int rank = int'(base_sel.rank);
+      automatic int lane = int'(base_sel.lane);
+      base[rank][lane] = int'(base_value);
+      base_ok[rank][lane] = base_valid;
+      forget_osc(rank, lane);
+      base_change[rank][lane] = cycle;
+    end
+    sub_done = 1'b0;
+    mrr_valid = 1'b0;
+    trk_applied = '0;
+    switch_pulse = do_switch;
+    if (applied_next.valid) begin
+      trk_applied  = applied_next;
+      applied_next = '0;
+      model_applied(trk_applied, cycle);
+    end
+
+    if (serving) begin
+      if (serve_delay > 0) begin
+        serve_delay--;
+      end else if (serve_idx == READ_IDX && serve_byte < 2 * NUM_RANKS * NUM_LANES * 2) begin
+        // Bytes on every other cycle: low, then high, per rank and lane
+        if (serve_byte % 2 == 0) begin
+          automatic int item = serve_byte / 4;
+          automatic int rank = item / NUM_LANES;
+          automatic int lane = item % NUM_LANES;
+          automatic bit high = (serve_byte / 2) % 2 == 1;
+          mrr_valid = 1'b1;
+          mrr_rank  = rank_t'(rank);
+          mrr_lane  = lane_t'(lane);
+          mrr_dst   = high ? 2'd2 : 2'd1;
+          mrr_data  = high ? 8'(hidden[rank][lane] >> 8) : 8'(hidden[rank][lane]);
+          if (round_phase == 3 && !round_cancelled && !do_switch && !lp_active && cfg.osc_en) begin
+            model_byte(rank, lane, high, int'(mrr_data), cycle);
+          end
+        end
+        serve_byte++;
+      end else begin
+        sub_done  = 1'b1;
+        serving   = 1'b0;
+        last_done = cycle;
+        if (serve_rem) begin
+          // A re-measure leaves the round alone
+        end else if (round_phase == 1 && !round_cancelled && !do_switch && !lp_active
+            && cfg.osc_en) begin
+          round_phase = 2;
+          round_since = cycle;
+        end else begin
+          round_phase = 0;
+          round_since = cycle;
+          rounds++;
+          for (int rank = 0; rank < MAX_RANKS; rank++) begin
+            for (int lane = 0; lane < NUM_LANES; lane++) low_ok[rank][lane] = 1'b0;
+          end
+        end
+      end
+    end
+    seq_busy = serving || hold_bus;
+    bus_held = serving || hold_bus;
+
+    // Round cancel
+    if (do_switch || lp_active || !cfg.osc_en) begin
+      if (round_phase == 2) begin
+        round_phase = 0;
+        round_since = cycle;
+      end else if (round_phase != 0) begin
+        round_cancelled = 1'b1;
+      end
+    end
+    // Anything that holds a request back
+    if (seq_busy || bus_held || lp_active || do_switch || sub_req || serving) begin
+      blocked_since = cycle;
+    end else if (blocked_since >= 0 && cycle - blocked_since > 3 && !sub_req) begin
+      blocked_since = -1;
+    end
+
+    // Beats
+    rd_valid = '0;
+    rd_capture = '0;
+    rd_early = '0;
+    rd_late = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (int'($urandom_range(99)) < beat_percent) begin
+        rd_valid[lane]   = 1'b1;
+        rd_capture[lane] = $urandom_range(9) == 0;
+        rd_rank[lane]    = rank_t'($urandom_range(1));
+        for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+          rd_early[lane][pin] = int'($urandom_range(99)) < early_percent;
+          rd_late[lane][pin]  = int'($urandom_range(99)) < late_percent;
+        end
+      end
+    end
+    if (held_percent > 0 && !serving) begin
+      bus_held = int'($urandom_range(99)) < held_percent;
+    end
+    if (forced_beat != 0) begin
+      rd_valid[0]    = 1'b1;
+      rd_capture[0]  = 1'b0;
+      rd_rank[0]     = '0;
+      rd_early[0][0] = forced_beat == 1;
+      rd_late[0][0]  = forced_beat == 2;
+    end
+    model_beats(cycle);
+
+    // Clears after this cycle's beats
+    if (do_switch) begin
+      for (int rank = 0; rank < MAX_RANKS; rank++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          forget_osc(rank, lane);
+          low_ok[rank][lane] = 1'b0;
+          model_clear_lane(rank, lane);
+        end
+        for (int kind = 0; kind < 2; kind++) begin
+          for (int pin = 0; pin < NUM_PINS; pin++) pending[rank][kind][pin] = 0;
+        end
+      end
+    end
+
+    if (commit && bus_held && !commit_data.win_only) begin
+      automatic int rank = int'(commit_data.rank);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        automatic bit chan_hit = commit_data.lane_mask[lane] || commit_data.lane_mask[lane^1];
+        if (target_e'(commit_data.target) == TGT_RD) begin
+          if (commit_data.lane_mask[lane]) model_clear_lane(rank, lane);
+          if (lane % 2 == 1 && chan_hit) begin
+            base_ok[rank][lane] = 1'b0;
+            forget_osc(rank, lane);
+            base_change[rank][lane] = cycle;
+          end
+        end else if (target_e'(commit_data.target) == TGT_WR) begin
+          if (lane % 2 == 0 && chan_hit) begin
+            base_ok[rank][lane] = 1'b0;
+            forget_osc(rank, lane);
+            base_change[rank][lane] = cycle;
+          end
+        end
+      end
+    end
+
+    // Windows of the apply model, after the steps of this cycle's port
+    if (window_gap > 0 && cycle >= next_window && !do_switch) begin
+      check_reasked();
+      apply_window(drop_percent);
+      next_window = cycle + window_gap + $urandom_range(window_gap);
+    end
+    if (trk_valid) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (trk_up[pin]) pending[trk_rank][trk_wr][pin] = 1;
+        if (trk_down[pin]) pending[trk_rank][trk_wr][pin] = 2;
+      end
+    end
+    check_osc(cycle);
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) step_cycle();
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int waited = 0;
+    while ((serving || sub_req) && waited < limit) begin
+      step_cycle();
+      waited++;
+    end
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.el_thr = 8'd16;
+    cfg.el_hyst = 8'd4;
+    cfg.osc_interval = 16'd8192;
+    cfg.osc_run = 16'd512;
+    cfg.osc_step_thr = 8'd8;
+    cfg.osc_retrain_thr = 12'd64;
+    cfg.osc_start_idx = START_IDX;
+    cfg.osc_read_idx = READ_IDX;
+    cfg.remeasure_idx = REMEASURE_IDX;
+    commit_data = '0;
+    beat_percent = 0;
+    held_percent = 0;
+    window_gap = 0;
+    drop_percent = 0;
+    applied_next = '0;
+    hold_bus = 1'b0;
+    serving = 1'b0;
+    requests.delete();
+    round_phase = 0;
+    round_since = cycle + 2;
+    blocked_since = -1;
+    last_done = -1;
+    for (int rank = 0; rank < MAX_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        base[rank][lane] = 0;
+        base_ok[rank][lane] = 1'b0;
+        forget_osc(rank, lane);
+        low_ok[rank][lane] = 1'b0;
+        base_change[rank][lane] = cycle;
+        model_clear_lane(rank, lane);
+      end
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int pin = 0; pin < NUM_PINS; pin++) pending[rank][kind][pin] = 0;
+      end
+    end
+    repeat (4) step_cycle();
+    rst_n = 1'b1;
+    round_since = cycle;
+    for (int rank = 0; rank < MAX_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) base_change[rank][lane] = cycle;
+    end
+  endtask
+
+  // TEST CASES
+  task automatic case_inband_random();
+    $display("[cycle %0d] inband_random", cycle);
+    reset_all();
+    cfg.inband_en = 1'b1;
+    beat_percent = 70;
+    early_percent = 40;
+    late_percent = 35;
+    for (int phase = 0; phase < 6; phase++) begin
+      cfg.el_thr  = 8'(phase == 0 ? 0 : 2 + $urandom_range(10));
+      cfg.el_hyst = 8'($urandom_range(6));
+      held_percent = (phase % 2 == 1) ? 30 : 0;
+      step_cycle(1'b1);  // clear the filters under the new limits
+      for (int chunk = 0; chunk < 8; chunk++) begin
+        run(200);
+        if (chunk == 3) step_cycle(1'b1);
+        if (chunk == 5) begin
+          // Read commit of lanes 1 and 6, rank 0, under a held bus
+          commit_once = 1'b1;
+          commit_data.target = 3'(TGT_RD);
+          commit_data.rank = '0;
+          commit_data.lane_mask = 8'b0100_0010;
+          commit_data.win_only = 1'b0;
+          hold_bus = 1'b1;
+          step_cycle();
+          hold_bus = 1'b0;
+        end
+      end
+    end
+    beat_percent = 0;
+    run(20);
+    $display("in-band random: %0d filter steps", inband_steps);
+    if (inband_steps < 100) fail("in-band random made too few steps to mean anything");
+  endtask
+
+  // Threshold 4, hysteresis 2 on pin 0 of lane 0, rank 0
+  int hyst_up = 0;
+  int hyst_down = 0;
+  always @(negedge clk) begin
+    if (rst_n && trk_valid && !trk_wr && trk_rank == '0) begin
+      if (trk_up[0]) hyst_up++;
+      if (trk_down[0]) hyst_down++;
+    end
+  end
+
+  task automatic case_hysteresis();
+    int up_before;
+    int down_before;
+    $display("[cycle %0d] hysteresis", cycle);
+    reset_all();
+    cfg.inband_en = 1'b1;
+    cfg.el_thr = 8'd4;
+    cfg.el_hyst = 8'd2;
+    step_cycle(1'b1);
+    run(4);
+    up_before = hyst_up;
+    down_before = hyst_down;
+    // 4 early, 6 late, 6 early, 4 late
+    for (int beat = 0; beat < 20; beat++) begin
+      forced_beat = (beat < 4 || (beat >= 10 && beat < 16)) ? 1 : 2;
+      step_cycle();
+    end
+    forced_beat = 0;
+    run(20);
+    if (hyst_up - up_before != 2 || hyst_down - down_before != 1)
+      fail($sformatf("hysteresis: %0d up and %0d down steps, expected 2 and 1",
+                     hyst_up - up_before, hyst_down - down_before));
+  endtask
+
+  task automatic osc_set_hidden(input int value, input int spread);
+    for (int rank = 0; rank < MAX_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        hidden[rank][lane] = value + int'($urandom_range(2 * spread)) - spread;
+      end
+    end
+  endtask
+
+  task automatic wait_rounds(input int count_rounds, input int limit);
+    int start = rounds;
+    int waited = 0;
+    while (rounds < start + count_rounds && waited < limit) begin
+      step_cycle();
+      waited++;
+    end
+    if (rounds < start + count_rounds) fail("oscillator rounds did not complete");
+  endtask
+
+  task automatic case_osc(input bit inband);
+    $display("[cycle %0d] oscillator rounds, in-band %0d", cycle, inband);
+    rounds = 0;
+    osc_steps = 0;
+    baseline_moves = 0;
+    reset_all();
+    cfg.inband_en = inband;
+    cfg.osc_en = 1'b1;
+    cfg.osc_interval = 16'd300;
+    cfg.osc_run = 16'd40;
+    cfg.osc_step_thr = 8'd8;
+    cfg.osc_retrain_thr = 12'd40;
+    window_gap = 40;
+    next_window = cycle + 40;
+    osc_set_hidden(20000, 30);
+    wait_rounds(1, 2000);  // baselines
+    for (int round = 0; round < 10; round++) begin
+      // Drift of up to 3 thresholds either way, drops at the guard band in half the rounds
+      drop_percent = (round % 2 == 1) ? 40 : 0;
+      for (int rank = 0; rank < MAX_RANKS; rank++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          hidden[rank][lane] += int'($urandom_range(48)) - 24;
+        end
+      end
+      wait_rounds(1, 2000);
+      if (round == 6) begin
+        // A switch discards the pending steps; the baselines stay
+        step_cycle(1'b1);
+      end
+    end
+    drop_percent = 0;
+    run(600);
+    $display("oscillator tracking (in-band %0d): %0d rounds, %0d steps, %0d baseline moves",
+             inband, rounds, osc_steps, baseline_moves);
+    if (osc_steps < 10 || baseline_moves < 10) fail("too few oscillator steps to mean anything");
+  endtask
+
+  // A switch or low power in each phase of a round
+  task automatic case_cancel();
+    $display("[cycle %0d] cancel", cycle);
+    reset_all();
+    cfg.osc_en = 1'b1;
+    cfg.osc_interval = 16'd100;
+    cfg.osc_run = 16'd60;
+    osc_set_hidden(1000, 0);
+    wait_rounds(1, 1000);
+    // Switch while the oscillators run
+    while (round_phase != 2) step_cycle();
+    run(10);
+    step_cycle(1'b1);
+    if (round_phase != 0) fail("round not ended by a switch during its run time");
+    run(50);
+    // Low power while the start sub-sequence runs: the read never follows
+    while (round_phase != 1) step_cycle();
+    lp_request = 1'b1;
+    run(30);
+    lp_request = 1'b0;
+    if (round_phase == 2 || round_phase == 3) fail("round went on after low power");
+    // Low power in the middle of the read: its bytes are ignored
+    osc_set_hidden(1200, 0);
+    while (round_phase != 3) step_cycle();
+    while (!mrr_valid) step_cycle();
+    run(6);
+    lp_request = 1'b1;
+    run(10);
+    lp_request = 1'b0;
+    wait_rounds(2, 2000);
+    run(50);
+  endtask
+
+  // Counts far from the baseline neither wrap nor fail to raise a retrain
+  task automatic case_saturation();
+    $display("[cycle %0d] saturation", cycle);
+    reset_all();
+    cfg.osc_en = 1'b1;
+    cfg.retrain_en = 1'b1;
+    cfg.osc_interval = 16'd100;
+    cfg.osc_run = 16'd20;
+    cfg.osc_step_thr = 8'd255;
+    cfg.osc_retrain_thr = 12'd4095;
+    window_gap = 30;
+    next_window = cycle + 30;
+    osc_set_hidden(65535, 0);
+    hidden[0][0] = 0;
+    hidden[0][1] = 0;
+    wait_rounds(1, 1000);
+    // Swap ends: 65535 below or above its baseline
+    for (int rank = 0; rank < MAX_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        hidden[rank][lane] = (hidden[rank][lane] == 0) ? 65535 : 0;
+      end
+    end
+    wait_rounds(1, 1000);
+    run(400);
+    if (retrain_starts == 0) fail("no retrain started past the retrain threshold");
+    // Loads from the set-point store replace a baseline
+    load_once  = 1'b1;
+    base_sel   = '{rank: '0, lane: lane_t'(2)};
+    base_value = 16'h1234;
+    base_valid = 1'b1;
+    step_cycle();
+    run(20);
+    // Write-code commit of lane 3: the DQI baseline of channel 1 is taken again
+    commit_once = 1'b1;
+    commit_data.target = 3'(TGT_WR);
+    commit_data.rank = '0;
+    commit_data.lane_mask = 8'b0000_1000;
+    commit_data.win_only = 1'b0;
+    hold_bus = 1'b1;
+    step_cycle();
+    hold_bus = 1'b0;
+    wait_rounds(1, 1000);
+    run(100);
+  endtask
+
+  task automatic case_remeasure();
+    int found = 0;
+    $display("[cycle %0d] remeasure", cycle);
+    reset_all();
+    remeasure_once = 1'b1;
+    retrain_once = 1'b1;
+    cfg.retrain_en = 1'b1;
+    hold_bus = 1'b1;
+    step_cycle();
+    run(20);
+    if (requests.size() != 0) fail("re-measure asked for while the bus was held");
+    hold_bus = 1'b0;
+    run(40);
+    foreach (requests[index]) if (requests[index].remeasure) found++;
+    if (found != 1) fail($sformatf("%0d re-measure requests, expected 1", found));
+  endtask
+
+  // MAIN
+  initial begin
+    $display("thn_drift unit test: ranks %0d, per-bit %0d, in-band %0d", NUM_RANKS,
+             PER_BIT_DESKEW, INBAND_TRACKING);
+    if (INBAND_TRACKING) begin
+      case_inband_random();
+      case_hysteresis();
+    end
+    case_osc(1'b1);
+    if (INBAND_TRACKING) case_osc(1'b0);
+    case_cancel();
+    case_saturation();
+    case_remeasure();
+    if (retrain_seen != retrain_expected + 1)
+      fail($sformatf("%0d retrain events, expected %0d", retrain_seen, retrain_expected + 1));
+    $display("retrain events %0d, retrain starts %0d, windows %0d", retrain_seen,
+             retrain_starts, windows);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("TEST FAILED: time-out");
+    $finish;
+  end
+
+endmodule

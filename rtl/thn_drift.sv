@@ -1,0 +1,376 @@
+// Drift tracking: oscillator rounds, in-band loop filters, re-measure and retrain requests.
+module thn_drift
+  import thn_pkg::*;
+#(
+    parameter int NUM_RANKS = 2,
+    parameter bit PER_BIT_DESKEW = 1'b1,
+    parameter bit INBAND_TRACKING = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+
+    // Block state
+    input logic i_bus_held,
+    input logic i_seq_busy,
+    input logic i_lp_active,
+    input logic i_switch,
+
+    // Live read beats
+    input logic  [NUM_LANES-1:0]                    i_rd_valid,
+    input logic  [NUM_LANES-1:0]                    i_rd_capture,
+    input rank_t [NUM_LANES-1:0]                    i_rd_rank,
+    input logic  [NUM_LANES-1:0][PINS_PER_LANE-1:0] i_rd_early,
+    input logic  [NUM_LANES-1:0][PINS_PER_LANE-1:0] i_rd_late,
+
+    // Sub-sequences and retrain
+    output logic     o_sub_req,
+    output tbl_idx_t o_sub_idx,
+    output logic     o_sub_remeasure,
+    input  logic     i_sub_done,
+    output logic     o_retrain_start,
+    output logic     o_retrain_event,
+
+    // Mode-register read results
+    input logic        i_mrr_valid,
+    input logic  [7:0] i_mrr_data,
+    input logic  [1:0] i_mrr_dst,
+    input lane_t       i_mrr_lane,
+    input rank_t       i_mrr_rank,
+
+    // Step port of thn_apply
+    output logic         o_trk_valid,
+    output rank_t        o_trk_rank,
+    output logic         o_trk_wr,
+    output pin_mask_t    o_trk_up,
+    output pin_mask_t    o_trk_down,
+    input  trk_applied_t i_trk_applied,
+    input  logic         i_remeasure_req,
+    input  logic         i_retrain_req,
+
+    // Commits of trained codes
+    input logic    i_commit,
+    input commit_t i_commit_data,
+
+    // Baselines
+    output osc_t     [NUM_RANKS-1:0][NUM_LANES-1:0] o_osc_base,
+    output logic     [NUM_RANKS-1:0][NUM_LANES-1:0] o_osc_valid,
+    input  logic                                    i_base_load,
+    input  row_sel_t                                i_base_sel,
+    input  osc_t                                    i_base_value,
+    input  logic                                    i_base_valid,
+
+    output logic o_busy
+);
+
+  localparam int KIND_RD = 0;
+  localparam int KIND_WR = 1;
+  localparam int TIMER_W = 16;
+
+  // Round states
+  localparam logic [1:0] RND_IDLE = 2'd0;
+  localparam logic [1:0] RND_START = 2'd1;  // start sub-sequence requested
+  localparam logic [1:0] RND_RUN = 2'd2;  // oscillators run, bus released
+  localparam logic [1:0] RND_READ = 2'd3;  // read sub-sequence requested
+
+  // COMMITS
+  logic                                     commit;
+  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] forget;
+  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] rd_commit_lane;
+  pin_mask_t [NUM_RANKS-1:0][          1:0] queue_clear;
+
+  assign commit = i_commit && i_bus_held && !i_commit_data.win_only;
+
+  always_comb begin
+    forget         = '0;
+    rd_commit_lane = '0;
+    queue_clear    = '0;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      automatic logic hit = commit && i_commit_data.rank == rank_t'(rank);
+      automatic logic rd_hit = hit && target_e'(i_commit_data.target) == TGT_RD;
+      automatic logic wr_hit = hit && target_e'(i_commit_data.target) == TGT_WR;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        automatic logic chan_hit = i_commit_data.lane_mask[lane] || i_commit_data.lane_mask[lane^1];
+        forget[rank][lane] = lane[0] ? rd_hit && chan_hit : wr_hit && chan_hit;
+        rd_commit_lane[rank][lane] = rd_hit && i_commit_data.lane_mask[lane];
+        queue_clear[rank][KIND_RD][lane*PINS_PER_LANE+:PINS_PER_LANE] =
+            {PINS_PER_LANE{i_switch || (rd_hit && i_commit_data.lane_mask[lane])}};
+        queue_clear[rank][KIND_WR][lane*PINS_PER_LANE+:PINS_PER_LANE] =
+            {PINS_PER_LANE{i_switch || (wr_hit && i_commit_data.lane_mask[lane])}};
+      end
+    end
+  end
+
+  // SETTINGS
+  logic inband_on;
+  logic osc_on;
+
+  assign inband_on = INBAND_TRACKING && i_cfg.inband_en;
+  assign osc_on    = i_cfg.osc_en;
+
+  // ROUNDS AND SUB-SEQUENCE REQUESTS
+  logic     [        1:0] round_r;
+  logic     [        1:0] round_nxt;
+  logic     [TIMER_W-1:0] timer_r;
+  logic     [TIMER_W-1:0] timer_nxt;
+  logic                   cancel_r;  // round cancelled, waiting for its sub-sequence
+  logic                   cancel_nxt;
+  logic                   remeasure_r;  // re-measure waiting for the bus
+  logic                   remeasure_nxt;
+  logic                   retrain_r;  // retrain start waiting for an idle sequencer
+  logic                   retrain_nxt;
+  logic                   sub_req_r;
+  logic                   sub_req_nxt;
+  tbl_idx_t               sub_idx_r;
+  tbl_idx_t               sub_idx_nxt;
+  logic                   sub_remeasure_r;
+  logic                   sub_remeasure_nxt;
+  logic                   retrain_start_r;
+  logic                   retrain_start_nxt;
+  logic                   retrain_event_r;
+  logic                   osc_retrain;
+  logic                   free;
+  logic                   cancel;
+  logic                   take;
+
+  assign free   = !sub_req_r && !i_seq_busy && !i_bus_held && !i_lp_active && !i_switch;
+  assign cancel = i_switch || i_lp_active || !osc_on;
+  assign take   = round_r == RND_READ && !cancel_r && !cancel;
+
+  always_comb begin
+    round_nxt         = round_r;
+    timer_nxt         = timer_r;
+    cancel_nxt        = cancel_r;
+    remeasure_nxt     = (remeasure_r || i_remeasure_req) && !i_switch;
+    retrain_nxt       = retrain_r && !i_switch;
+    sub_req_nxt       = sub_req_r;
+    sub_idx_nxt       = sub_idx_r;
+    sub_remeasure_nxt = sub_remeasure_r;
+    retrain_start_nxt = 1'b0;
+
+    if (i_cfg.retrain_en && (osc_retrain || i_retrain_req)) begin
+      retrain_nxt = 1'b1;
+    end
+
+    // Sub-sequence done
+    if (sub_req_r && i_sub_done) begin
+      sub_req_nxt       = 1'b0;
+      sub_remeasure_nxt = 1'b0;
+      if (sub_remeasure_r) begin
+        remeasure_nxt = i_remeasure_req;
+      end else if (round_r == RND_START && !cancel_r && !cancel) begin
+        round_nxt = RND_RUN;
+        timer_nxt = '0;
+      end else begin
+        round_nxt = RND_IDLE;
+        timer_nxt = '0;
+      end
+    end
+
+    // Round timer and cancel
+    case (round_r)
+      RND_IDLE: begin
+        if (!osc_on) begin
+          timer_nxt = '0;
+        end else if (timer_r != '1) begin
+          timer_nxt = timer_r + 1'b1;
+        end
+      end
+      RND_RUN: begin
+        if (cancel) begin
+          round_nxt = RND_IDLE;
+          timer_nxt = '0;
+        end else if (timer_r != '1) begin
+          timer_nxt = timer_r + 1'b1;
+        end
+      end
+      default: begin
+        if (cancel) begin
+          cancel_nxt = 1'b1;
+        end
+      end
+    endcase
+
+    // New requests, a re-measure first
+    if (free && remeasure_r) begin
+      sub_req_nxt       = 1'b1;
+      sub_idx_nxt       = i_cfg.remeasure_idx;
+      sub_remeasure_nxt = 1'b1;
+    end else if (free && round_r == RND_IDLE && osc_on && timer_r >= i_cfg.osc_interval) begin
+      sub_req_nxt = 1'b1;
+      sub_idx_nxt = i_cfg.osc_start_idx;
+      round_nxt   = RND_START;
+      cancel_nxt  = 1'b0;
+    end else if (free && round_r == RND_RUN && timer_r >= i_cfg.osc_run) begin
+      sub_req_nxt = 1'b1;
+      sub_idx_nxt = i_cfg.osc_read_idx;
+      round_nxt   = RND_READ;
+    end else if (free && retrain_r) begin
+      retrain_start_nxt = 1'b1;
+      retrain_nxt       = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      round_r         <= RND_IDLE;
+      timer_r         <= '0;
+      cancel_r        <= 1'b0;
+      remeasure_r     <= 1'b0;
+      retrain_r       <= 1'b0;
+      sub_req_r       <= 1'b0;
+      sub_idx_r       <= '0;
+      sub_remeasure_r <= 1'b0;
+      retrain_start_r <= 1'b0;
+      retrain_event_r <= 1'b0;
+    end else begin
+      round_r         <= round_nxt;
+      timer_r         <= timer_nxt;
+      cancel_r        <= cancel_nxt;
+      remeasure_r     <= remeasure_nxt;
+      retrain_r       <= retrain_nxt;
+      sub_req_r       <= sub_req_nxt;
+      sub_idx_r       <= sub_idx_nxt;
+      sub_remeasure_r <= sub_remeasure_nxt;
+      retrain_start_r <= retrain_start_nxt;
+      retrain_event_r <= osc_retrain || i_retrain_req;
+    end
+  end
+
+  assign o_sub_req       = sub_req_r;
+  assign o_sub_idx       = sub_idx_r;
+  assign o_sub_remeasure = sub_remeasure_r;
+  assign o_retrain_start = retrain_start_r;
+  assign o_retrain_event = retrain_event_r;
+
+  // OSCILLATOR COUNTS AND OWED STEPS
+  pin_mask_t [NUM_RANKS-1:0][1:0] osc_up;
+  pin_mask_t [NUM_RANKS-1:0][1:0] osc_down;
+  logic                           osc_busy;
+
+  thn_drift_osc #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_osc (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_track   (osc_on),
+      .i_rd_track   (osc_on && !inband_on),
+      .i_step_thr   (i_cfg.osc_step_thr),
+      .i_retrain_thr(i_cfg.osc_retrain_thr),
+      .i_take       (take),
+      .i_mrr_valid  (i_mrr_valid),
+      .i_mrr_data   (i_mrr_data),
+      .i_mrr_dst    (i_mrr_dst),
+      .i_mrr_lane   (i_mrr_lane),
+      .i_mrr_rank   (i_mrr_rank),
+      .i_clear      (i_switch),
+      .i_forget     (forget),
+      .o_set_up     (osc_up),
+      .o_set_down   (osc_down),
+      .i_trk_applied(i_trk_applied),
+      .o_osc_base   (o_osc_base),
+      .o_osc_valid  (o_osc_valid),
+      .i_base_load  (i_base_load),
+      .i_base_sel   (i_base_sel),
+      .i_base_value (i_base_value),
+      .i_base_valid (i_base_valid),
+      .o_retrain    (osc_retrain),
+      .o_busy       (osc_busy)
+  );
+
+  // IN-BAND FILTERS
+  pin_mask_t [NUM_RANKS-1:0] filter_up;
+  pin_mask_t [NUM_RANKS-1:0] filter_down;
+  logic                      filter_busy;
+
+  if (INBAND_TRACKING) begin : g_inband
+    thn_drift_filter #(
+        .NUM_RANKS     (NUM_RANKS),
+        .PER_BIT_DESKEW(PER_BIT_DESKEW)
+    ) u_filter (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_enable    (i_cfg.inband_en),
+        .i_thr       (i_cfg.el_thr),
+        .i_hyst      (i_cfg.el_hyst),
+        .i_clear     (i_switch),
+        .i_clear_lane(rd_commit_lane),
+        .i_bus_held  (i_bus_held),
+        .i_rd_valid  (i_rd_valid),
+        .i_rd_capture(i_rd_capture),
+        .i_rd_rank   (i_rd_rank),
+        .i_rd_early  (i_rd_early),
+        .i_rd_late   (i_rd_late),
+        .o_up        (filter_up),
+        .o_down      (filter_down),
+        .o_busy      (filter_busy)
+    );
+  end else begin : g_no_inband
+    assign filter_up   = '0;
+    assign filter_down = '0;
+    assign filter_busy = 1'b0;
+  end
+
+  // STEP QUEUE
+  pin_mask_t [NUM_RANKS-1:0][1:0] set_up;
+  pin_mask_t [NUM_RANKS-1:0][1:0] set_down;
+  logic                           queue_busy;
+
+  always_comb begin
+    set_up   = osc_up;
+    set_down = osc_down;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      set_up[rank][KIND_RD] |= filter_up[rank];
+      set_down[rank][KIND_RD] |= filter_down[rank];
+    end
+  end
+
+  thn_drift_queue #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_set_up   (set_up),
+      .i_set_down (set_down),
+      .i_clear    (queue_clear),
+      .o_trk_valid(o_trk_valid),
+      .o_trk_rank (o_trk_rank),
+      .o_trk_wr   (o_trk_wr),
+      .o_trk_up   (o_trk_up),
+      .o_trk_down (o_trk_down),
+      .o_busy     (queue_busy)
+  );
+
+  assign o_busy = round_r != RND_IDLE || remeasure_r || retrain_r || sub_req_r || osc_busy
+      || filter_busy || queue_busy;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  thn_drift_sub_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sub_req && !i_sub_done |=> o_sub_req && $stable(
+      o_sub_idx
+  ) && $stable(
+      o_sub_remeasure
+  ))
+  else $error("thn_drift: sub-sequence request dropped or changed before its done");
+
+  thn_drift_sub_req_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sub_req && i_sub_done |=> !o_sub_req)
+  else $error("thn_drift: sub-sequence request still up after its done");
+
+  thn_drift_retrain_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retrain_start |-> !o_sub_req && !$past(
+      i_seq_busy
+  ) && !$past(
+      i_bus_held
+  ))
+  else $error("thn_drift: retrain started while the sequencer was busy");
+
+  thn_drift_round_needs_osc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    round_r == RND_RUN && !osc_on |=> round_r == RND_IDLE)
+  else $error("thn_drift: a round kept running with the oscillators disabled");
+`endif
+
+endmodule

@@ -1,0 +1,295 @@
+// Oscillator counts against their baselines, and the steps each channel owes.
+module thn_drift_osc
+  import thn_pkg::*;
+#(
+    parameter int NUM_RANKS = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Settings
+    input logic        i_wr_track,    // DQI counts step the write codes
+    input logic        i_rd_track,    // DQO counts step the read codes
+    input logic [ 7:0] i_step_thr,
+    input logic [11:0] i_retrain_thr,
+
+    // Count bytes of the read sub-sequence
+    input logic        i_take,
+    input logic        i_mrr_valid,
+    input logic  [7:0] i_mrr_data,
+    input logic  [1:0] i_mrr_dst,
+    input lane_t       i_mrr_lane,
+    input rank_t       i_mrr_rank,
+
+    // Events that forget counts and steps
+    input logic                                i_clear,
+    input logic [NUM_RANKS-1:0][NUM_LANES-1:0] i_forget, // a commit of the oscillator's codes
+
+    // Steps to the queue, and what the windows applied
+    output pin_mask_t    [NUM_RANKS-1:0][1:0] o_set_up,
+    output pin_mask_t    [NUM_RANKS-1:0][1:0] o_set_down,
+    input  trk_applied_t                      i_trk_applied,
+
+    // Baselines
+    output osc_t     [NUM_RANKS-1:0][NUM_LANES-1:0] o_osc_base,
+    output logic     [NUM_RANKS-1:0][NUM_LANES-1:0] o_osc_valid,
+    input  logic                                    i_base_load,
+    input  row_sel_t                                i_base_sel,
+    input  osc_t                                    i_base_value,
+    input  logic                                    i_base_valid,
+
+    output logic o_retrain,
+    output logic o_busy
+);
+
+  localparam int DIFF_W = OSC_W + 1;
+  localparam int CHAN_PINS = 2 * PINS_PER_LANE;
+  localparam int KIND_RD = 0;
+  localparam int KIND_WR = 1;
+
+  localparam logic [OSC_W:0] OSC_TOP = {1'b0, {OSC_W{1'b1}}};
+
+  // THRESHOLDS
+  logic signed [DIFF_W-1:0] step_pos_r;
+  logic signed [DIFF_W-1:0] step_neg_r;
+  logic signed [DIFF_W-1:0] retrain_pos_r;
+  logic signed [DIFF_W-1:0] retrain_neg_r;
+  logic                     step_on_r;
+  logic        [       7:0] step_thr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_pos_r    <= '0;
+      step_neg_r    <= '0;
+      retrain_pos_r <= '0;
+      retrain_neg_r <= '0;
+      step_on_r     <= 1'b0;
+      step_thr_r    <= '0;
+    end else begin
+      step_thr_r    <= i_step_thr;
+      step_pos_r    <= $signed(DIFF_W'(i_step_thr));
+      step_neg_r    <= -$signed(DIFF_W'(i_step_thr));
+      retrain_pos_r <= $signed(DIFF_W'(i_retrain_thr));
+      retrain_neg_r <= -$signed(DIFF_W'(i_retrain_thr));
+      step_on_r     <= i_step_thr != '0;
+    end
+  end
+
+  // PER-OSCILLATOR STATE
+  osc_t [NUM_RANKS-1:0][NUM_LANES-1:0] base_r;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] base_valid_r;
+  osc_t [NUM_RANKS-1:0][NUM_LANES-1:0] count_r;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] count_valid_r;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0][7:0] low_r;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] low_valid_r;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0][DIFF_W-1:0] diff_r;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] stale_r;  // diff not yet recomputed
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] check_r;  // new count, retrain check due
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] owed_r;  // a step is out
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] owed_up_r;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0][CHAN_PINS-1:0] remain_r;  // codes still to step
+
+  osc_t [NUM_RANKS-1:0][NUM_LANES-1:0] base_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] base_valid_nxt;
+  osc_t [NUM_RANKS-1:0][NUM_LANES-1:0] count_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] count_valid_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0][7:0] low_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] low_valid_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] stale_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] check_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] owed_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] owed_up_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0][CHAN_PINS-1:0] remain_nxt;
+  logic retrain_nxt;
+  pin_mask_t [NUM_RANKS-1:0][1:0] set_up_nxt;
+  pin_mask_t [NUM_RANKS-1:0][1:0] set_down_nxt;
+
+  always_comb begin
+    base_nxt        = base_r;
+    base_valid_nxt  = base_valid_r;
+    count_nxt       = count_r;
+    count_valid_nxt = count_valid_r;
+    low_nxt         = low_r;
+    low_valid_nxt   = low_valid_r;
+    stale_nxt       = '0;
+    check_nxt       = check_r;
+    owed_nxt        = owed_r;
+    owed_up_nxt     = owed_up_r;
+    remain_nxt      = remain_r;
+    retrain_nxt     = 1'b0;
+    set_up_nxt      = '0;
+    set_down_nxt    = '0;
+
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        automatic int kind = lane[0] ? KIND_RD : KIND_WR;
+        automatic pin_t first_pin = pin_t'((lane / 2) * CHAN_PINS);
+        automatic logic track = lane[0] ? i_rd_track : i_wr_track;
+        automatic
+        logic
+        byte_hit = i_take && i_mrr_valid && i_mrr_rank == rank_t'(rank)
+            && i_mrr_lane == lane_t'(lane);
+        automatic
+        logic
+        load_hit = i_base_load && i_base_sel.rank == rank_t'(rank)
+            && i_base_sel.lane == lane_t'(lane);
+        automatic logic [CHAN_PINS-1:0] applied;
+        automatic logic [OSC_W:0] moved;
+        automatic logic signed [DIFF_W-1:0] diff = $signed(diff_r[rank][lane]);
+
+        // Count bytes, low then high
+        if (byte_hit && mrr_dst_e'(i_mrr_dst) == MRR_TO_OSC_LO) begin
+          low_nxt[rank][lane]       = i_mrr_data;
+          low_valid_nxt[rank][lane] = 1'b1;
+        end else if (byte_hit && mrr_dst_e'(i_mrr_dst) == MRR_TO_OSC_HI
+            && low_valid_r[rank][lane]) begin
+          low_valid_nxt[rank][lane]   = 1'b0;
+          count_nxt[rank][lane]       = {i_mrr_data, low_r[rank][lane]};
+          count_valid_nxt[rank][lane] = 1'b1;
+          check_nxt[rank][lane]       = base_valid_r[rank][lane];
+          stale_nxt[rank][lane]       = 1'b1;
+          if (!base_valid_r[rank][lane]) begin
+            base_nxt[rank][lane]       = {i_mrr_data, low_r[rank][lane]};
+            base_valid_nxt[rank][lane] = 1'b1;
+          end
+        end
+        if (!i_take) begin
+          low_valid_nxt[rank][lane] = 1'b0;
+        end
+
+        // Retrain check of a new count
+        if (check_r[rank][lane] && !stale_r[rank][lane]) begin
+          check_nxt[rank][lane] = 1'b0;
+          retrain_nxt |= track && (diff > retrain_pos_r || diff < retrain_neg_r);
+        end
+
+        // Steps owed: a count below its baseline steps the codes up
+        if (track && step_on_r && base_valid_r[rank][lane] && count_valid_r[rank][lane]
+            && !stale_r[rank][lane] && !owed_r[rank][lane]
+            && (diff >= step_pos_r || diff <= step_neg_r)) begin
+          owed_nxt[rank][lane]    = 1'b1;
+          owed_up_nxt[rank][lane] = diff <= step_neg_r;
+          remain_nxt[rank][lane]  = '1;
+          if (diff <= step_neg_r) begin
+            set_up_nxt[rank][kind][first_pin+:CHAN_PINS] = '1;
+          end else begin
+            set_down_nxt[rank][kind][first_pin+:CHAN_PINS] = '1;
+          end
+        end
+
+        // Baseline one threshold toward the count, clamped
+        if (owed_up_r[rank][lane]) begin
+          moved = {1'b0, base_r[rank][lane]} - (OSC_W + 1)'(step_thr_r);
+          if (moved[OSC_W]) begin
+            moved = '0;
+          end
+        end else begin
+          moved = {1'b0, base_r[rank][lane]} + (OSC_W + 1)'(step_thr_r);
+          if (moved > OSC_TOP) begin
+            moved = OSC_TOP;
+          end
+        end
+
+        // Codes stepped by a window, the others asked again. The baseline
+        // moves in the same cycle, so a switch right after the window keeps it.
+        applied = owed_up_r[rank][lane] ?
+            i_trk_applied.up[rank][kind][first_pin+:CHAN_PINS] :
+            i_trk_applied.down[rank][kind][first_pin+:CHAN_PINS];
+        if (i_trk_applied.valid && owed_r[rank][lane]) begin
+          remain_nxt[rank][lane] = remain_r[rank][lane] & ~applied;
+          if ((remain_r[rank][lane] & ~applied) == '0) begin
+            base_nxt[rank][lane]  = moved[OSC_W-1:0];
+            owed_nxt[rank][lane]  = 1'b0;
+            stale_nxt[rank][lane] = 1'b1;
+          end else if (owed_up_r[rank][lane]) begin
+            set_up_nxt[rank][kind][first_pin+:CHAN_PINS] = remain_r[rank][lane] & ~applied;
+          end else begin
+            set_down_nxt[rank][kind][first_pin+:CHAN_PINS] = remain_r[rank][lane] & ~applied;
+          end
+        end
+
+        // Forgetting and loading win over the steps above
+        if (i_clear || i_forget[rank][lane] || load_hit) begin
+          count_valid_nxt[rank][lane]                    = 1'b0;
+          check_nxt[rank][lane]                          = 1'b0;
+          owed_nxt[rank][lane]                           = 1'b0;
+          stale_nxt[rank][lane]                          = 1'b1;
+          set_up_nxt[rank][kind][first_pin+:CHAN_PINS]   = '0;
+          set_down_nxt[rank][kind][first_pin+:CHAN_PINS] = '0;
+          if (i_clear) begin
+            low_valid_nxt[rank][lane] = 1'b0;
+          end
+          if (i_forget[rank][lane]) begin
+            base_valid_nxt[rank][lane] = 1'b0;
+          end
+          if (load_hit) begin
+            base_nxt[rank][lane]       = i_base_value;
+            base_valid_nxt[rank][lane] = i_base_valid;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r        <= '0;
+      base_valid_r  <= '0;
+      count_r       <= '0;
+      count_valid_r <= '0;
+      low_r         <= '0;
+      low_valid_r   <= '0;
+      diff_r        <= '0;
+      stale_r       <= '1;
+      check_r       <= '0;
+      owed_r        <= '0;
+      owed_up_r     <= '0;
+      remain_r      <= '0;
+      o_retrain     <= 1'b0;
+      o_set_up      <= '0;
+      o_set_down    <= '0;
+    end else begin
+      base_r        <= base_nxt;
+      base_valid_r  <= base_valid_nxt;
+      count_r       <= count_nxt;
+      count_valid_r <= count_valid_nxt;
+      low_r         <= low_nxt;
+      low_valid_r   <= low_valid_nxt;
+      stale_r       <= stale_nxt;
+      check_r       <= check_nxt;
+      owed_r        <= owed_nxt;
+      owed_up_r     <= owed_up_nxt;
+      remain_r      <= remain_nxt;
+      o_retrain     <= retrain_nxt;
+      o_set_up      <= set_up_nxt;
+      o_set_down    <= set_down_nxt;
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          diff_r[rank][lane] <= {1'b0, count_r[rank][lane]} - {1'b0, base_r[rank][lane]};
+        end
+      end
+    end
+  end
+
+  assign o_osc_base  = base_r;
+  assign o_osc_valid = base_valid_r;
+  assign o_busy      = (|owed_r) || (|check_r) || (|o_set_up) || (|o_set_down);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  thn_drift_osc_owed_has_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (owed_r & ~base_valid_r) == '0)
+  else $error("thn_drift_osc: a step is owed against an invalid baseline");
+
+  thn_drift_osc_stale_after_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) base_r[0][0] != $past(
+      base_r[0][0]
+  ) |-> stale_r[0][0])
+  else $error("thn_drift_osc: a baseline moved without marking its difference stale");
+
+  thn_drift_osc_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_set_up & o_set_down) == '0)
+  else $error("thn_drift_osc: a code was asked to step both ways");
+`endif
+
+endmodule
