@@ -8,17 +8,22 @@ module thn_pm
     input cfg_t i_cfg,
 
     // Wake reasons and busy flags
-    input logic       i_seq_wake,
-    input logic       i_seq_busy,
-    input logic       i_search_active,
-    input logic       i_eye_busy,
-    input lane_mask_t i_rd_pending,
+    input logic             i_seq_wake,
+    input logic             i_seq_busy,
+    input logic             i_search_active,
+    input logic             i_eye_busy,
+    input logic             i_lvl_busy,
+    input logic             i_gate_busy,
+    input logic       [3:0] i_step_kind,
+    input lane_mask_t       i_rd_pending,
 
     // Gated clocks and their enables
     output logic       o_clk_seq,
     output logic       o_clk_pat,
     output logic       o_clk_cmp,
     output logic       o_clk_eye,
+    output logic       o_clk_lvl,
+    output logic       o_clk_gate,
     output logic [5:0] o_clk_en,
 
     // Low power
@@ -28,32 +33,49 @@ module thn_pm
     output logic       o_lp_active,
     input  logic       i_upd_busy,
     input  logic       i_bus_held,
-    input  logic       i_seq_running
+    input  logic       i_seq_running,
+
+    // Collapse save and restore, with the set-point store
+    input  logic i_fsp_busy,
+    input  logic i_hold,
+    output logic o_ret_save_req,
+    input  logic i_ret_save_done
 );
 
   // LOW-POWER STATES
-  localparam logic [1:0] LP_WAIT_LOW = 2'd0;  // after reset, until the request is seen low
-  localparam logic [1:0] LP_IDLE = 2'd1;
-  localparam logic [1:0] LP_HOLD = 2'd2;  // new work held off, waiting for idle
-  localparam logic [1:0] LP_ACK = 2'd3;
+  typedef logic [2:0] lp_state_t;
+  localparam lp_state_t LP_WAIT_LOW = 3'd0;  // after reset, until the request is seen low
+  localparam lp_state_t LP_IDLE = 3'd1;
+  localparam lp_state_t LP_HOLD = 3'd2;  // new work held off, waiting for idle
+  localparam lp_state_t LP_SAVE = 3'd3;  // collapse save running
+  localparam lp_state_t LP_ACK = 3'd4;
 
   localparam int GATE_SEQ = 0;
   localparam int GATE_PAT = 1;
   localparam int GATE_CMP = 2;
   localparam int GATE_EYE = 3;
-  localparam int NUM_GATES = 4;
+  localparam int GATE_LVL = 4;
+  localparam int GATE_GATE = 5;
+  localparam int NUM_GATES = 6;
 
   // CLOCK GATES
   logic [NUM_GATES-1:0] reason;
   logic [NUM_GATES-1:0] reason_r;
   logic [NUM_GATES-1:0] enable;
   logic [NUM_GATES-1:0] gated_clk;
+  logic                 lvl_kind;
+  logic                 gate_kind;
+
+  assign lvl_kind = i_step_kind == STEP_CA_TRAIN || i_step_kind == STEP_WCK_LVL;
+  assign gate_kind = i_step_kind == STEP_GATE || i_step_kind == STEP_RD_LAT;
 
   assign reason[GATE_SEQ] = i_seq_wake || i_seq_busy;
   assign reason[GATE_PAT] = i_search_active;
   // START and RESUME clear the compare counters and read FIFOs, so they wake it too
   assign reason[GATE_CMP] = i_seq_wake || i_search_active || (|i_rd_pending);
   assign reason[GATE_EYE] = i_search_active || i_eye_busy;
+  assign reason[GATE_LVL] = (i_search_active && lvl_kind) || i_lvl_busy;
+  assign reason[GATE_GATE] = (i_search_active && gate_kind) || i_gate_busy;
 
   // Held one cycle past the reason, so a pulse raised on the last edge is cleared
   always_ff @(posedge i_clk) begin
@@ -75,30 +97,39 @@ module thn_pm
     );
   end
 
-  assign o_clk_seq = gated_clk[GATE_SEQ];
-  assign o_clk_pat = gated_clk[GATE_PAT];
-  assign o_clk_cmp = gated_clk[GATE_CMP];
-  assign o_clk_eye = gated_clk[GATE_EYE];
-  assign o_clk_en  = {2'b00, enable};
+  assign o_clk_seq  = gated_clk[GATE_SEQ];
+  assign o_clk_pat  = gated_clk[GATE_PAT];
+  assign o_clk_cmp  = gated_clk[GATE_CMP];
+  assign o_clk_eye  = gated_clk[GATE_EYE];
+  assign o_clk_lvl  = gated_clk[GATE_LVL];
+  assign o_clk_gate = gated_clk[GATE_GATE];
+  assign o_clk_en   = enable;
 
   // LOW POWER
-  logic [1:0] lp_state_r;
-  logic [1:0] lp_state_nxt;
-  logic       lp_ack_r;
-  logic       lp_ack_nxt;
-  logic       lp_active_r;
-  logic       lp_active_nxt;
-  logic       idle;
+  lp_state_t lp_state_r;
+  lp_state_t lp_state_nxt;
+  logic      lp_ack_r;
+  logic      lp_ack_nxt;
+  logic      lp_active_r;
+  logic      lp_active_nxt;
+  logic      ret_save_req_r;
+  logic      ret_save_req_nxt;
+  logic      work_idle;
+  logic      idle;
+  logic      collapse;
 
-  assign idle = !i_seq_running && !i_bus_held && !i_upd_busy;
+  assign work_idle = !i_seq_running && !i_bus_held && !i_upd_busy;
+  assign idle = work_idle && !i_fsp_busy;
+  assign collapse = i_lp_wakeup >= i_cfg.collapse_thr;
 
   // The hold state raises o_lp_active a cycle before the acknowledge, so a
   // PHY update or bus borrow started in the same cycle as the request is
   // seen busy before the acknowledge goes out.
   always_comb begin
-    lp_state_nxt  = lp_state_r;
-    lp_ack_nxt    = lp_ack_r;
-    lp_active_nxt = lp_active_r;
+    lp_state_nxt     = lp_state_r;
+    lp_ack_nxt       = lp_ack_r;
+    lp_active_nxt    = lp_active_r;
+    ret_save_req_nxt = ret_save_req_r;
     case (lp_state_r)
       LP_WAIT_LOW: begin
         if (!i_lp_req) begin
@@ -106,7 +137,7 @@ module thn_pm
         end
       end
       LP_IDLE: begin
-        if (i_lp_req) begin
+        if (i_lp_req && !i_hold) begin
           lp_state_nxt  = LP_HOLD;
           lp_active_nxt = 1'b1;
         end
@@ -115,9 +146,26 @@ module thn_pm
         if (!i_lp_req) begin
           lp_state_nxt  = LP_IDLE;
           lp_active_nxt = 1'b0;
+        end else if (idle && collapse) begin
+          lp_state_nxt     = LP_SAVE;
+          ret_save_req_nxt = 1'b1;
         end else if (idle) begin
           lp_state_nxt = LP_ACK;
           lp_ack_nxt   = 1'b1;
+        end
+      end
+      // The save runs to its end even when the request drops, and the
+      // store then clears the retention flag again.
+      LP_SAVE: begin
+        if (i_ret_save_done) begin
+          ret_save_req_nxt = 1'b0;
+          if (i_lp_req) begin
+            lp_state_nxt = LP_ACK;
+            lp_ack_nxt   = 1'b1;
+          end else begin
+            lp_state_nxt  = LP_IDLE;
+            lp_active_nxt = 1'b0;
+          end
         end
       end
       default: begin
@@ -132,18 +180,21 @@ module thn_pm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lp_state_r  <= LP_WAIT_LOW;
-      lp_ack_r    <= 1'b0;
-      lp_active_r <= 1'b0;
+      lp_state_r     <= LP_WAIT_LOW;
+      lp_ack_r       <= 1'b0;
+      lp_active_r    <= 1'b0;
+      ret_save_req_r <= 1'b0;
     end else begin
-      lp_state_r  <= lp_state_nxt;
-      lp_ack_r    <= lp_ack_nxt;
-      lp_active_r <= lp_active_nxt;
+      lp_state_r     <= lp_state_nxt;
+      lp_ack_r       <= lp_ack_nxt;
+      lp_active_r    <= lp_active_nxt;
+      ret_save_req_r <= ret_save_req_nxt;
     end
   end
 
-  assign o_lp_ack    = lp_ack_r;
-  assign o_lp_active = lp_active_r;
+  assign o_lp_ack       = lp_ack_r;
+  assign o_lp_active    = lp_active_r;
+  assign o_ret_save_req = ret_save_req_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -155,19 +206,45 @@ module thn_pm
   assert property (@(posedge i_clk) (enable & reason_r) == reason_r)
   else $error("thn_pm: a gate closed in the cycle after its reason fell");
 
+  // The store is busy with the collapse save itself until its done
   thn_pm_lp_ack_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_lp_ack
   ) |-> $past(
-      idle
+      work_idle
   ) && $past(
       o_lp_active
+  ) && $past(
+      idle || i_ret_save_done
   ))
   else $error("thn_pm: low power acknowledged while training or an update runs");
+
+  thn_pm_save_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_save_req |-> work_idle && o_lp_active)
+  else $error("thn_pm: training or an update started during the collapse save");
 
   thn_pm_lp_ack_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lp_ack |-> o_lp_active)
   else $error("thn_pm: o_lp_active low under the acknowledge");
+
+  thn_pm_collapse_saved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_lp_ack
+  ) && $past(
+      collapse
+  ) |-> $past(
+      i_ret_save_done
+  ))
+  else $error("thn_pm: collapse-level request acknowledged without a save");
+
+  thn_pm_save_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ret_save_req && !i_ret_save_done |=> o_ret_save_req)
+  else $error("thn_pm: collapse-save request dropped before its done");
+
+  thn_pm_no_lp_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_lp_ack && !o_ret_save_req)
+  else $error("thn_pm: low-power request taken during a restore");
 
   thn_pm_lp_ack_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lp_ack && i_lp_req |=> o_lp_ack)

@@ -2,7 +2,7 @@
 module tb_pm;
   import thn_pkg::*;
 
-  localparam int NUM_GATES = 4;
+  localparam int NUM_GATES = 6;
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -20,6 +20,15 @@ module tb_pm;
   logic             clk_pat;
   logic             clk_cmp;
   logic             clk_eye;
+  logic             clk_lvl;
+  logic             clk_gate;
+  logic             lvl_busy;
+  logic             gate_busy;
+  logic       [3:0] step_kind;
+  logic             fsp_busy;
+  logic             hold;
+  logic             ret_save_req;
+  logic             ret_save_done;
   logic       [5:0] clk_en;
   logic             lp_req;
   logic       [3:0] lp_wakeup;
@@ -38,11 +47,16 @@ module tb_pm;
       .i_seq_busy     (seq_busy),
       .i_search_active(search_active),
       .i_eye_busy     (eye_busy),
+      .i_lvl_busy     (lvl_busy),
+      .i_gate_busy    (gate_busy),
+      .i_step_kind    (step_kind),
       .i_rd_pending   (rd_pending),
       .o_clk_seq      (clk_seq),
       .o_clk_pat      (clk_pat),
       .o_clk_cmp      (clk_cmp),
       .o_clk_eye      (clk_eye),
+      .o_clk_lvl      (clk_lvl),
+      .o_clk_gate     (clk_gate),
       .o_clk_en       (clk_en),
       .i_lp_req       (lp_req),
       .i_lp_wakeup    (lp_wakeup),
@@ -50,7 +64,11 @@ module tb_pm;
       .o_lp_active    (lp_active),
       .i_upd_busy     (upd_busy),
       .i_bus_held     (bus_held),
-      .i_seq_running  (seq_running)
+      .i_seq_running  (seq_running),
+      .i_fsp_busy     (fsp_busy),
+      .i_hold         (hold),
+      .o_ret_save_req (ret_save_req),
+      .i_ret_save_done(ret_save_done)
   );
 
   // GATED EDGE COUNTERS
@@ -59,24 +77,29 @@ module tb_pm;
   always @(posedge clk_pat) edges[1]++;
   always @(posedge clk_cmp) edges[2]++;
   always @(posedge clk_eye) edges[3]++;
+  always @(posedge clk_lvl) edges[4]++;
+  always @(posedge clk_gate) edges[5]++;
 
   // REFERENCE MODEL
   localparam int LP_WAIT_LOW = 0;
   localparam int LP_IDLE = 1;
   localparam int LP_HOLD = 2;
-  localparam int LP_ACK = 3;
+  localparam int LP_SAVE = 3;
+  localparam int LP_ACK = 4;
 
   class pm_model;
     bit reason_prev[NUM_GATES];
     int lp_state;
     bit ack;
     bit active;
+    bit save_req;
 
     function void reset();
       foreach (reason_prev[g]) reason_prev[g] = 0;
       lp_state = LP_WAIT_LOW;
       ack = 0;
       active = 0;
+      save_req = 0;
     endfunction
 
     // Enable of every gate in this cycle, before the model advances
@@ -84,7 +107,8 @@ module tb_pm;
       return reason[gate] || reason_prev[gate] || in_reset;
     endfunction
 
-    function void cycle(bit reason[NUM_GATES], bit in_reset, bit request, bit busy);
+    function void cycle(bit reason[NUM_GATES], bit in_reset, bit request, bit busy, bit collapse,
+                        bit hold, bit save_done);
       if (in_reset) begin
         reset();
         return;
@@ -93,7 +117,7 @@ module tb_pm;
       case (lp_state)
         LP_WAIT_LOW: if (!request) lp_state = LP_IDLE;
         LP_IDLE:
-        if (request) begin
+        if (request && !hold) begin
           lp_state = LP_HOLD;
           active   = 1;
         end
@@ -101,9 +125,23 @@ module tb_pm;
         if (!request) begin
           lp_state = LP_IDLE;
           active   = 0;
+        end else if (!busy && collapse) begin
+          lp_state = LP_SAVE;
+          save_req = 1;
         end else if (!busy) begin
           lp_state = LP_ACK;
           ack      = 1;
+        end
+        LP_SAVE:
+        if (save_done) begin
+          save_req = 0;
+          if (request) begin
+            lp_state = LP_ACK;
+            ack      = 1;
+          end else begin
+            lp_state = LP_IDLE;
+            active   = 0;
+          end
         end
         default:
         if (!request) begin
@@ -151,6 +189,23 @@ module tb_pm;
   int edges_seen[NUM_GATES];
   bit reason[NUM_GATES];
   bit busy_wait = 1'b0;
+  int lvl_count = 0;
+  int gate_count = 0;
+  int fsp_count = 0;
+  int save_count = 0;
+  int hold_count = 0;
+  int saves = 0;
+  int light_acks = 0;
+  bit saving = 1'b0;
+  bit collapse = 1'b0;
+  localparam logic [3:0] SEARCH_KINDS[6] = '{
+      STEP_CA_TRAIN,
+      STEP_WCK_LVL,
+      STEP_GATE,
+      STEP_RD_LAT,
+      STEP_RD_EYE,
+      STEP_WR_EYE
+  };
 
   function automatic bit start_work();
     return !lp_active_seen && int'($urandom_range(0, 999)) < work_rate;
@@ -172,9 +227,44 @@ module tb_pm;
     bus_held = bus_count > 0;
 
     if (search_count > 0) search_count--;
-    else if (bus_held && !lp_active_seen && $urandom_range(0, 3) == 0)
+    else if (bus_held && !lp_active_seen && $urandom_range(0, 3) == 0) begin
       search_count = $urandom_range(1, 25);
+      step_kind = SEARCH_KINDS[$urandom_range(0, 5)];
+    end else if ($urandom_range(0, 7) == 0) begin
+      step_kind = 4'($urandom());
+    end
     search_active = search_count > 0;
+
+    if (search_active && $urandom_range(0, 5) == 0) lvl_count = $urandom_range(1, 4);
+    else if (lvl_count > 0) lvl_count--;
+    lvl_busy = lvl_count > 0;
+    if (search_active && $urandom_range(0, 5) == 0) gate_count = $urandom_range(1, 4);
+    else if (gate_count > 0) gate_count--;
+    gate_busy = gate_count > 0;
+
+    // Set-point store: switches of its own, and the collapse save
+    if (fsp_count > 0) fsp_count--;
+    else if (start_work() && $urandom_range(0, 3) == 0) fsp_count = $urandom_range(1, 30);
+    ret_save_done = 1'b0;
+    if (!rst_n) begin
+      saving = 1'b0;
+    end else if (saving) begin
+      if (save_count == 0) begin
+        ret_save_done = 1'b1;
+        saving = 1'b0;
+        saves++;
+      end else begin
+        save_count--;
+      end
+    end else if (ret_save_req) begin
+      saving = 1'b1;
+      save_count = $urandom_range(0, 40);
+    end
+    // The store is still busy in the cycle of its done
+    fsp_busy = fsp_count > 0 || saving || ret_save_done;
+
+    if (hold_count > 0) hold_count--;
+    hold = hold_count > 0;
 
     if (search_active && $urandom_range(0, 3) == 0) pending_count = $urandom_range(1, 8);
     else if (pending_count > 0) pending_count--;
@@ -203,7 +293,7 @@ module tb_pm;
       if (rst_n && !lp_ack && int'($urandom_range(0, 999)) < lp_rate) begin
         lp_req = 1'b1;
         lp_wakeup = 4'($urandom());
-        busy_wait = seq_running || bus_held || upd_busy;
+        busy_wait = seq_running || bus_held || upd_busy || fsp_busy;
         ctrl_state = 1;
       end
       1:
@@ -225,6 +315,8 @@ module tb_pm;
 
   task automatic check_registers();
     if (lp_ack !== model.ack) fail($sformatf("o_lp_ack %0b, model %0b", lp_ack, model.ack));
+    if (ret_save_req !== model.save_req)
+      fail($sformatf("o_ret_save_req %0b, model %0b", ret_save_req, model.save_req));
     if (lp_active !== model.active)
       fail($sformatf("o_lp_active %0b, model %0b", lp_active, model.active));
     for (int g = 0; g < NUM_GATES; g++) begin
@@ -243,7 +335,6 @@ module tb_pm;
       if (!want) gated_cycles[g]++;
       else open_cycles[g]++;
     end
-    if (clk_en[5:4] !== 2'b00) fail("o_clk_en[5:4] not zero");
   endtask
 
   always @(negedge clk) begin
@@ -257,14 +348,22 @@ module tb_pm;
       reason[1] = search_active;
       reason[2] = seq_wake || search_active || (|rd_pending);
       reason[3] = search_active || eye_busy;
+      reason[4] = (search_active && (step_kind == STEP_CA_TRAIN || step_kind == STEP_WCK_LVL))
+          || lvl_busy;
+      reason[5] = (search_active && (step_kind == STEP_GATE || step_kind == STEP_RD_LAT))
+          || gate_busy;
+      collapse = lp_wakeup >= cfg.collapse_thr;
       #1;
       check_enables();
       if (lp_ack && (seq_running || bus_held || upd_busy))
         fail("low power acknowledged while training or an update runs");
       if (scan_mode) scan_cycles++;
-      model.cycle(reason, !rst_n, lp_req, seq_running || bus_held || upd_busy);
+      if (lp_ack && (fsp_busy || hold)) fail("low power acknowledged during a switch or a restore");
+      model.cycle(reason, !rst_n, lp_req, seq_running || bus_held || upd_busy || fsp_busy, collapse,
+                  hold, ret_save_done);
       if (model.ack && !was_ack) begin
         acks++;
+        if (!collapse) light_acks++;
         if (busy_wait) delayed_acks++;
       end
       cycle_count++;
@@ -276,6 +375,8 @@ module tb_pm;
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+    // Restore stand-in after a collapse
+    if ($urandom_range(0, 1)) hold_count = $urandom_range(1, 40);
   endtask
 
   initial begin
@@ -289,6 +390,13 @@ module tb_pm;
     rd_pending = '0;
     lp_req = 1'b0;
     lp_wakeup = '0;
+    lvl_busy = 1'b0;
+    gate_busy = 1'b0;
+    step_kind = '0;
+    fsp_busy = 1'b0;
+    hold = 1'b0;
+    ret_save_done = 1'b0;
+    cfg.collapse_thr = 4'd8;
     upd_busy = 1'b0;
     bus_held = 1'b0;
     seq_running = 1'b0;
@@ -359,6 +467,8 @@ module tb_pm;
              cycle_count, acks, delayed_acks, resets_with_request);
     for (int g = 0; g < NUM_GATES; g++)
     $display("gate %0d closed %0d cycles, open %0d", g, gated_cycles[g], open_cycles[g]);
+    $display("collapse saves %0d, light acknowledges %0d", saves, light_acks);
+    if (saves < 10 || light_acks < 10) fail("too few collapse saves or light requests");
     if (acks < 50 || delayed_acks < 10 || scan_cycles < 1000)
       fail("too few handshakes or scan cycles");
     for (int g = 0; g < NUM_GATES; g++) begin
