@@ -22,6 +22,12 @@ module thn_regs
     // Core-side hold: restore in progress, every access fails
     input logic i_core_hold,
 
+    // Restore after a power collapse
+    input  logic i_cfg_restore,
+    input  cfg_t i_cfg_restore_data,
+    input  logic i_lock_restore,
+    output cfg_t o_cfg_image,
+
     // Configuration and control
     output cfg_t        o_cfg,
     output logic        o_lock,
@@ -47,6 +53,8 @@ module thn_regs
     input  logic     [         7:0]               i_mrr_data,
     input  fsp_t                                  i_live_fsp,
     input  logic     [ NUM_FSP-1:0]               i_fsp_valid,
+    input  logic                                  i_ret_valid,
+    input  logic                                  i_live_owned,
 
     // Interrupts
     input  logic [NUM_INTR-1:0] i_intr_event,
@@ -94,40 +102,62 @@ module thn_regs
   );
 
   // CORE HALF
+  // The APB reset is held for at least 4 cycles of i_clk, so two stages
+  // without a reset of their own carry it into the core clock.
+  logic bridge_rst_n;
+
+  thn_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_bridge_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(1'b1),
+      .i_d    (i_presetn),
+      .o_q    (bridge_rst_n)
+  );
+
   thn_regs_core u_core (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_req       (req),
-      .i_cmd_write (cmd_write),
-      .i_cmd_addr  (cmd_addr),
-      .i_cmd_wdata (cmd_wdata),
-      .i_cmd_strb  (cmd_strb),
-      .o_ack       (ack),
-      .o_rsp_rdata (rsp_rdata),
-      .o_rsp_err   (rsp_err),
-      .i_core_hold (i_core_hold),
-      .o_cfg       (o_cfg),
-      .o_lock      (o_lock),
-      .o_start     (o_start),
-      .o_abort     (o_abort),
-      .o_resume    (o_resume),
-      .i_seq_status(i_seq_status),
-      .o_tbl_req   (o_tbl_req),
-      .o_tbl_we    (o_tbl_we),
-      .o_tbl_addr  (o_tbl_addr),
-      .o_tbl_wdata (o_tbl_wdata),
-      .i_tbl_ack   (i_tbl_ack),
-      .i_tbl_err   (i_tbl_err),
-      .i_tbl_rdata (i_tbl_rdata),
-      .o_res_sel   (o_res_sel),
-      .i_res       (i_res),
-      .i_err_cnt   (i_err_cnt),
-      .i_mrr_valid (i_mrr_valid),
-      .i_mrr_data  (i_mrr_data),
-      .i_live_fsp  (i_live_fsp),
-      .i_fsp_valid (i_fsp_valid),
-      .i_intr_event(i_intr_event),
-      .o_intr      (o_intr)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_bridge_rst_n    (bridge_rst_n),
+      .i_req             (req),
+      .i_cmd_write       (cmd_write),
+      .i_cmd_addr        (cmd_addr),
+      .i_cmd_wdata       (cmd_wdata),
+      .i_cmd_strb        (cmd_strb),
+      .o_ack             (ack),
+      .o_rsp_rdata       (rsp_rdata),
+      .o_rsp_err         (rsp_err),
+      .i_core_hold       (i_core_hold),
+      .i_cfg_restore     (i_cfg_restore),
+      .i_cfg_restore_data(i_cfg_restore_data),
+      .i_lock_restore    (i_lock_restore),
+      .o_cfg_image       (o_cfg_image),
+      .o_cfg             (o_cfg),
+      .o_lock            (o_lock),
+      .o_start           (o_start),
+      .o_abort           (o_abort),
+      .o_resume          (o_resume),
+      .i_seq_status      (i_seq_status),
+      .o_tbl_req         (o_tbl_req),
+      .o_tbl_we          (o_tbl_we),
+      .o_tbl_addr        (o_tbl_addr),
+      .o_tbl_wdata       (o_tbl_wdata),
+      .i_tbl_ack         (i_tbl_ack),
+      .i_tbl_err         (i_tbl_err),
+      .i_tbl_rdata       (i_tbl_rdata),
+      .o_res_sel         (o_res_sel),
+      .i_res             (i_res),
+      .i_err_cnt         (i_err_cnt),
+      .i_mrr_valid       (i_mrr_valid),
+      .i_mrr_data        (i_mrr_data),
+      .i_live_fsp        (i_live_fsp),
+      .i_fsp_valid       (i_fsp_valid),
+      .i_ret_valid       (i_ret_valid),
+      .i_live_owned      (i_live_owned),
+      .i_intr_event      (i_intr_event),
+      .o_intr            (o_intr)
   );
 
 endmodule

@@ -29,12 +29,18 @@ module thn_regs_apb (
     input  logic        i_rsp_err
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     A_WAIT_ACK_LOW,
     A_IDLE,
     A_BRIDGE,
+    A_CUT,
     A_DONE
   } apb_state_e;
+
+  // Cycles from a core reset seen here to a settled acknowledge
+  localparam int CUT_WAIT = 2;
+
+  typedef logic [1:0] cut_count_t;
 
   logic              prst_n;
   logic              core_up_s;
@@ -52,6 +58,8 @@ module thn_regs_apb (
   logic       [31:0] prdata_r;
   logic       [31:0] prdata_nxt;
   logic              capture;
+  cut_count_t        cut_count_r;
+  cut_count_t        cut_count_nxt;
 
   // Held command, written only together with a rising request and read by
   // the core only while the request is high, so it carries no reset.
@@ -105,12 +113,13 @@ module thn_regs_apb (
 
   // ACCESS CONTROL
   always_comb begin
-    state_nxt   = state_r;
-    req_nxt     = req_r;
-    pready_nxt  = 1'b0;
-    pslverr_nxt = 1'b0;
-    prdata_nxt  = '0;
-    capture     = 1'b0;
+    state_nxt     = state_r;
+    req_nxt       = req_r;
+    pready_nxt    = 1'b0;
+    pslverr_nxt   = 1'b0;
+    prdata_nxt    = '0;
+    capture       = 1'b0;
+    cut_count_nxt = '0;
 
     case (state_r)
       A_WAIT_ACK_LOW: begin
@@ -141,8 +150,19 @@ module thn_regs_apb (
           req_nxt     = 1'b0;
           state_nxt   = A_DONE;
         end else if (!core_up_s) begin
+          state_nxt = A_CUT;
+        end
+      end
+
+      // The core may have acknowledged just before its reset, and that
+      // acknowledge survives the reset. It crosses through its own
+      // synchronizer, so it is waited for before the access is refused.
+      A_CUT: begin
+        cut_count_nxt = cut_count_r + cut_count_t'(1);
+        if (ack_s || cut_count_r == cut_count_t'(CUT_WAIT)) begin
           pready_nxt  = 1'b1;
-          pslverr_nxt = 1'b1;
+          pslverr_nxt = !ack_s || i_rsp_err;
+          prdata_nxt  = ack_s ? i_rsp_rdata : '0;
           req_nxt     = 1'b0;
           state_nxt   = A_DONE;
         end
@@ -160,17 +180,19 @@ module thn_regs_apb (
 
   always_ff @(posedge i_pclk) begin
     if (!prst_n) begin
-      state_r   <= A_WAIT_ACK_LOW;
-      req_r     <= 1'b0;
-      pready_r  <= 1'b0;
-      pslverr_r <= 1'b0;
-      prdata_r  <= '0;
+      state_r     <= A_WAIT_ACK_LOW;
+      cut_count_r <= '0;
+      req_r       <= 1'b0;
+      pready_r    <= 1'b0;
+      pslverr_r   <= 1'b0;
+      prdata_r    <= '0;
     end else begin
-      state_r   <= state_nxt;
-      req_r     <= req_nxt;
-      pready_r  <= pready_nxt;
-      pslverr_r <= pslverr_nxt;
-      prdata_r  <= prdata_nxt;
+      state_r     <= state_nxt;
+      cut_count_r <= cut_count_nxt;
+      req_r       <= req_nxt;
+      pready_r    <= pready_nxt;
+      pslverr_r   <= pslverr_nxt;
+      prdata_r    <= prdata_nxt;
     end
   end
 
@@ -213,7 +235,7 @@ module thn_regs_apb (
 
   thn_regs_apb_req_held :
   assert property (@(posedge i_pclk) disable iff (!i_presetn || !prst_n)
-    o_req && !ack_s && core_up_s |=> o_req);
+    state_r == A_BRIDGE && !ack_s && core_up_s |=> o_req);
 
   thn_regs_apb_cmd_stable :
   assert property (@(posedge i_pclk) disable iff (!i_presetn || !prst_n) o_req && $past(

@@ -13,9 +13,14 @@ module thn_regs_cfg
     input  logic [31:0] i_wdata,
     input  logic [31:0] i_wmask,
 
+    // Restore after a power collapse
+    input logic i_restore,
+    input cfg_t i_restore_data,
+
     // Shadow
     input  logic i_busy,
-    output cfg_t o_cfg
+    output cfg_t o_cfg,
+    output cfg_t o_cfg_image
 );
 
   localparam int WORD_W = 32;
@@ -78,7 +83,7 @@ module thn_regs_cfg
         image[15:8]  = prof.settle;
         image[22:16] = prof.vref_set_idx;
       end
-      default: image = '0;
+      default: image[9:0] = prof.gate_offset;
     endcase
     return image;
   endfunction
@@ -170,7 +175,7 @@ module thn_regs_cfg
           result.profile[addr[5:4]].settle       = value[15:8];
           result.profile[addr[5:4]].vref_set_idx = value[22:16];
         end
-        default: result = cfg;
+        default: result.profile[addr[5:4]].gate_offset = value[9:0];
       endcase
     end else begin
       case ({
@@ -237,7 +242,6 @@ module thn_regs_cfg
   word_t word_image;
 
   // WORD DECODE
-  // Word 3 of each profile is reserved: it decodes, reads 0 and ignores writes.
   always_comb begin
     o_hit = 1'b0;
     if (i_addr[1:0] == 2'b00) begin
@@ -260,7 +264,9 @@ module thn_regs_cfg
   // WRITTEN AND ACTIVE COPIES
   always_comb begin
     cfg_wr_nxt = cfg_wr_r;
-    if (i_we) begin
+    if (i_restore) begin
+      cfg_wr_nxt = i_restore_data;
+    end else if (i_we) begin
       cfg_wr_nxt = cfg_store(i_addr[11:2], (word_image & ~i_wmask) | (i_wdata & i_wmask), cfg_wr_r);
     end
   end
@@ -276,6 +282,7 @@ module thn_regs_cfg
   end
 
   assign o_cfg = cfg_r;
+  assign o_cfg_image = cfg_wr_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

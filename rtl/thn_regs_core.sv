@@ -4,6 +4,7 @@ module thn_regs_core
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_bridge_rst_n, // APB reset crossed into i_clk
 
     // Bridge
     input  logic        i_req,
@@ -16,6 +17,12 @@ module thn_regs_core
     output logic        o_rsp_err,
 
     input logic i_core_hold,
+
+    // Restore after a power collapse
+    input  logic i_cfg_restore,
+    input  cfg_t i_cfg_restore_data,
+    input  logic i_lock_restore,
+    output cfg_t o_cfg_image,
 
     // Configuration and control
     output cfg_t        o_cfg,
@@ -42,6 +49,8 @@ module thn_regs_core
     input  logic     [         7:0]               i_mrr_data,
     input  fsp_t                                  i_live_fsp,
     input  logic     [ NUM_FSP-1:0]               i_fsp_valid,
+    input  logic                                  i_ret_valid,
+    input  logic                                  i_live_owned,
 
     // Interrupts
     input  logic [NUM_INTR-1:0] i_intr_event,
@@ -193,13 +202,17 @@ module thn_regs_core
   logic                          mrr_seen_r;
 
   // REQUEST SYNCHRONIZER
+  // The request and the acknowledge follow the APB reset, not the core
+  // reset. An acknowledge given before a core reset then stays visible
+  // until the APB side has seen it, so a carried-out access is never
+  // reported as refused.
   thn_sync #(
       .WIDTH      (1),
       .STAGES     (2),
       .RESET_VALUE(1'b0)
   ) u_req_sync (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_bridge_rst_n),
       .i_d    (i_req),
       .o_q    (req_s)
   );
@@ -216,8 +229,11 @@ module thn_regs_core
       .i_we   (cfg_we),
       .i_wdata(cmd_wdata_r),
       .i_wmask(strb_mask),
+      .i_restore(i_cfg_restore),
+      .i_restore_data(i_cfg_restore_data),
       .i_busy (i_seq_status.busy),
-      .o_cfg  (o_cfg)
+      .o_cfg  (o_cfg),
+      .o_cfg_image(o_cfg_image)
   );
 
   // ADDRESS DECODE
@@ -356,6 +372,8 @@ module thn_regs_core
       SEL_FSP_STATUS: begin
         read_word_nxt[1:0] = i_live_fsp;
         read_word_nxt[7:4] = i_fsp_valid;
+        read_word_nxt[8]   = i_ret_valid;
+        read_word_nxt[9]   = i_live_owned;
       end
       default:          read_word_nxt = '0;
     endcase
@@ -404,11 +422,18 @@ module thn_regs_core
         end
       end
 
+      // An accepted table write has already reached the SRAM, so it is
+      // acknowledged at once, in the same cycle as a core reset too.
       B_TABLE: begin
         if (i_tbl_ack) begin
           tbl_req_nxt = 1'b0;
           err_nxt     = i_tbl_err;
           state_nxt   = B_RESP;
+          if (tbl_we_r && !i_tbl_err && !abandon_nxt) begin
+            respond   = 1'b1;
+            ack_nxt   = 1'b1;
+            state_nxt = B_ACK;
+          end
         end
       end
 
@@ -436,21 +461,31 @@ module thn_regs_core
     endcase
   end
 
+  // After a core reset the request of the cut access must drop before the
+  // next one is taken, so the bridge starts in B_ACK.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= B_IDLE;
+      state_r   <= B_ACK;
       abandon_r <= 1'b0;
-      ack_r     <= 1'b0;
       sel_r     <= SEL_NONE;
       err_r     <= 1'b0;
       tbl_req_r <= 1'b0;
     end else begin
       state_r   <= state_nxt;
       abandon_r <= abandon_nxt;
-      ack_r     <= ack_nxt;
       sel_r     <= (state_r == B_DECODE) ? sel_nxt : sel_r;
       err_r     <= err_nxt;
       tbl_req_r <= tbl_req_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_bridge_rst_n) begin
+      ack_r <= 1'b0;
+    end else if (i_rst_n) begin
+      ack_r <= ack_nxt;
+    end else begin
+      ack_r <= req_s && (ack_r || (state_r == B_TABLE && ack_nxt));
     end
   end
 
@@ -491,6 +526,10 @@ module thn_regs_core
     intr_clear  = '0;
     intr_test   = '0;
     res_sel_nxt = res_sel_r;
+
+    if (i_cfg_restore) begin
+      lock_nxt = i_lock_restore;
+    end
 
     if (do_write) begin
       case (sel_r)
@@ -677,13 +716,15 @@ module thn_regs_core
   // ASSERTIONS
 `ifndef SYNTHESIS
   thn_regs_core_ack_needs_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ack ##1 o_ack |-> $past(req_s));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_bridge_rst_n) !o_ack ##1 o_ack |-> $past(
+      req_s
+  ));
 
   thn_regs_core_ack_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack && req_s |=> o_ack);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_bridge_rst_n) o_ack && req_s |=> o_ack);
 
   thn_regs_core_rsp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ack && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_bridge_rst_n) o_ack && $past(
       o_ack
   ) |-> $stable(
       {o_rsp_rdata, o_rsp_err}

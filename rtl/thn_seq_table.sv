@@ -34,7 +34,9 @@ module thn_seq_table
   logic                 ack_r;
   logic                 err_r;
 
-  assign take     = i_tbl_req && !read_pend_r && !ack_r;
+  // Nothing is written in the first cycle of a core reset, because the
+  // register file can no longer acknowledge the write.
+  assign take     = i_tbl_req && !read_pend_r && !ack_r && i_rst_n;
   assign window   = take && !i_busy;
   assign ram_ce   = window || i_fetch;
   assign ram_we   = window && i_tbl_we;

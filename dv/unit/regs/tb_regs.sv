@@ -72,45 +72,57 @@ module tb_regs;
   logic        [ NUM_FSP-1:0]               fsp_valid;
   logic        [NUM_INTR-1:0]               intr_event;
   logic        [NUM_INTR-1:0]               intr;
+  logic                                     cfg_restore;
+  cfg_t                                     cfg_restore_data;
+  logic                                     lock_restore;
+  cfg_t                                     cfg_image;
+  logic                                     ret_valid;
+  logic                                     live_owned;
 
   thn_regs dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_pclk      (pclk),
-      .i_presetn   (apb.presetn),
-      .i_psel      (apb.psel),
-      .i_penable   (apb.penable),
-      .i_pwrite    (apb.pwrite),
-      .i_paddr     (apb.paddr),
-      .i_pwdata    (apb.pwdata),
-      .i_pstrb     (apb.pstrb),
-      .i_pprot     (apb.pprot),
-      .o_pready    (apb.pready),
-      .o_prdata    (apb.prdata),
-      .o_pslverr   (apb.pslverr),
-      .i_core_hold (core_hold),
-      .o_cfg       (cfg),
-      .o_lock      (lock),
-      .o_start     (start),
-      .o_abort     (abort),
-      .o_resume    (resume),
-      .i_seq_status(seq_status),
-      .o_tbl_req   (tbl_req),
-      .o_tbl_we    (tbl_we),
-      .o_tbl_addr  (tbl_addr),
-      .o_tbl_wdata (tbl_wdata),
-      .i_tbl_ack   (tbl_ack),
-      .i_tbl_err   (tbl_err),
-      .i_tbl_rdata (tbl_rdata),
-      .o_res_sel   (res_sel),
-      .i_res       (res),
-      .i_err_cnt   (err_cnt),
-      .i_mrr_valid (mrr_valid),
-      .i_mrr_data  (mrr_data),
-      .i_live_fsp  (live_fsp),
-      .i_fsp_valid (fsp_valid),
-      .i_intr_event(intr_event),
-      .o_intr      (intr)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_pclk            (pclk),
+      .i_presetn         (apb.presetn),
+      .i_psel            (apb.psel),
+      .i_penable         (apb.penable),
+      .i_pwrite          (apb.pwrite),
+      .i_paddr           (apb.paddr),
+      .i_pwdata          (apb.pwdata),
+      .i_pstrb           (apb.pstrb),
+      .i_pprot           (apb.pprot),
+      .o_pready          (apb.pready),
+      .o_prdata          (apb.prdata),
+      .o_pslverr         (apb.pslverr),
+      .i_core_hold       (core_hold),
+      .i_cfg_restore     (cfg_restore),
+      .i_cfg_restore_data(cfg_restore_data),
+      .i_lock_restore    (lock_restore),
+      .o_cfg_image       (cfg_image),
+      .o_cfg             (cfg),
+      .o_lock            (lock),
+      .o_start           (start),
+      .o_abort           (abort),
+      .o_resume          (resume),
+      .i_seq_status      (seq_status),
+      .o_tbl_req         (tbl_req),
+      .o_tbl_we          (tbl_we),
+      .o_tbl_addr        (tbl_addr),
+      .o_tbl_wdata       (tbl_wdata),
+      .i_tbl_ack         (tbl_ack),
+      .i_tbl_err         (tbl_err),
+      .i_tbl_rdata       (tbl_rdata),
+      .o_res_sel         (res_sel),
+      .i_res             (res),
+      .i_err_cnt         (err_cnt),
+      .i_mrr_valid       (mrr_valid),
+      .i_mrr_data        (mrr_data),
+      .i_live_fsp        (live_fsp),
+      .i_fsp_valid       (fsp_valid),
+      .i_ret_valid       (ret_valid),
+      .i_live_owned      (live_owned),
+      .i_intr_event      (intr_event),
+      .o_intr            (intr)
   );
 
   // CHECKING
@@ -264,6 +276,8 @@ module tb_regs;
     ext.mrr_data = model_mrr_data;
     ext.mrr_seen = model_mrr_seen;
     ext.core_hold = core_hold;
+    ext.ret_valid = ret_valid;
+    ext.live_owned = live_owned;
     return ext;
   endfunction
 
@@ -300,6 +314,8 @@ module tb_regs;
 
   // Runs one access and checks it. In M_MAYFAIL mode a PSLVERR with zero
   // data is also accepted, and then the access must have had no effect.
+  bit last_access_err;  // PSLVERR of the last access
+
   task automatic access (input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                          input bit [3:0] strb, input mode_e mode, input bit aligned,
                          output bit [31:0] rdata, output bit done);
@@ -310,6 +326,7 @@ module tb_regs;
     model.predict(write, addr, wdata, strb, ext_now(), exp_rdata, exp_err);
     count_before = tc_count;
     driver.access(write, addr, wdata, strb, aligned, rdata, err, done);
+    last_access_err = err;
     if (!done) return;
     // The count may move during the access while a run is going on.
     if (!write && addr == A_TRAIN_CYCLES && !exp_err && !err && rdata >= count_before
@@ -431,6 +448,8 @@ module tb_regs;
     seq_status.err_pin   <= 7'($urandom);
     live_fsp             <= 2'($urandom);
     fsp_valid            <= 4'($urandom);
+    ret_valid            <= 1'($urandom);
+    live_owned           <= 1'($urandom);
     for (int pin = 0; pin < NUM_PINS; pin++) err_cnt[pin] <= 16'($urandom);
     res_salt <= $urandom;
     @(posedge clk);
@@ -674,6 +693,52 @@ module tb_regs;
     repeat (20) random_access(1'b0);
   endtask
 
+  // Restore after a collapse: written copy, shadow copy and lock follow the
+  // restored values exactly, while every access during the hold is refused.
+  task automatic test_restore(int unsigned rounds);
+    bit [31:0] rdata;
+    bit done;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      cfg_t restored;
+      bit restored_lock;
+      logic [$bits(cfg_t)-1:0] bits;
+      for (int b = 0; b < $bits(cfg_t); b++) bits[b] = 1'($urandom);
+      restored = cfg_t'(bits);
+      restored_lock = 1'($urandom);
+      core_reset_assert();
+      @(posedge clk);
+      core_hold <= 1'b1;
+      core_reset_release();
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+      cfg_restore <= 1'b1;
+      cfg_restore_data <= restored;
+      lock_restore <= restored_lock;
+      @(posedge clk);
+      cfg_restore <= 1'b0;
+      cfg_restore_data <= '0;
+      lock_restore <= 1'b0;
+      repeat (2) @(posedge clk);
+      check(cfg_image === restored, "restore: written copy differs from the restored value");
+      check(cfg === restored, "restore: shadow copy differs from the restored value");
+      check(lock === restored_lock, "restore: lock differs from the restored value");
+      // Accesses in the hold are refused and change nothing
+      repeat (3) @(posedge pclk);
+      repeat (5) begin
+        addr_t addr = pick_addr(1'b0);
+        access (1'($urandom), addr, pick_data(addr), 4'hF, M_EXACT, 1'b0, rdata, done);
+      end
+      check(cfg_image === restored, "restore: an access in the hold changed the configuration");
+      check(lock === restored_lock, "restore: an access in the hold changed the lock");
+      @(posedge clk);
+      core_hold <= 1'b0;
+      // The model knows only reset values, so leave through a plain core reset
+      core_reset_assert();
+      core_reset_release();
+      repeat (3) @(posedge pclk);
+      check(lock === 1'b0, "restore: lock survived a plain core reset");
+    end
+  endtask
+
   // A core reset at a random point of an access. The access may still finish
   // normally if the core answered first; otherwise it ends with PSLVERR.
   task automatic test_core_reset_mid_access(int unsigned rounds);
@@ -725,11 +790,16 @@ module tb_regs;
         end
       join
       check(done, "access cut by core reset completes");
-      // A table write the sequencer stand-in took before the reset stays.
-      if (addr >= A_TABLE && write && addr[3:2] == 2'd3 && tbl_last_write_valid) begin
-        check(table_mem[addr[10:4]] == entry_after || table_mem[addr[10:4]] == entry_before,
-              "table entry after a write cut by core reset");
-        model.table_exp[addr[10:4]] = table_mem[addr[10:4]];
+      // A cut table write is either written and acknowledged, or refused
+      // and without effect.
+      if (done && addr >= A_TABLE && write && addr[3:2] == 2'd3) begin
+        if (last_access_err)
+          check(!tbl_last_write_valid || table_mem[addr[10:4]] == entry_before,
+                "a table write cut by core reset got PSLVERR but changed the entry");
+        else
+          check(tbl_last_write_valid && table_mem[addr[10:4]] == entry_after,
+                "a table write cut by core reset completed but did not write the entry");
+        if (tbl_last_write_valid) model.table_exp[addr[10:4]] = table_mem[addr[10:4]];
       end
       start_seen  = model.start_count;
       abort_seen  = model.abort_count;
@@ -924,6 +994,11 @@ module tb_regs;
     apb.pstrb = '0;
     apb.pprot = '0;
     core_hold = 1'b0;
+    cfg_restore = 1'b0;
+    cfg_restore_data = '0;
+    lock_restore = 1'b0;
+    ret_valid = 1'b0;
+    live_owned = 1'b0;
     seq_status = '0;
     live_fsp = '0;
     fsp_valid = '0;
@@ -985,6 +1060,8 @@ module tb_regs;
       test_train_cycles(ratio == 0);
       current_test = "test_core_hold";
       test_core_hold();
+      current_test = "test_restore";
+      test_restore(4);
       current_test = "test_random";
       test_random((ratio == 0) ? 2000 : 500);
       current_test = "test_pclk_stop";

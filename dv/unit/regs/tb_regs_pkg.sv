@@ -49,6 +49,8 @@ package tb_regs_pkg;
     bit [7:0]    mrr_data;
     bit          mrr_seen;
     bit          core_hold;
+    bit          ret_valid;
+    bit          live_owned;
   } ext_t;
 
   // STAND-IN DATA
@@ -195,7 +197,7 @@ package tb_regs_pkg;
             mask = 32'h007F_FF7F;
             reset_value = 32'h0000_0808;
           end
-          default: ;
+          default: mask = 32'h0000_03FF;
         endcase
       end else begin
         case (addr)
@@ -242,7 +244,6 @@ package tb_regs_pkg;
     static function automatic kind_e kind_of(bit [11:0] addr);
       if (addr[1:0] != 2'b00) return K_UNMAPPED;
       if (addr >= A_TABLE) return K_TABLE;
-      if (addr >= 12'h080 && addr <= 12'h0BC && addr[3:2] == 2'd3) return K_RSVD;
       if (is_cfg(addr)) begin
         bit [31:0] mask, reset_value;
         cfg_info(addr, mask, reset_value);
@@ -347,6 +348,8 @@ package tb_regs_pkg;
         A_FSP_STATUS: begin
           value[1:0] = ext.live_fsp;
           value[7:4] = ext.fsp_valid;
+          value[8]   = ext.ret_valid;
+          value[9]   = ext.live_owned;
         end
         default:        value = '0;
       endcase
@@ -468,6 +471,7 @@ package tb_regs_pkg;
         cfg.profile[prof].min_margin = word[6:0];
         cfg.profile[prof].settle = word[15:8];
         cfg.profile[prof].vref_set_idx = word[22:16];
+        cfg.profile[prof].gate_offset = image[base+12][9:0];
       end
       return cfg;
     endfunction
