@@ -97,33 +97,34 @@ module tb_lvl;
   assign pin         = lvl_pin | gate_pin;
 
   // TEST STATE
-  int         errors = 0;
-  int         seed;
-  int         hash_salt;
+  int errors = 0;
+  int seed;
+  int hash_salt;
 
   // Hidden device of one step, per slot
-  int         edge_pos       [NUM_LANES];
-  int         width          [NUM_LANES];
-  int         hole_pos       [NUM_LANES];
-  int         hole_len       [NUM_LANES];
-  int         stuck          [NUM_LANES];  // 0 none, 1 stuck low, 2 stuck high
-  int         jitter;
+  int edge_pos[NUM_LANES];
+  int width[NUM_LANES];
+  int hole_pos[NUM_LANES];
+  int hole_len[NUM_LANES];
+  int stuck[NUM_LANES];  // 0 none, 1 stuck low, 2 stuck high
+  int jitter;
+  int directed;  // 0 random, else one of the fixed gate cases below
 
   // Expected points and outcome
-  int         exp_codes      [        $]                                       [NUM_LANES];
-  bit         exp_ok;
+  int exp_codes[$][NUM_LANES];
+  bit exp_ok;
   logic [3:0] exp_cause;
-  int         exp_pin;
-  int         exp_final      [NUM_LANES];
-  bit         exp_overflow;
+  int exp_pin;
+  int exp_final[NUM_LANES];
+  bit exp_overflow;
 
   // Coverage
-  int         cover_ok       [       16];
-  int         cover_fail     [       16];
-  int         cover_profile;
-  int         cover_abort;
-  int         cover_overflow;
-  int         cover_fine;
+  int cover_ok[16];
+  int cover_fail[16];
+  int cover_profile;
+  int cover_abort;
+  int cover_overflow;
+  int cover_fine;
 
   function automatic void fail(string text);
     errors++;
@@ -502,6 +503,23 @@ module tb_lvl;
       stuck[lane]    = ($urandom_range(0, 40) == 0) ? $urandom_range(1, 2) : 0;
     end
 
+    // Fixed gate cases with an offset of 906: lane 0's edge at 200 passes
+    // 1023 and must fail with pin 0, while a preamble seen from d_0 on
+    // gives an edge of 0 and commits 906 everywhere.
+    if (kind == STEP_GATE && directed != 0) begin
+      mask             = 8'hFF;
+      prof.dly_start   = '0;
+      prof.dly_step    = 6'd16;
+      prof.dly_count   = 6'd32;
+      prof.gate_offset = code_t'(906);
+      jitter           = 0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        edge_pos[lane] = (lane == 0) ? 200 : $urandom_range(24, 117);
+        hole_len[lane] = 0;
+        stuck[lane]    = (directed == 2) ? 2 : 0;
+      end
+    end
+
     cfg                       = cfg_t'({$bits(cfg_t) / 32 + 1{$urandom}});
     step                      = step_t'({$urandom, $urandom});
     step.kind                 = 4'(kind);
@@ -706,6 +724,19 @@ module tb_lvl;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    directed = 0;
+    if (unit_name == "gate") begin
+      directed = 1;
+      run_step(STEP_GATE, 1'b0);
+      if (exp_ok || exp_cause !== CAUSE_NO_WINDOW || exp_pin != 0)
+        fail("the model does not fail the gate step with edge 200 and offset 906");
+      directed = 2;
+      run_step(STEP_GATE, 1'b0);
+      if (!exp_ok || exp_final[0] != 906)
+        fail("the model does not commit 906 for a preamble seen from d_0");
+      directed = 0;
+    end
 
     for (int index = 0; index < NUM_STEPS; index++) begin
       run_step(kinds[index%2], $urandom_range(0, 9) == 0);
