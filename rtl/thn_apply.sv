@@ -28,7 +28,7 @@ module thn_apply
     output logic         o_retrain_req,
     output trk_applied_t o_trk_applied,
 
-    // Live read state for the re-measure
+    // Live read codes and written windows for the re-measure
     output code_t [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_code,
     output span_t [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_left,
     output span_t [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_right,
@@ -91,6 +91,7 @@ module thn_apply
   code_t  [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0] live_code;
   span_t  [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0] live_left;
   span_t  [NUM_RANKS-1:0][    NUM_KINDS-1:0][   NUM_PINS-1:0] live_right;
+  span_t  [NUM_RANKS-1:0][     NUM_PINS-1:0]                  live_rd_shift;
   logic   [NUM_RANKS-1:0][     NUM_PINS-1:0]                  live_two_region;
   vref_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                  live_rd_vref;
   code_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                  live_gate_code;
@@ -182,6 +183,7 @@ module thn_apply
       .o_live_code      (live_code),
       .o_live_left      (live_left),
       .o_live_right     (live_right),
+      .o_live_rd_shift  (live_rd_shift),
       .o_live_two_region(live_two_region),
       .o_live_rd_vref   (live_rd_vref),
       .o_live_gate_code (live_gate_code),
@@ -191,10 +193,15 @@ module thn_apply
   );
 
   // LIVE READ STATE
+  // The re-measure scans around the edges as they were written, moved by
+  // the steps taken since. So the distances it gets are the written ones,
+  // not the live ones, which every step shifts.
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_live_rd
-    assign o_live_rd_code[rank]  = live_code[rank][KIND_RD];
-    assign o_live_rd_left[rank]  = live_left[rank][KIND_RD];
-    assign o_live_rd_right[rank] = live_right[rank][KIND_RD];
+    assign o_live_rd_code[rank] = live_code[rank][KIND_RD];
+    for (genvar pin = 0; pin < NUM_PINS; pin++) begin : g_pin
+      assign o_live_rd_left[rank][pin] = live_left[rank][KIND_RD][pin] - live_rd_shift[rank][pin];
+      assign o_live_rd_right[rank][pin] = live_right[rank][KIND_RD][pin] + live_rd_shift[rank][pin];
+    end
   end
 
   assign o_live_rd_vref = live_rd_vref;

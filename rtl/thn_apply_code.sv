@@ -2,7 +2,8 @@
 module thn_apply_code
   import thn_pkg::*;
 #(
-    parameter int PINS_PER_CODE = 1
+    parameter int PINS_PER_CODE = 1,
+    parameter bit TRACK_SHIFT   = 1'b0  // keep the net steps since the windows were written
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -32,6 +33,7 @@ module thn_apply_code
     output code_t                     o_code_nxt,
     output span_t [PINS_PER_CODE-1:0] o_left,
     output span_t [PINS_PER_CODE-1:0] o_right,
+    output span_t                     o_shift,
     output logic                      o_pend_up,
     output logic                      o_pend_down,
     output logic                      o_dropped,
@@ -114,6 +116,39 @@ module thn_apply_code
     end
   end
 
+  // NET STEPS SINCE THE WINDOWS WERE WRITTEN
+  // The count stays within -127 to 127 without saturation. A step toward an
+  // edge needs a distance above the guard band, and a written distance is at
+  // most 127, so neither distance can pass zero.
+  if (TRACK_SHIFT) begin : g_shift
+    span_t shift_r;
+    span_t shift_nxt;
+
+    always_comb begin
+      if (i_load || i_commit || i_commit_win) begin
+        shift_nxt = '0;
+      end else if (step_up) begin
+        shift_nxt = shift_r + 1'b1;
+      end else if (step_down) begin
+        shift_nxt = shift_r - 1'b1;
+      end else begin
+        shift_nxt = shift_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        shift_r <= '0;
+      end else begin
+        shift_r <= shift_nxt;
+      end
+    end
+
+    assign o_shift = shift_r;
+  end else begin : g_no_shift
+    assign o_shift = '0;
+  end
+
   // PENDING STEP
   // A windows-only commit keeps the code, so its pending step stays for the next window.
   always_comb begin
@@ -161,5 +196,23 @@ module thn_apply_code
   assign o_pend_down  = pend_down_r;
   assign o_moved_up   = moved_up_r;
   assign o_moved_down = moved_down_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (TRACK_SHIFT) begin : g_shift_check
+    for (genvar pin = 0; pin < PINS_PER_CODE; pin++) begin : g_pin
+      span_t written_left;
+      span_t written_right;
+
+      assign written_left  = left_r[pin] - o_shift;
+      assign written_right = right_r[pin] + o_shift;
+
+      thn_apply_code_written_window :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !written_left[SPAN_W-1] && !written_right[SPAN_W-1])
+      else $error("thn_apply_code: net step count leaves the written window");
+    end
+  end
+`endif
 
 endmodule

@@ -54,6 +54,7 @@ module thn_apply_store
     output code_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0] o_live_code,
     output span_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0] o_live_left,
     output span_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0] o_live_right,
+    output span_t  [NUM_RANKS-1:0][    NUM_PINS-1:0]               o_live_rd_shift,
     output logic   [NUM_RANKS-1:0][    NUM_PINS-1:0]               o_live_two_region,
     output vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]               o_live_rd_vref,
     output code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]               o_live_gate_code,
@@ -141,6 +142,16 @@ module thn_apply_store
           span_t [PINS_PER_CODE-1:0] load_right;
           span_t [PINS_PER_CODE-1:0] commit_left;
           span_t [PINS_PER_CODE-1:0] commit_right;
+          span_t                     shift;
+
+          if (kind == KIND_RD) begin : g_rd_shift
+            for (genvar offset = 0; offset < PINS_PER_CODE; offset++) begin : g_pin
+              assign o_live_rd_shift[rank][FIRST_PIN+offset] = shift;
+            end
+          end else begin : g_wr_shift
+            logic unused_shift;
+            assign unused_shift = ^shift;
+          end
 
           if (kind == KIND_RD) begin : g_rd_source
             assign load_code = i_row_load_data.code.rd_code[slot];
@@ -162,7 +173,8 @@ module thn_apply_store
           end
 
           thn_apply_code #(
-              .PINS_PER_CODE(PINS_PER_CODE)
+              .PINS_PER_CODE(PINS_PER_CODE),
+              .TRACK_SHIFT  (kind == KIND_RD)
           ) u_code (
               .i_clk         (i_clk),
               .i_rst_n       (i_rst_n),
@@ -185,6 +197,7 @@ module thn_apply_store
               .o_code_nxt    (code_nxt[rank][kind][INDEX]),
               .o_left        (o_live_left[rank][kind][FIRST_PIN+:PINS_PER_CODE]),
               .o_right       (o_live_right[rank][kind][FIRST_PIN+:PINS_PER_CODE]),
+              .o_shift       (shift),
               .o_pend_up     (pend_up[rank][kind][INDEX]),
               .o_pend_down   (pend_down[rank][kind][INDEX]),
               .o_dropped     (dropped[rank][kind][INDEX]),

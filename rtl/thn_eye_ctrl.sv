@@ -85,7 +85,7 @@ module thn_eye_ctrl
   localparam int TREE_LATENCY = $clog2(PINS_PER_LANE);
   localparam int CENTER_LATENCY = 3;
   localparam int FIRST_LATENCY = 2;
-  localparam int SPAN_LATENCY = 3;
+  localparam int SPAN_LATENCY = 4;
 
   // The re-measure scans the guard band and this many steps beyond it.
   localparam int SPAN_EXTRA = 3;

@@ -1,4 +1,4 @@
-// First code of each re-measure scan, a stored edge less the scan half-width.
+// First code of each re-measure scan, a written edge less the scan half-width.
 module thn_eye_span
   import thn_pkg::*;
 #(
@@ -22,13 +22,28 @@ module thn_eye_span
   // The unit is a data pipeline without reset. The search holds its inputs
   // for the full depth before it reads o_start.
 
+  // INPUT REGISTERS
+  // The distances arrive through a subtract in the live store, so they are
+  // registered before the edge add.
+  logic              right_r;
+  code_t [COUNT-1:0] code_r;
+  span_t [COUNT-1:0] dist_r;
+
+  always_ff @(posedge i_clk) begin
+    right_r <= i_right;
+    code_r  <= i_code;
+    for (int window = 0; window < COUNT; window++) begin
+      dist_r[window] <= i_right ? i_right_dist[window] : i_left[window];
+    end
+  end
+
   // STORED EDGE
   pos_t [COUNT-1:0] edge_r;
 
   always_ff @(posedge i_clk) begin
     for (int window = 0; window < COUNT; window++) begin
-      edge_r[window] <= i_right ? pos_t'({2'b00, i_code[window]}) + pos_t'({4'b0000, i_right_dist[window]}) :
-          pos_t'({2'b00, i_code[window]}) - pos_t'({4'b0000, i_left[window]});
+      edge_r[window] <= right_r ? pos_t'({2'b00, code_r[window]}) + pos_t'({4'b0000, dist_r[window]}) :
+          pos_t'({2'b00, code_r[window]}) - pos_t'({4'b0000, dist_r[window]});
     end
   end
 

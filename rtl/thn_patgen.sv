@@ -90,6 +90,16 @@ module thn_patgen
   localparam frame_table_t ADDRESS_FRAMES = address_frames();
   localparam lane_data_t ADDRESS_MASK = address_mask();
 
+  function automatic lane_data_t [NUM_FRAMES-1:0] address_data();
+    lane_data_t [NUM_FRAMES-1:0] table_data;
+    for (int k = 0; k < NUM_FRAMES; k++) begin
+      table_data[k] = address_feedback(ADDRESS_FRAMES[k]);
+    end
+    return table_data;
+  endfunction
+
+  localparam lane_data_t [NUM_FRAMES-1:0] ADDRESS_DATA = address_data();
+
   // LFSR MATRICES
   // Each row names the initial state bits whose XOR gives one output bit, or
   // one state bit after a whole beat of LANE_BITS steps.
@@ -221,22 +231,24 @@ module thn_patgen
   lane_data_t fixed_data;
   lane_data_t exp_mask;
 
-  always_comb begin
-    for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
-      for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
-        rdc_data[ui*PINS_PER_LANE+pin]   = i_cfg.rdc_pattern[ui] ^ i_cfg.rdc_invert[pin];
-        fixed_data[ui*PINS_PER_LANE+pin] = i_cfg.fixed_pattern[ui] ^ i_cfg.fixed_invert[pin];
-        if (is_address) begin
-          exp_mask[ui*PINS_PER_LANE+pin] = ADDRESS_MASK[ui*PINS_PER_LANE+pin];
-        end else if (is_rdc) begin
-          exp_mask[ui*PINS_PER_LANE+pin] = 1'b1;
-        end else if (!is_known) begin
-          exp_mask[ui*PINS_PER_LANE+pin] = 1'b0;
-        end else if (i_cfg.dmi_mode == DMI_MASK) begin
-          exp_mask[ui*PINS_PER_LANE+pin] = !i_cfg.dm_pattern[ui] && pin != DMI_PIN;
-        end else begin
-          exp_mask[ui*PINS_PER_LANE+pin] = 1'b1;
-        end
+  for (genvar ui = 0; ui < UI_PER_CYCLE; ui++) begin : g_static
+    localparam int FIRST = ui * PINS_PER_LANE;
+
+    assign rdc_data[FIRST+:PINS_PER_LANE] = {PINS_PER_LANE{i_cfg.rdc_pattern[ui]}} ^ i_cfg.rdc_invert;
+    assign fixed_data[FIRST+:PINS_PER_LANE] =
+        {PINS_PER_LANE{i_cfg.fixed_pattern[ui]}} ^ i_cfg.fixed_invert;
+
+    always_comb begin
+      if (is_address) begin
+        exp_mask[FIRST+:PINS_PER_LANE] = ADDRESS_MASK[FIRST+:PINS_PER_LANE];
+      end else if (is_rdc) begin
+        exp_mask[FIRST+:PINS_PER_LANE] = '1;
+      end else if (!is_known) begin
+        exp_mask[FIRST+:PINS_PER_LANE] = '0;
+      end else if (i_cfg.dmi_mode == DMI_MASK) begin
+        exp_mask[FIRST+:PINS_PER_LANE] = {1'b0, {DQ_PINS{!i_cfg.dm_pattern[ui]}}};
+      end else begin
+        exp_mask[FIRST+:PINS_PER_LANE] = '1;
       end
     end
   end
@@ -273,10 +285,9 @@ module thn_patgen
   // path. A beat in the cycle of i_point_start is the first beat of the new
   // point, so it takes the start state rather than the old one.
   prbs_t      [NUM_LANES-1:0][NUM_GEN-1:0] state_r;
-  prbs_t      [NUM_LANES-1:0][NUM_GEN-1:0] state_nxt;
   beat_t      [NUM_LANES-1:0][NUM_GEN-1:0] beat_r;
-  beat_t      [NUM_LANES-1:0][NUM_GEN-1:0] beat_nxt;
-  lane_data_t [NUM_LANES-1:0][NUM_GEN-1:0] gen_data;
+  prbs_t      [NUM_LANES-1:0][NUM_GEN-1:0] gen_state;
+  beat_t      [NUM_LANES-1:0][NUM_GEN-1:0] gen_beat;
   lane_mask_t [  NUM_GEN-1:0]              advance;
 
   assign advance[GEN_WR]  = i_wr_burst;
@@ -290,90 +301,85 @@ module thn_patgen
     assign start_state = (seed == '0) ? prbs_t'(1) : seed;
 
     for (genvar gen = 0; gen < NUM_GEN; gen++) begin : g_gen
-      prbs_t      state;
-      beat_t      beat;
-      lane_data_t prbs_bits;
-      prbs_t      prbs_next;
-      lane_data_t walk_bits;
-      lane_data_t raw;
+      assign gen_state[lane][gen] = i_point_start ? start_state : state_r[lane][gen];
+      assign gen_beat[lane][gen]  = i_point_start ? '0 : beat_r[lane][gen];
+    end
+  end
 
-      assign state = i_point_start ? start_state : state_r[lane][gen];
-      assign beat  = i_point_start ? '0 : beat_r[lane][gen];
+  function automatic prbs_t prbs_advance(prbs_t current, logic [1:0] sel);
+    case (sel)
+      SEL_PRBS7:  return apply_advance(NEXT_PRBS7, current);
+      SEL_PRBS15: return apply_advance(NEXT_PRBS15, current);
+      SEL_PRBS23: return apply_advance(NEXT_PRBS23, current);
+      default:    return apply_advance(NEXT_PRBS31, current);
+    endcase
+  endfunction
 
-      // PRBS
-      always_comb begin
-        case (prbs_sel)
-          SEL_PRBS7: begin
-            prbs_bits = apply_outputs(OUT_PRBS7, state);
-            prbs_next = apply_advance(NEXT_PRBS7, state);
-          end
-          SEL_PRBS15: begin
-            prbs_bits = apply_outputs(OUT_PRBS15, state);
-            prbs_next = apply_advance(NEXT_PRBS15, state);
-          end
-          SEL_PRBS23: begin
-            prbs_bits = apply_outputs(OUT_PRBS23, state);
-            prbs_next = apply_advance(NEXT_PRBS23, state);
-          end
-          default: begin
-            prbs_bits = apply_outputs(OUT_PRBS31, state);
-            prbs_next = apply_advance(NEXT_PRBS31, state);
-          end
-        endcase
+  function automatic lane_data_t prbs_outputs(prbs_t current, logic [1:0] sel);
+    case (sel)
+      SEL_PRBS7:  return apply_outputs(OUT_PRBS7, current);
+      SEL_PRBS15: return apply_outputs(OUT_PRBS15, current);
+      SEL_PRBS23: return apply_outputs(OUT_PRBS23, current);
+      default:    return apply_outputs(OUT_PRBS31, current);
+    endcase
+  endfunction
+
+  function automatic lane_data_t walk_outputs(beat_t current);
+    lane_data_t bits;
+    for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
+      for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+        bits[ui*PINS_PER_LANE+pin] = beat_t'(ui) == current + beat_t'(pin);
       end
+    end
+    return bits;
+  endfunction
 
-      // WALKING ONE
-      always_comb begin
-        for (int ui = 0; ui < UI_PER_CYCLE; ui++) begin
-          for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
-            walk_bits[ui*PINS_PER_LANE+pin] = beat_t'(ui) == beat + beat_t'(pin);
-          end
-        end
-      end
+  // Data of one beat of a generator
+  function automatic lane_data_t beat_data(int gen, prbs_t current, beat_t count);
+    lane_data_t raw;
+    lane_data_t walk;
+    raw  = '0;
+    walk = walk_outputs(count);
+    if (is_prbs) begin
+      raw = prbs_outputs(current, prbs_sel);
+    end else if (is_walk) begin
+      raw = is_walk0 ? ~walk : walk;
+    end else if (is_known) begin
+      raw = fixed_data;
+    end
 
-      // SELECT AND ENCODE
-      always_comb begin
-        raw = '0;
-        if (is_prbs) begin
-          raw = prbs_bits;
-        end else if (is_walk) begin
-          raw = is_walk0 ? ~walk_bits : walk_bits;
-        end else if (is_known) begin
-          raw = fixed_data;
-        end
+    if (is_address) begin
+      return (gen == GEN_EXP) ? ADDRESS_DATA[count] : '0;
+    end else if (is_rdc) begin
+      return rdc_data;
+    end else if (!is_known) begin
+      return '0;
+    end
+    return encode_dmi(raw, i_cfg.dmi_mode, i_cfg.dm_pattern);
+  endfunction
 
-        if (is_address) begin
-          gen_data[lane][gen] = (gen == GEN_EXP) ? address_feedback(ADDRESS_FRAMES[beat]) : '0;
-        end else if (is_rdc) begin
-          gen_data[lane][gen] = rdc_data;
-        end else if (!is_known) begin
-          gen_data[lane][gen] = '0;
+  // The beat logic sits in the clocked blocks, so a simulator evaluates it
+  // only on edges of the gated clock. The netlist is the same as with
+  // separate combinational blocks.
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_reg
+    for (genvar gen = 0; gen < NUM_GEN; gen++) begin : g_gen_reg
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          state_r[lane][gen] <= '0;
+          beat_r[lane][gen]  <= '0;
         end else begin
-          gen_data[lane][gen] = encode_dmi(raw, i_cfg.dmi_mode, i_cfg.dm_pattern);
-        end
-      end
-
-      // NEXT STATE
-      always_comb begin
-        state_nxt[lane][gen] = state;
-        beat_nxt[lane][gen]  = beat;
-        if (advance[gen][lane]) begin
-          if (is_prbs) begin
-            state_nxt[lane][gen] = prbs_next;
+          if (advance[gen][lane] && is_prbs) begin
+            state_r[lane][gen] <= prbs_advance(gen_state[lane][gen], prbs_sel);
+          end else begin
+            state_r[lane][gen] <= gen_state[lane][gen];
           end
-          beat_nxt[lane][gen] = beat + beat_t'(1);
+          if (advance[gen][lane]) begin
+            beat_r[lane][gen] <= gen_beat[lane][gen] + beat_t'(1);
+          end else begin
+            beat_r[lane][gen] <= gen_beat[lane][gen];
+          end
         end
       end
-    end : g_gen
-  end : g_lane
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= '0;
-      beat_r  <= '0;
-    end else begin
-      state_r <= state_nxt;
-      beat_r  <= beat_nxt;
     end
   end
 
@@ -425,13 +431,16 @@ module thn_patgen
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_out
+    always_ff @(posedge i_clk) begin
       if (advance[GEN_WR][lane]) begin
-        wr_data_r[lane] <= gen_data[lane][GEN_WR];
+        wr_data_r[lane] <= beat_data(GEN_WR, gen_state[lane][GEN_WR], gen_beat[lane][GEN_WR]);
       end
+    end
+
+    always_ff @(posedge i_clk) begin
       if (advance[GEN_EXP][lane]) begin
-        exp_data_r[lane] <= gen_data[lane][GEN_EXP];
+        exp_data_r[lane] <= beat_data(GEN_EXP, gen_state[lane][GEN_EXP], gen_beat[lane][GEN_EXP]);
         exp_mask_r[lane] <= exp_mask;
       end
     end

@@ -159,6 +159,7 @@ module tb_apply;
     int code[MAX_RANKS][2][NUM_PINS];  // per pin, or per lane at the lane's index
     int left_edge[MAX_RANKS][2][NUM_PINS];
     int right_edge[MAX_RANKS][2][NUM_PINS];
+    int written_code[MAX_RANKS][2][NUM_PINS];  // code when the pin's window was written
     bit two_region[MAX_RANKS][NUM_PINS];
     int rd_vref[MAX_RANKS][NUM_LANES];
     int wr_vref[MAX_RANKS][NUM_LANES];
@@ -201,6 +202,7 @@ module tb_apply;
             code[r][k][p] = 0;
             left_edge[r][k][p] = 0;
             right_edge[r][k][p] = 0;
+            written_code[r][k][p] = 0;
             pending[r][k][p] = STEP_NONE;
           end
         end
@@ -253,6 +255,15 @@ module tb_apply;
 
     function int right_span(int rank, int kind, int pin);
       return right_edge[rank][kind][pin] - live_code(rank, kind, pin);
+    endfunction
+
+    // Distances as written, which the re-measure scans around
+    function int written_left(int rank, int pin);
+      return written_code[rank][KIND_RD][pin] - left_edge[rank][KIND_RD][pin];
+    endfunction
+
+    function int written_right(int rank, int pin);
+      return right_edge[rank][KIND_RD][pin] - written_code[rank][KIND_RD][pin];
     endfunction
 
     function bit upd_busy();
@@ -311,6 +322,7 @@ module tb_apply;
                     : int'(in.row_load_data.win.rd_right[s]);
                 left_edge[r][k][p]  = value - l;
                 right_edge[r][k][p] = value + rr;
+                written_code[r][k][p] = value;
               end
             end else if (hit || win_hit) begin
               int value = hit ? int'(in.commit_data.code[first]) : code[r][k][index];
@@ -318,6 +330,7 @@ module tb_apply;
               for (int p = first; p < first + pins_per_code; p++) begin
                 left_edge[r][k][p]  = value - int'(in.commit_data.win_left[p]);
                 right_edge[r][k][p] = value + int'(in.commit_data.win_right[p]);
+                written_code[r][k][p] = value;
               end
             end else if (window && pending[r][k][index] != STEP_NONE) begin
               int next = code[r][k][index] + (pending[r][k][index] == STEP_UP ? 1 : -1);
@@ -861,10 +874,10 @@ module tb_apply;
       for (int p = 0; p < NUM_PINS; p++) begin
         if (int'(live_rd_code[r][p]) != model.live_code(
                 r, KIND_RD, p
-            ) || int'(live_rd_left[r][p]) != model.left_span(
-                r, KIND_RD, p
-            ) || int'(live_rd_right[r][p]) != model.right_span(
-                r, KIND_RD, p
+            ) || int'(live_rd_left[r][p]) != model.written_left(
+                r, p
+            ) || int'(live_rd_right[r][p]) != model.written_right(
+                r, p
             ))
           fail($sformatf("live read state of pin %0d rank %0d", p, r));
       end
@@ -1640,6 +1653,9 @@ module tb_apply;
     if (phyupd_granted == granted) fail("no window after the windows-only commit");
     if (int'(rd_code[0][pin]) != code_before + 1)
       fail("the pending step did not survive the windows-only commit");
+    // the re-measure distances stay as written
+    if (int'(live_rd_left[0][pin]) != 30 || int'(live_rd_right[0][pin]) != 3)
+      fail("the written distances moved with a step");
   endtask
 
   // The applied-step record follows the window by one cycle
