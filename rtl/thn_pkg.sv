@@ -145,6 +145,7 @@ package thn_pkg;
 
   // SEARCH PROFILE
   typedef struct packed {
+    code_t       gate_offset;   // gate step only, added to the preamble edge
     tbl_idx_t    vref_set_idx;  // write eye only
     logic [7:0]  settle;
     margin_t     min_margin;
@@ -192,6 +193,7 @@ package thn_pkg;
 
   // Running step, from thn_seq to the search and data-path units
   typedef struct packed {
+    logic       remeasure;  // read-eye entry run as a re-measure inside its sub-sequence
     tbl_idx_t   entry;
     logic [1:0] profile;
     logic [3:0] bursts;
@@ -203,6 +205,7 @@ package thn_pkg;
 
   // One issued read burst, thn_seq to thn_cmp and thn_patgen
   typedef struct packed {
+    logic       capture;  // the beat returns as a raw capture, not a read burst
     logic       last;  // last burst of the point
     tag_t       tag;
     lane_mask_t lane_mask;
@@ -210,6 +213,7 @@ package thn_pkg;
 
   // Voted result of one point, thn_cmp to the search units
   typedef struct packed {
+    lane_mask_t preamble;  // preamble detect of each lane, voted like the pins
     lane_mask_t lane_pass;
     pin_mask_t  pass;
     tag_t       tag;
@@ -242,8 +246,61 @@ package thn_pkg;
     code_t [NUM_PINS-1:0]    code;
     lane_mask_t              lane_mask;
     rank_t                   rank;
+    logic                    win_only;  // re-measure: windows replaced, codes kept
     logic [2:0]              target;
   } commit_t;
+
+  // Window distances around a live code, one bit wider than a saved margin
+  localparam int SPAN_W = MARGIN_W + 1;
+  typedef logic [SPAN_W-1:0] span_t;
+
+  // Tracking steps applied in an update window, thn_apply to thn_drift.
+  // Index [rank][kind][pin], kind 0 read and 1 write.
+  typedef struct packed {
+    logic [MAX_RANKS-1:0][1:0][NUM_PINS-1:0] up;
+    logic [MAX_RANKS-1:0][1:0][NUM_PINS-1:0] down;
+    logic                                    valid;
+  } trk_applied_t;
+
+  // SET-POINT ROWS
+  // Each (set point, rank, lane) owns a code row and a window row of the
+  // set-point SRAM. The oscillator baseline is DQI in the even lane of a
+  // channel and DQO in the odd lane.
+  localparam int OSC_W = 16;
+  typedef logic [OSC_W-1:0] osc_t;
+
+  typedef struct packed {
+    logic                     osc_valid;
+    osc_t                     osc_base;
+    logic [PINS_PER_LANE-1:0] two_region;
+    vref_t                    wr_vref;
+    code_t                    ca_code;   // of the lane's channel
+    code_t                    wck_code;
+    rdlat_t                   rd_lat;
+    code_t                    gate_code;
+    vref_t                    rd_vref;
+    code_t [PINS_PER_LANE-1:0] wr_code;
+    code_t [PINS_PER_LANE-1:0] rd_code;
+  } fsp_code_row_t;
+
+  typedef struct packed {
+    margin_t [PINS_PER_LANE-1:0] wr_right;
+    margin_t [PINS_PER_LANE-1:0] wr_left;
+    margin_t [PINS_PER_LANE-1:0] rd_right;
+    margin_t [PINS_PER_LANE-1:0] rd_left;
+  } fsp_win_row_t;
+
+  typedef struct packed {
+    fsp_win_row_t  win;
+    fsp_code_row_t code;
+  } lane_state_t;
+
+  typedef struct packed {
+    rank_t rank;
+    lane_t lane;
+  } row_sel_t;
+
+  localparam int FSP_ROW_W = 256;
 
   // Result readout select and record (registered mux in thn_apply)
   typedef struct packed {

@@ -5,6 +5,11 @@ lint_off -rule UNUSEDPARAM -file "*thn_pkg.sv"
 
 // Every unit takes the whole configuration record and reads only its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*thn_apply.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*thn_seq_ctrl.sv" -match "*'i_cfg'*"
+
+// The entry control reads the fields that steer the table walk. The frame, aux,
+// latency and reserved fields go to the frame and issue stages.
+lint_off -rule UNUSEDSIGNAL -file "*thn_seq_ctrl.sv" -match "*'i_entry'*"
 
 // Inputs and signals for units not built yet: the in-band and oscillator tracking unit
 // (edge bits, read rank, MRR destination, sub-sequence done, re-measure), the gate
@@ -20,5 +25,13 @@ lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'lock'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'mrr_dst'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'sub_done'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'remeasure_req'*"
+
+// The power manager reads only the collapse threshold of the configuration.
 lint_off -rule UNUSEDSIGNAL -file "*thn_pm.sv" -match "*'i_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_pm.sv" -match "*'i_lp_wakeup'*"
+
+// thn_drift reads only the tracking fields of the configuration and the rank, lanes and target
+// of a commit. Without in-band tracking the read beats and read-commit lane clears feed nothing.
+lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_commit_data'*"
+lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_rd_*"
+lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'rd_commit_lane'*"
