@@ -92,7 +92,8 @@ def main():
     parser.add_argument("--build-dir", default="build")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600,
-                        help="wall-clock limit of each test run, seconds")
+                        help="wall-clock limit of each test run, seconds, "
+                        "unless its row gives timeout=N")
     parser.add_argument("--build-timeout", type=int, default=900)
     args = parser.parse_args()
     for option in ("list", "known", "build_dir"):
@@ -101,13 +102,18 @@ def main():
     start = time.time()
 
     tests = {}
+    timeouts = {}
     for number, words in read_rows(args.list):
         if len(words) < 3:
             sys.exit("%s:%d: expected <name> <filelist> <top> [plusargs]"
                      % (args.list, number))
         if words[0] in tests:
             sys.exit("%s:%d: duplicate test %s" % (args.list, number, words[0]))
-        tests[words[0]] = (words[1], words[2], words[3:])
+        limit = [word for word in words[3:] if word.startswith("timeout=")]
+        plusargs = [word for word in words[3:] if not word.startswith("timeout=")]
+        tests[words[0]] = (words[1], words[2], plusargs)
+        if limit:
+            timeouts[words[0]] = int(limit[-1].split("=", 1)[1])
     known = {}
     if os.path.exists(args.known):
         for _, words in read_rows(args.known):
@@ -135,9 +141,11 @@ def main():
             if binary is None:
                 return status, 0.0, reason
             return run_test(name, binary, plusargs, args.build_dir,
-                            args.timeout)
+                            timeouts.get(name, args.timeout))
 
-        results = dict(zip(names, pool.map(one, names)))
+        # Long runs start first so they overlap the many short ones
+        order = sorted(names, key=lambda name: -timeouts.get(name, 0))
+        results = dict(zip(order, pool.map(one, order)))
 
     failures = 0
     rows = []

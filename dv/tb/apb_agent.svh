@@ -16,6 +16,9 @@ class apb_agent;
   bit in_use;
   int unsigned max_wait_states = 400;
   int unsigned completed;
+  // The next access follows in the cycle after a completed one, with no idle
+  // cycle. The caller ends the burst with end_burst().
+  bit back_to_back;
 
   function new(virtual tb_apb_if vif);
     this.vif = vif;
@@ -77,10 +80,18 @@ class apb_agent;
       end
       @(negedge vif.pclk);
     end
-    @(negedge vif.pclk);
-    idle();
+    if (!back_to_back || item.aborted) begin
+      @(negedge vif.pclk);
+      idle();
+    end
     completed++;
     in_use = 1'b0;
+  endtask
+
+  task end_burst();
+    back_to_back = 1'b0;
+    @(negedge vif.pclk);
+    idle();
   endtask
 
   task write(logic [11:0] address, logic [31:0] data, output bit error,

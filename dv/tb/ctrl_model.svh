@@ -4,6 +4,7 @@ class ctrl_model;
   virtual tb_dut_if vif;
   phy_model phy;
   dram_rank dram[MAX_RANKS];
+  eye_bank eyes;  // per-set-point eyes, loaded at each granted switch
 
   // KNOBS
   int grant_delay_min = 2;
@@ -34,6 +35,11 @@ class ctrl_model;
   int unsigned lp_periods;
   bit force_ctrlupd;  // test request for one offer
   int force_fsp;
+  bit force_lp;  // test request for one low-power period
+  int force_wakeup;
+  bit lp_hold_manual;  // the test drops i_lp_req itself
+  longint switch_grant_cycle;
+  bit switching;  // a granted switch whose acknowledge is still high
 
   function new(virtual tb_dut_if vif, build_t build, phy_model phy, dram_rank dram[MAX_RANKS]);
     this.vif   = vif;
@@ -59,8 +65,10 @@ class ctrl_model;
     lp_timer = next_interval(lp_interval);
     lp_hold = -1;
     lp_wait_ack = 0;
-    live_fsp = 0;
+    // The live FSP is always-on state, so a core reset keeps it
     force_ctrlupd = 1'b0;
+    force_lp = 1'b0;
+    switching = 1'b0;
   endfunction
 
   function int next_interval(int mean);
@@ -103,10 +111,16 @@ class ctrl_model;
     end
 
     // controller update and set-point switch
+    if (switching && !vif.ctrlupd_ack) switching = 1'b0;
     if (vif.ctrlupd_req) begin
       if (vif.ctrlupd_ack && !ctrlupd_acked) begin
         ctrlupd_acked = 1'b1;
-        if (ctrlupd_target != live_fsp) switches_granted++;
+        if (ctrlupd_target != live_fsp) begin
+          switches_granted++;
+          switch_grant_cycle = cycle;
+          switching = 1'b1;
+          if (eyes != null) eyes.load(ctrlupd_target, trained);
+        end
         live_fsp = ctrlupd_target;
       end else if (!vif.ctrlupd_ack && ctrlupd_acked) begin
         vif.ctrlupd_req = 1'b0;
@@ -127,7 +141,7 @@ class ctrl_model;
 
     // low power
     if (vif.lp_req) begin
-      if (vif.lp_ack) begin
+      if (vif.lp_ack && !lp_hold_manual) begin
         if (lp_hold < 0) lp_hold = rand_range(lp_hold_min, lp_hold_max);
         else if (lp_hold == 0) begin
           vif.lp_req = 1'b0;
@@ -135,6 +149,12 @@ class ctrl_model;
           lp_timer = next_interval(lp_interval);
         end else lp_hold--;
       end
+    end else if (force_lp && !vif.ctrlupd_req && !vif.phyupd_ack && phy.live_outstanding == 0
+                 && !vif.lp_ack) begin
+      vif.lp_req = 1'b1;
+      vif.lp_wakeup = 4'(force_wakeup);
+      force_lp = 1'b0;
+      lp_periods++;
     end else if (lp_timer > 0) begin
       lp_timer--;
     end else if (lp_timer == 0 && !vif.ctrlupd_req && !vif.phyupd_ack && phy.live_outstanding == 0

@@ -1,20 +1,35 @@
 // DRAM RANK MODEL
 typedef enum int {
   DRAM_NONE,
-  DRAM_READ,  // RD, data from the array
-  DRAM_RDC,   // read DQ calibration pattern
-  DRAM_MRR
+  DRAM_READ,   // RD, data from the array or from a write
+  DRAM_RDC,    // read DQ calibration pattern
+  DRAM_MRR,
+  DRAM_WRITE,  // WR, data follows on the write-data port
+  DRAM_ECHO,   // command-bus training, the frame comes back on DQ
+  DRAM_LEVEL,  // WCK leveling sample
+  DRAM_WFF     // write-training FIFO, data follows on the write-data port
 } dram_reply_e;
 
 typedef struct {
   dram_reply_e kind;
-  lane_data_t  data[2];  // even and odd lane of the channel
+  lane_data_t  data[2];      // even and odd lane of the channel
+  lane_data_t  intended[2];  // what the last writer sent, for live checks
+  int          bank;
+  int          column;
+  ca_frame_t   frame;
 } dram_reply_t;
+
+typedef class drift_model;
 
 class dram_rank;
   int rank;
+  drift_model oscillators;  // tracking tests: answers the oscillator start
   logic [7:0] mode_reg[NUM_CHANNELS][LP5X_NUM_MR];
-  lane_data_t written[string];  // later, for the write eye
+  lane_data_t stored[longint];  // as the DRAM sampled it
+  lane_data_t intended[longint];  // as the writer sent it
+  lane_data_t fifo[NUM_CHANNELS][2][$];  // write-training FIFO, as sampled
+  int unsigned fifo_underruns;
+  bit fifo_writing[NUM_CHANNELS];  // the last command of the channel was WFF
   int unsigned protocol_errors;
   int unsigned commands_seen;
 
@@ -30,11 +45,54 @@ class dram_rank;
       mode_reg[channel][LP5X_MR_WVREF_LO] = 8'h50;
       mode_reg[channel][LP5X_MR_WVREF_HI] = 8'h50;
     end
-    written.delete();
+    stored.delete();
+    intended.delete();
+    foreach (fifo[channel, side]) fifo[channel][side].delete();
+  endfunction
+
+  // The write-training FIFO keeps the last LP5X_FIFO_DEPTH bursts of a lane
+  function void fifo_push(int channel, int side, lane_data_t sampled);
+    fifo[channel][side].push_back(sampled);
+    if (fifo[channel][side].size() > LP5X_FIFO_DEPTH) void'(fifo[channel][side].pop_front());
   endfunction
 
   function bit in_training(int channel);
-    return mode_reg[channel][LP5X_MR_TRAINING][0];
+    return mode_reg[channel][LP5X_MR_TRAINING][0] || in_cbt(channel) || in_leveling(channel);
+  endfunction
+
+  function bit in_cbt(int channel);
+    return mode_reg[channel][LP5X_MR_CBT][0];
+  endfunction
+
+  function bit in_leveling(int channel);
+    return mode_reg[channel][LP5X_MR_WCK_LVL][0];
+  endfunction
+
+  // DRAM write Vref of the even (side 0) or odd lane of a channel
+  function int write_vref(int channel, int side);
+    return mode_reg[channel][side?LP5X_MR_WVREF_HI : LP5X_MR_WVREF_LO][VREF_W-1:0];
+  endfunction
+
+  static function longint address_key(int channel, int side, int bank, int column);
+    return ((longint'(channel) * 2 + side) * 8 + bank) * 65536 + column;
+  endfunction
+
+  function void store(int channel, int side, int bank, int column, lane_data_t sampled,
+                      lane_data_t sent);
+    longint key = address_key(channel, side, bank, column);
+    stored[key]   = sampled;
+    intended[key] = sent;
+  endfunction
+
+  function lane_data_t read_back(int channel, int side, int bank, int column,
+                                 output lane_data_t sent);
+    longint key = address_key(channel, side, bank, column);
+    if (stored.exists(key)) begin
+      sent = intended[key];
+      return stored[key];
+    end
+    sent = array_data(rank, channel, 2 * channel + side, bank, column);
+    return sent;
   endfunction
 
   // Array content, a fixed function of the address
@@ -73,7 +131,21 @@ class dram_rank;
     reply.kind = DRAM_NONE;
     reply.data[0] = '0;
     reply.data[1] = '0;
+    reply.frame = frame;
     commands_seen++;
+
+    // Command-bus training echoes every frame but the MRW that leaves it
+    if (in_cbt(
+            channel
+        ) && !(lp5x_command(
+            frame
+        ) == LP5X_MRW && lp5x_address(
+            frame
+        ) == LP5X_MR_CBT)) begin
+      reply.kind = DRAM_ECHO;
+      return reply;
+    end
+
     case (lp5x_command(
         frame
     ))
@@ -98,7 +170,7 @@ class dram_rank;
       end
       LP5X_RDC: begin
         reply.kind = DRAM_RDC;
-        if (!in_training(channel)) begin
+        if (!mode_reg[channel][LP5X_MR_TRAINING][0]) begin
           protocol_errors++;
           if (protocol_errors <= 4)
             tb_log::error($sformatf("DRAM rank %0d ch %0d: RDC outside read training", rank, channel
@@ -110,18 +182,49 @@ class dram_rank;
       end
       LP5X_RD: begin
         reply.kind = DRAM_READ;
-        for (int lane = 0; lane < 2; lane++) begin
-          reply.data[lane] =
-              array_data(rank, channel, 2 * channel + lane, lp5x_bank(frame), lp5x_column(frame));
+        for (int side = 0; side < 2; side++) begin
+          reply.data[side] =
+              read_back(channel, side, lp5x_bank(frame), lp5x_column(frame), reply.intended[side]);
         end
       end
-      LP5X_DES, LP5X_WR: ;
+      LP5X_WR: begin
+        reply.kind   = DRAM_WRITE;
+        reply.bank   = lp5x_bank(frame);
+        reply.column = lp5x_column(frame);
+      end
+      LP5X_WFF: begin
+        // a new run of WFF starts the FIFO over
+        if (!fifo_writing[channel]) foreach (fifo[channel][side]) fifo[channel][side].delete();
+        reply.kind = DRAM_WFF;
+      end
+      LP5X_RFF: begin
+        reply.kind = DRAM_RDC;
+        for (int side = 0; side < 2; side++) begin
+          if (fifo[channel][side].size() == 0) begin
+            fifo_underruns++;
+            reply.data[side] = '0;
+          end else reply.data[side] = fifo[channel][side].pop_front();
+        end
+      end
+      LP5X_WCK_SYNC: begin
+        if (!in_leveling(channel)) begin
+          protocol_errors++;
+          tb_log::error($sformatf("DRAM rank %0d ch %0d: WCK sync outside leveling", rank, channel
+                        ));
+        end
+        reply.kind = DRAM_LEVEL;
+      end
+      LP5X_MPC_OSC: begin
+        if (oscillators != null) oscillators.start_osc(rank, channel);
+      end
+      LP5X_DES: ;
       default: begin
         protocol_errors++;
         tb_log::error($sformatf("DRAM rank %0d ch %0d: unknown command 0x%07h", rank, channel, frame
                       ));
       end
     endcase
+    fifo_writing[channel] = (lp5x_command(frame) == LP5X_WFF);
     return reply;
   endfunction
 endclass

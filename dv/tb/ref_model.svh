@@ -11,6 +11,7 @@ typedef struct {
   int min_margin;
   int settle;
   int vref_set_entry;
+  int gate_offset;
 } profile_cfg_t;
 
 function automatic profile_cfg_t default_profile();
@@ -24,6 +25,7 @@ function automatic profile_cfg_t default_profile();
   profile.min_margin = 8;
   profile.settle = 8;
   profile.vref_set_entry = 0;
+  profile.gate_offset = 0;
   return profile;
 endfunction
 
@@ -45,6 +47,7 @@ function automatic logic [31:0] profile_word(profile_cfg_t profile, int word);
       value[15:8]  = 8'(profile.settle);
       value[22:16] = 7'(profile.vref_set_entry);
     end
+    3: value[9:0] = 10'(profile.gate_offset);
     default: value = '0;
   endcase
   return value;
@@ -70,6 +73,29 @@ typedef struct {
   int points;
 } eye_result_t;
 
+// RESULT OF ONE CA, WCK, GATE OR READ-LATENCY ENTRY
+// Codes are per lane, or per channel for CA training.
+typedef struct {
+  int kind;
+  bit passed;
+  int cause;
+  int error_pin;
+  int failed_rank;
+  bit ran_rank[MAX_RANKS];
+  bit committed[MAX_RANKS];
+  int points[MAX_RANKS];  // measurement points of each rank
+  int code[MAX_RANKS][NUM_LANES];
+  int true_code[MAX_RANKS][NUM_LANES];  // from the hidden timing
+  int left_margin[MAX_RANKS][NUM_CHANNELS];
+  int right_margin[MAX_RANKS][NUM_CHANNELS];
+} level_result_t;
+
+// One row as the block measures it, for the frame plan of a write eye
+typedef struct {
+  int vref[NUM_LANES];
+  int points;
+} row_log_t;
+
 // One measured row
 typedef struct {
   bit pass[NUM_PINS][MAX_COARSE_POINTS];
@@ -86,7 +112,19 @@ class ref_model;
   // committed state that the reference keeps in step with the block
   int live_code[MAX_RANKS][NUM_PINS];
   int live_vref[MAX_RANKS][NUM_LANES];
+  int live_ca[MAX_RANKS][NUM_CHANNELS];
+  int live_wck[MAX_RANKS][NUM_LANES];
+  int live_gate[MAX_RANKS][NUM_LANES];
+  int live_lat[MAX_RANKS][NUM_LANES];
   bit visited[MAX_RANKS][NUM_PINS][int];  // intermittent hole, Vref already seen
+  int live_wr_code[MAX_RANKS][NUM_PINS];
+  int live_wvref[MAX_RANKS][NUM_LANES];
+  bit wr_visited[MAX_RANKS][NUM_PINS][int];
+
+  // the search runs on the write eye instead of the read eye
+  bit write_mode;
+  row_log_t rows[MAX_RANKS][$];
+  int off_vref;  // trial Vref of a lane outside the mask in the current row
 
   // current search
   int rank;
@@ -104,10 +142,19 @@ class ref_model;
   function void core_reset();
     foreach (live_code[r, p]) live_code[r][p] = 0;
     foreach (live_vref[r, l]) live_vref[r][l] = 64;
+    foreach (live_wr_code[r, p]) live_wr_code[r][p] = 0;
+    foreach (live_wvref[r, l]) live_wvref[r][l] = 64;
+    foreach (live_ca[r, c]) live_ca[r][c] = 0;
+    foreach (live_wck[r, l]) begin
+      live_wck[r][l]  = 0;
+      live_gate[r][l] = 0;
+      live_lat[r][l]  = 0;
+    end
   endfunction
 
   function void clear_visits();
     foreach (visited[r, p]) visited[r][p].delete();
+    foreach (wr_visited[r, p]) wr_visited[r][p].delete();
   endfunction
 
   // PROFILE CHECK
@@ -127,24 +174,37 @@ class ref_model;
   // codes and count errors too.
   function void point(int code[NUM_PINS], int vref[NUM_LANES], output bit pass[NUM_PINS]);
     result.points++;
+    if (rows[rank].size() != 0) rows[rank][$].points++;
     for (int pin = 0; pin < NUM_PINS; pin++) begin
       int lane = pin / PINS_PER_LANE;
       pass[pin] = 1'b0;
       if (!lane_on[lane]) begin
-        if (lane_on[lane^1] && !phy.nominal_pass(
+        if (lane_on[lane^1] && !write_mode && !phy.nominal_pass(
                 rank, pin, live_code[rank][pin], live_vref[rank][lane]
             ))
           result.error_count[pin] += bursts;
         continue;
       end
-      pass[pin] = phy.nominal_pass(rank, pin, code[pin], vref[lane]);
-      if (pass[pin] && phy.hole_mode[rank][pin] == HOLE_INTERMITTENT
-          && code[pin] >= phy.hole_low[rank][pin] && code[pin] <= phy.hole_high[rank][pin]
-          && !visited[rank][pin].exists(
-              vref[lane]
-          )) begin
-        visited[rank][pin][vref[lane]] = 1'b1;
-        pass[pin] = 1'b0;
+      if (write_mode) begin
+        pass[pin] = phy.write_nominal_pass(rank, pin, code[pin], vref[lane]);
+        if (pass[pin] && phy.wr_hole_mode[rank][pin] == HOLE_INTERMITTENT
+            && code[pin] >= phy.wr_hole_low[rank][pin] && code[pin] <= phy.wr_hole_high[rank][pin]
+            && !wr_visited[rank][pin].exists(
+                vref[lane]
+            )) begin
+          wr_visited[rank][pin][vref[lane]] = 1'b1;
+          pass[pin] = 1'b0;
+        end
+      end else begin
+        pass[pin] = phy.nominal_pass(rank, pin, code[pin], vref[lane]);
+        if (pass[pin] && phy.hole_mode[rank][pin] == HOLE_INTERMITTENT
+            && code[pin] >= phy.hole_low[rank][pin] && code[pin] <= phy.hole_high[rank][pin]
+            && !visited[rank][pin].exists(
+                vref[lane]
+            )) begin
+          visited[rank][pin][vref[lane]] = 1'b1;
+          pass[pin] = 1'b0;
+        end
       end
       if (!pass[pin]) result.error_count[pin] += bursts;
     end
@@ -160,7 +220,11 @@ class ref_model;
     bit lone[NUM_PINS][MAX_COARSE_POINTS];
     bit any_lone[MAX_COARSE_POINTS];
     int last = profile.delay_count - 1;
+    row_log_t entry;
 
+    foreach (entry.vref[lane]) entry.vref[lane] = lane_on[lane] ? vref[lane] : off_vref;
+    entry.points = 0;
+    rows[rank].push_back(entry);
     for (int position = 0; position <= last; position++) begin
       foreach (code[pin]) code[pin] = delay_at(position);
       point(code, vref, pass);
@@ -227,8 +291,9 @@ class ref_model;
     result.failed_rank = -1;
     result.points = 0;
     foreach (result.error_count[pin]) result.error_count[pin] = 0;
+    foreach (rows[r]) rows[r].delete();
     foreach (result.code[r, p]) begin
-      result.code[r][p] = live_code[r][p];
+      result.code[r][p] = write_mode ? live_wr_code[r][p] : live_code[r][p];
       result.left[r][p] = 0;
       result.right[r][p] = 0;
       result.left_margin[r][p] = 0;
@@ -236,7 +301,7 @@ class ref_model;
       result.two_region[r][p] = 1'b0;
     end
     foreach (result.vref[r, l]) begin
-      result.vref[r][l]  = live_vref[r][l];
+      result.vref[r][l]  = write_mode ? live_wvref[r][l] : live_vref[r][l];
       result.score[r][l] = 0;
     end
     foreach (result.ran_rank[r]) begin
@@ -258,10 +323,14 @@ class ref_model;
       end
       result.committed[r] = 1'b1;
       for (int pin = 0; pin < NUM_PINS; pin++) begin
-        if (lane_on[pin/PINS_PER_LANE]) live_code[r][pin] = result.code[r][pin];
+        if (!lane_on[pin/PINS_PER_LANE]) continue;
+        if (write_mode) live_wr_code[r][pin] = result.code[r][pin];
+        else live_code[r][pin] = result.code[r][pin];
       end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (lane_on[lane]) live_vref[r][lane] = result.vref[r][lane];
+        if (!lane_on[lane]) continue;
+        if (write_mode) live_wvref[r][lane] = result.vref[r][lane];
+        else live_vref[r][lane] = result.vref[r][lane];
       end
     end
     result.passed = 1'b1;
@@ -292,6 +361,7 @@ class ref_model;
     // coarse pass
     for (int row_index = 0; row_index < profile.vref_count; row_index++) begin
       foreach (vref[lane]) vref[lane] = profile.vref_start + row_index * profile.vref_step;
+      off_vref = vref[0];
       measure_row(vref, row);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (lane_on[lane] && row.score[lane] > best_score[lane]) begin
@@ -303,7 +373,8 @@ class ref_model;
     end
 
     // fine Vref pass, around the coarse choice even after a fine row won
-    foreach (coarse_vref[lane]) coarse_vref[lane] = best_vref[lane];
+    off_vref = profile.vref_start + (profile.vref_count - 1) * profile.vref_step;
+    foreach (coarse_vref[lane]) coarse_vref[lane] = lane_on[lane] ? best_vref[lane] : off_vref;
     if (profile.vref_step > 1) begin
       for (int k = -(profile.vref_step - 1); k < profile.vref_step; k++) begin
         if (k == 0) continue;
@@ -337,7 +408,13 @@ class ref_model;
       end
     end
 
-    // fine delay pass
+    // fine delay pass, logged as a row of its own without a Vref change
+    begin
+      row_log_t entry;
+      foreach (entry.vref[lane]) entry.vref[lane] = lane_on[lane] ? best_vref[lane] : off_vref;
+      entry.points = 0;
+      rows[rank].push_back(entry);
+    end
     // With per-lane deskew the lane scans as one, below the largest d_L and
     // above the smallest d_R of its pins.
     foreach (vref[lane]) vref[lane] = lane_on[lane] ? best_vref[lane] : 0;
@@ -446,28 +523,350 @@ class ref_model;
     return 1'b1;
   endfunction
 
+  // WRITE-EYE STEP
+  // The read-eye search run on the write codes and DRAM write Vref rows
+  function eye_result_t write_eye(int rank_mask, int lane_mask, profile_cfg_t profile, int bursts);
+    eye_result_t outcome;
+    write_mode = 1'b1;
+    outcome = read_eye(rank_mask, lane_mask, profile, bursts);
+    write_mode = 1'b0;
+    return outcome;
+  endfunction
+
   // Jitter-free score of a lane at one Vref, for judging the block's choice
-  function int score_at(int r, int lane, int vref_value);
+  function int score_at(int r, int lane, int vref_value, bit write = 1'b0);
     eye_row_t row;
     int vref[NUM_LANES];
     eye_result_t saved = result;
     bit saved_on[NUM_LANES] = lane_on;
     int saved_rank = rank;
+    row_log_t saved_rows[$] = rows[r];
     foreach (lane_on[l]) lane_on[l] = (l == lane);
     foreach (vref[l]) vref[l] = vref_value;
     rank = r;
+    write_mode = write;
     measure_row(vref, row);
+    write_mode = 1'b0;
+    rows[r] = saved_rows;
     result = saved;
     lane_on = saved_on;
     rank = saved_rank;
     return row.score[lane];
   endfunction
 
+  // A prediction of a step that is aborted must not move the live set
+  int saved_code[MAX_RANKS][NUM_PINS];
+  int saved_vref[MAX_RANKS][NUM_LANES];
+  int saved_ca[MAX_RANKS][NUM_CHANNELS];
+  int saved_wck[MAX_RANKS][NUM_LANES];
+  int saved_gate[MAX_RANKS][NUM_LANES];
+  int saved_lat[MAX_RANKS][NUM_LANES];
+  int saved_wr_code[MAX_RANKS][NUM_PINS];
+  int saved_wvref[MAX_RANKS][NUM_LANES];
+
+  function void save_live();
+    saved_code = live_code;
+    saved_vref = live_vref;
+    saved_ca = live_ca;
+    saved_wck = live_wck;
+    saved_gate = live_gate;
+    saved_lat = live_lat;
+    saved_wr_code = live_wr_code;
+    saved_wvref = live_wvref;
+  endfunction
+
+  function void restore_live();
+    live_code = saved_code;
+    live_vref = saved_vref;
+    live_ca = saved_ca;
+    live_wck = saved_wck;
+    live_gate = saved_gate;
+    live_lat = saved_lat;
+    live_wr_code = saved_wr_code;
+    live_wvref = saved_wvref;
+  endfunction
+
+  // CA, WCK, GATE AND READ-LATENCY STEPS
+  static function bit level_profile_legal(int kind, profile_cfg_t profile);
+    int last_code = profile.delay_start + (profile.delay_count - 1) * profile.delay_step;
+    if (profile.delay_step < 1 || profile.delay_step > 63) return 1'b0;
+    if (profile.delay_count < 1 || profile.delay_count > 32) return 1'b0;
+    if (last_code > 1023) return 1'b0;
+    if (kind == STEP_RD_LAT && last_code > 63) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Jitter-free level of a lane at a trial code
+  function bit lane_level(int kind, int r, int lane, int code);
+    case (kind)
+      STEP_WCK_LVL: return phy.wck_nominal_level(r, lane, code);
+      STEP_GATE: return phy.preamble_nominal(r, lane, code);
+      default: begin
+        if (!phy.latency_aligned(r, lane, code)) return 1'b0;
+        // latency points read a static pattern, which the read codes cannot spoil
+        if (phy.gate_check && !phy.preamble_nominal(r, lane, live_gate[r][lane])) return 1'b0;
+        return 1'b1;
+      end
+    endcase
+  endfunction
+
+  // Hidden edge that a step should find, for the report
+  function int true_edge(int kind, int r, int lane, profile_cfg_t profile);
+    case (kind)
+      STEP_WCK_LVL: begin
+        for (int code = profile.delay_start + 1; code < 1024; code++)
+        if (!phy.wck_nominal_level(r, lane, code - 1) && phy.wck_nominal_level(r, lane, code))
+          return code;
+        return -1;
+      end
+      STEP_GATE: return phy.preamble_edge[r][lane] + profile.gate_offset;
+      default:   return phy.read_latency[r][lane];
+    endcase
+  endfunction
+
+  // WCK leveling, gate training and read-latency calibration
+  function level_result_t level_step(int kind, int rank_mask, int lane_mask, profile_cfg_t profile);
+    level_result_t result;
+    int step = profile.delay_step;
+    int last = profile.delay_count - 1;
+    bit level[NUM_LANES][MAX_COARSE_POINTS];
+    int edge_index[NUM_LANES];
+    int lane_edge[NUM_LANES];
+    bit found_fine[NUM_LANES];
+
+    result = new_level_result(kind);
+    for (int r = 0; r < build.num_ranks; r++) begin
+      if (!rank_mask[r]) continue;
+      result.ran_rank[r] = 1'b1;
+      if (!level_profile_legal(kind, profile)) begin
+        result.cause = CAUSE_PROFILE;
+        result.failed_rank = r;
+        return result;
+      end
+
+      // coarse pass
+      for (int j = 0; j <= last; j++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++)
+        level[lane][j] = lane_mask[lane] &&
+            lane_level(kind, r, lane, profile.delay_start + j * step);
+      end
+      result.points[r] = last + 1;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        edge_index[lane] = -1;
+        if (!lane_mask[lane]) continue;
+        for (int j = (kind == STEP_WCK_LVL) ? 1 : 0; j <= last; j++) begin
+          if (level[lane][j] && (kind != STEP_WCK_LVL || !level[lane][j-1])) begin
+            edge_index[lane] = j;
+            break;
+          end
+        end
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_mask[lane] && edge_index[lane] < 0) begin
+          result.cause = CAUSE_NO_WINDOW;
+          result.error_pin = lane * PINS_PER_LANE;
+          result.failed_rank = r;
+          return result;
+        end
+      end
+
+      // fine pass below each lane's coarse edge
+      foreach (lane_edge[lane]) begin
+        lane_edge[lane] = (edge_index[lane] < 0) ? 0 : profile.delay_start + edge_index[lane] * step;
+        found_fine[lane] = 1'b0;
+      end
+      if (step > 1) begin
+        result.points[r] += step - 1;
+        for (int k = 1; k < step; k++) begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            int coarse = profile.delay_start + edge_index[lane] * step;
+            if (!lane_mask[lane] || edge_index[lane] == 0 || found_fine[lane]) continue;
+            if (lane_level(kind, r, lane, coarse - step + k)) begin
+              lane_edge[lane]  = coarse - step + k;
+              found_fine[lane] = 1'b1;
+            end
+          end
+        end
+      end
+
+      // commit
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!lane_mask[lane]) continue;
+        result.code[r][lane] = lane_edge[lane] + ((kind == STEP_GATE) ? profile.gate_offset : 0);
+        result.true_code[r][lane] = true_edge(kind, r, lane, profile);
+        if (result.code[r][lane] > 1023) begin
+          result.cause = CAUSE_NO_WINDOW;
+          result.error_pin = lane * PINS_PER_LANE;
+          result.failed_rank = r;
+          return result;
+        end
+      end
+      result.committed[r] = 1'b1;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!lane_mask[lane]) continue;
+        case (kind)
+          STEP_WCK_LVL: live_wck[r][lane] = result.code[r][lane];
+          STEP_GATE: live_gate[r][lane] = result.code[r][lane];
+          default: live_lat[r][lane] = result.code[r][lane];
+        endcase
+      end
+    end
+    result.passed = 1'b1;
+    return result;
+  endfunction
+
+  function level_result_t new_level_result(int kind);
+    level_result_t result;
+    result.kind = kind;
+    result.passed = 1'b0;
+    result.cause = CAUSE_NONE;
+    result.error_pin = 0;
+    result.failed_rank = -1;
+    foreach (result.ran_rank[r]) begin
+      result.ran_rank[r] = 1'b0;
+      result.committed[r] = 1'b0;
+      result.points[r] = 0;
+    end
+    foreach (result.code[r, l]) begin
+      result.code[r][l] = 0;
+      result.true_code[r][l] = 0;
+    end
+    foreach (result.left_margin[r, c]) begin
+      result.left_margin[r][c]  = 0;
+      result.right_margin[r][c] = 0;
+    end
+    return result;
+  endfunction
+
+  // CA training. Codes, margins and hidden centers are per channel.
+  function level_result_t ca_train(int rank_mask, int lane_mask, profile_cfg_t profile);
+    level_result_t result;
+    int step = profile.delay_step;
+    int last = profile.delay_count - 1;
+    bit addressed[NUM_CHANNELS];
+    bit pass[NUM_CHANNELS][MAX_COARSE_POINTS];
+    int run_left[NUM_CHANNELS];
+    int run_right[NUM_CHANNELS];
+    int left_fail[NUM_CHANNELS];
+    int right_fail[NUM_CHANNELS];
+    int left[NUM_CHANNELS];
+    int right[NUM_CHANNELS];
+
+    result = new_level_result(STEP_CA_TRAIN);
+    foreach (addressed[c]) addressed[c] = lane_mask[2*c] || lane_mask[2*c+1];
+    for (int r = 0; r < build.num_ranks; r++) begin
+      if (!rank_mask[r]) continue;
+      result.ran_rank[r] = 1'b1;
+      if (!level_profile_legal(STEP_CA_TRAIN, profile)) begin
+        result.cause = CAUSE_PROFILE;
+        result.failed_rank = r;
+        return result;
+      end
+
+      // coarse pass and each channel's longest run
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        int start = -1;
+        run_left[c]  = -1;
+        run_right[c] = -2;
+        for (int j = 0; j <= last; j++)
+        pass[c][j] = addressed[c] && phy.ca_nominal_pass(r, c, profile.delay_start + j * step);
+        for (int j = 0; j <= last + 1; j++) begin
+          bit here = (j <= last) && pass[c][j];
+          if (here && start < 0) start = j;
+          if (!here && start >= 0) begin
+            if (j - start > run_right[c] - run_left[c] + 1) begin
+              run_left[c]  = start;
+              run_right[c] = j - 1;
+            end
+            start = -1;
+          end
+        end
+      end
+      result.points[r] = last + 1;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (addressed[c] && run_left[c] < 0) begin
+          result.cause = CAUSE_NO_WINDOW;
+          result.error_pin = 18 * c;
+          result.failed_rank = r;
+          return result;
+        end
+      end
+
+      // fine scans
+      foreach (left_fail[c]) begin
+        left_fail[c]  = 0;
+        right_fail[c] = step;
+      end
+      if (step > 1) begin
+        result.points[r] += 2 * (step - 1);
+        for (int k = 1; k < step; k++) begin
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            int code = profile.delay_start + run_left[c] * step - step + k;
+            if (!addressed[c] || run_left[c] == 0) continue;
+            if (!phy.ca_nominal_pass(r, c, code)) left_fail[c] = k;
+          end
+        end
+        for (int k = 1; k < step; k++) begin
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            int code = profile.delay_start + run_right[c] * step + k;
+            if (!addressed[c] || run_right[c] == last) continue;
+            if (!phy.ca_nominal_pass(r, c, code) && right_fail[c] == step) right_fail[c] = k;
+          end
+        end
+      end
+
+      // edges, codes and the margin check
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!addressed[c]) continue;
+        left[c] = (run_left[c] == 0) ? profile.delay_start :
+            profile.delay_start + run_left[c] * step - step + 1 + left_fail[c];
+        right[c] = (run_right[c] == last) ? profile.delay_start + last * step :
+            profile.delay_start + run_right[c] * step + right_fail[c] - 1;
+        result.code[r][c] = floor_half(left[c] + right[c]);
+        result.true_code[r][c] = phy.ca_center[r][c];
+        result.left_margin[r][c] = result.code[r][c] - left[c];
+        result.right_margin[r][c] = right[c] - result.code[r][c];
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!addressed[c]) continue;
+        if (result.left_margin[r][c] < profile.min_margin
+            || result.right_margin[r][c] < profile.min_margin) begin
+          result.cause = CAUSE_NO_WINDOW;
+          result.error_pin = 18 * c;
+          result.failed_rank = r;
+          return result;
+        end
+      end
+      result.committed[r] = 1'b1;
+      for (int c = 0; c < NUM_CHANNELS; c++) if (addressed[c]) live_ca[r][c] = result.code[r][c];
+    end
+    result.passed = 1'b1;
+    return result;
+  endfunction
+
+  // Frame of burst k of a CA-training point
+  static function ca_frame_t address_frame(int burst);
+    ca_frame_t frame = '0;
+    for (int group = 0; group < 4; group++) begin
+      for (int n = 0; n < 7; n++) begin
+        bit value = (n == (burst + group) % 7);
+        frame[7*group+n] = (group % 2 == 1) ? !value : value;
+      end
+    end
+    return frame;
+  endfunction
+
   // FRAMES
   // Operand of a channel and rank for a deposit
+  // A plan made after several predictions gives the exits before a write eye
+  // the DRAM write Vref committed before it
+  int op_wvref[MAX_RANKS][NUM_LANES];
+  bit op_override;
+
   function int operand(int source, int channel, int r);
     case (source)
-      OP_WVREF_LO, OP_WVREF_HI: return 64;  // committed DRAM write Vref, reset value
+      OP_WVREF_LO: return op_override ? op_wvref[r][2*channel] : live_wvref[r][2*channel];
+      OP_WVREF_HI: return op_override ? op_wvref[r][2*channel+1] : live_wvref[r][2*channel+1];
       default: return 0;
     endcase
   endfunction

@@ -10,7 +10,15 @@ typedef struct {
   int max_count;  // -1 for any number
   int wait_after;  // minimum frame spacing after it, -1 when not checked
   int entry;
+  int strobe;  // STROBE_RAW or STROBE_WRITE follows each frame
+  int data_lat;
+  bit step_frame;  // a frame of a search step's point
+  bit [CA_FRAME_W-1:0] ignore;  // frame bits not checked, an operand the plan cannot know
 } frame_item_t;
+
+localparam int STROBE_NONE = 0;
+localparam int STROBE_RAW = 1;
+localparam int STROBE_WRITE = 2;
 
 class scoreboard;
   build_t build;
@@ -24,6 +32,7 @@ class scoreboard;
   int cycles_since_held;
   int cycles_since_reset;
   longint window_open_cycle;  // grant of the last update window
+  bit codes_free;  // set by the tracking monitor during a switch or a restore
   bit window_changed;
 
   // handshakes
@@ -40,6 +49,8 @@ class scoreboard;
   bit ctrlupd_seen_ack;  // acknowledge given to the current request
   int lp_low_cycles;
   int ctrlupd_ack_cycles;
+  bit ctrlupd_switch;  // the acknowledged request names another FSP
+  int live_fsp;  // the controller's live FSP, copied in by the environment each cycle
   int unsigned ctrlupd_acks;
   int unsigned phyupd_requests;
   longint trn_req_fall_cycle;
@@ -60,6 +71,12 @@ class scoreboard;
   int read_frames_in_step;
   int last_entry;  // entry of the last matched frame
   int reads_in_entry;  // read frames of that entry
+
+  // write data and raw capture strobes, expected per cycle
+  lane_mask_t expected_raw[longint];
+  lane_mask_t expected_wr[longint];
+  int unsigned raw_strobes_seen;
+  int unsigned wr_strobes_seen;
 
   // live reads
   int unsigned live_beats_checked;
@@ -88,9 +105,13 @@ class scoreboard;
     phyupd_grant_age = -1;
     ctrlupd_seen_ack = 1'b0;
     ctrlupd_ack_cycles = 0;
+    ctrlupd_switch = 1'b0;
+    live_fsp = 0;
     plan_active = 1'b0;
     last_entry = -1;
     reads_in_entry = 0;
+    expected_raw.delete();
+    expected_wr.delete();
   endfunction
 
   function logic [MAX_RANKS*NUM_LANES*(2*CODE_W+RDLAT_W)+MAX_RANKS*NUM_CHANNELS*CODE_W-1:0] other_codes();
@@ -138,7 +159,8 @@ class scoreboard;
     if (valid != item.channels) return 1'b0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       if (!item.channels[channel]) continue;
-      if (vif.trn_ca[channel] !== item.frame[channel]) return 1'b0;
+      if ((vif.trn_ca[channel] & ~item.ignore) !== (item.frame[channel] & ~item.ignore))
+        return 1'b0;
       for (int r = 0; r < MAX_RANKS; r++) begin
         if (vif.trn_cs[channel][r] !== ((r == item.rank) ? item.cs : 2'b00)) return 1'b0;
       end
@@ -181,9 +203,10 @@ class scoreboard;
         end
         plan_count++;
         frames_matched++;
+        expect_strobes(cycle, plan[plan_index]);
         if (plan[plan_index].entry != last_entry) reads_in_entry = 0;
         last_entry = plan[plan_index].entry;
-        if (plan[plan_index].max_count < 0) begin
+        if (plan[plan_index].max_count < 0 || plan[plan_index].step_frame) begin
           read_frames_in_step++;
           reads_in_entry++;
         end
@@ -219,6 +242,42 @@ class scoreboard;
     end
   endfunction
 
+  // STROBES
+  function void expect_strobes(longint cycle, frame_item_t item);
+    lane_mask_t lanes = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (item.channels[channel]) lanes[2*channel+:2] = 2'b11;
+    end
+    if (item.strobe == STROBE_RAW) begin
+      if (!expected_raw.exists(cycle + item.data_lat)) expected_raw[cycle+item.data_lat] = '0;
+      expected_raw[cycle+item.data_lat] |= lanes;
+    end else if (item.strobe == STROBE_WRITE) begin
+      if (!expected_wr.exists(cycle + item.data_lat + 1)) expected_wr[cycle+item.data_lat+1] = '0;
+      expected_wr[cycle+item.data_lat+1] |= lanes;
+    end
+  endfunction
+
+  // o_raw_req and o_wr_en are high exactly in the cycles that frames asked for
+  function void check_strobes(longint cycle);
+    lane_mask_t want_raw = expected_raw.exists(cycle) ? expected_raw[cycle] : '0;
+    lane_mask_t want_wr = expected_wr.exists(cycle) ? expected_wr[cycle] : '0;
+    if (!vif.rst_n) begin
+      expected_raw.delete();
+      expected_wr.delete();
+      return;
+    end
+    if (cycles_since_reset > 4) begin
+      tb_log::check(vif.raw_req === want_raw, $sformatf(
+                    "o_raw_req %b, expected %b from the frames", vif.raw_req, want_raw));
+      tb_log::check(vif.wr_en === want_wr, $sformatf(
+                    "o_wr_en %b, expected %b from the frames", vif.wr_en, want_wr));
+    end
+    if (vif.raw_req != '0) raw_strobes_seen++;
+    if (vif.wr_en != '0) wr_strobes_seen++;
+    expected_raw.delete(cycle);
+    expected_wr.delete(cycle);
+  endfunction
+
   static function int first_channel(bit [NUM_CHANNELS-1:0] channels);
     for (int channel = 0; channel < NUM_CHANNELS; channel++) if (channels[channel]) return channel;
     return 0;
@@ -241,6 +300,8 @@ class scoreboard;
     if ((rd_changed || wr_changed || other_changed) && cycles_since_reset > 4) begin
       if (cycles_since_held <= 3) begin
         // trial codes and commits while the bus is held
+      end else if (codes_free) begin
+        // a set-point switch or a restore, checked by the tests that make them
       end else if (cycle - window_open_cycle <= 5 && cycle > window_open_cycle) begin
         tb_log::check(!window_changed, "codes changed in two cycles of one update window");
         window_changed = 1'b1;
@@ -385,12 +446,19 @@ class scoreboard;
       tb_log::check(!vif.phyupd_ack, "o_ctrlupd_ack raised inside a PHY-update window");
       tb_log::check(!vif.lp_ack, "o_ctrlupd_ack raised while low power is acknowledged");
       ctrlupd_seen_ack = 1'b1;
+      ctrlupd_switch = int'(vif.ctrlupd_fsp) != live_fsp;
     end
     if (vif.ctrlupd_ack) begin
       ctrlupd_ack_cycles++;
-      if (ctrlupd_ack_cycles == 3) tb_log::error("o_ctrlupd_ack held more than two cycles");
+      // a switch holds it until the set-point store has finished
+      if (ctrlupd_switch) begin
+        if (ctrlupd_ack_cycles == 201)
+          tb_log::error("o_ctrlupd_ack of a set-point switch held more than 200 cycles");
+      end else if (ctrlupd_ack_cycles == 3 && !codes_free) begin
+        tb_log::error("o_ctrlupd_ack held more than two cycles");
+      end
     end else begin
-      if (ctrlupd_ack_cycles > 0)
+      if (ctrlupd_ack_cycles > 0 && !codes_free && !ctrlupd_switch)
         tb_log::check(ctrlupd_ack_cycles == 2, $sformatf(
                       "o_ctrlupd_ack held %0d cycles (request %s when it dropped)",
                       ctrlupd_ack_cycles,
@@ -420,9 +488,6 @@ class scoreboard;
     end
     if (prev_trn_gnt && !vif.trn_gnt) trn_gnt_fall_cycle = cycle;
     if (!prev_trn_gnt && vif.trn_gnt) trn_gnt_rise_cycle = cycle;
-
-    // ports that stay quiet in this release
-    tb_log::check(vif.wr_en == '0 && vif.raw_req == '0, "o_wr_en or o_raw_req active");
 
     prev_phyupd_req = vif.phyupd_req;
     prev_phyupd_ack = vif.phyupd_ack;

@@ -86,6 +86,163 @@ class table_builder;
     return add(entry);
   endfunction
 
+  // A search entry of any kind with its frame, pattern and data latency
+  function int search(int kind, int rank_mask, int lane_mask, int profile, int bursts,
+                      ca_frame_t frame, int pattern, int data_latency, int dependency = 0);
+    tbl_entry_t entry = base(kind, rank_mask, lane_mask);
+    entry.frame = frame;
+    entry.profile = 2'(profile);
+    entry.bursts = 4'(bursts);
+    entry.pattern = 4'(pattern);
+    entry.dep_mask = DEP_W'(dependency);
+    entry.data_lat = 6'(data_latency);
+    entry.wait_cyc = 16'd4;
+    return add(entry);
+  endfunction
+
+  // Mode entry, a short wait, the step, END, then its exit sub-sequence.
+  // Returns the start entry and the step's entry.
+  function int step_flow(int kind, int rank_mask, int lane_mask, int profile, int bursts,
+                         int data_latency, logic [15:0] rdc_pattern, logic [8:0] rdc_invert,
+                         output int step_index, input int dependency = 0);
+    int start = next_index;
+    void'(prepare(kind, rank_mask, lane_mask, rdc_pattern, rdc_invert));
+    step_index = add_step(kind, rank_mask, lane_mask, profile, bursts, data_latency, dependency);
+    void'(end_entry());
+    link_exit(step_index, exit_flow(rank_mask, lane_mask, 4, mode_register(kind)));
+    return start;
+  endfunction
+
+  // Training-mode entry of a step kind
+  function int prepare(int kind, int rank_mask, int lane_mask, logic [15:0] rdc_pattern,
+                       logic [8:0] rdc_invert, int mrw_wait = 4);
+    int first = next_index;
+    if (mode_register(kind) == LP5X_MR_TRAINING) begin
+      void'(command(
+          rank_mask, lane_mask, lp5x_mrw(LP5X_MR_RDC_PAT_LO, rdc_pattern[7:0]), mrw_wait
+      ));
+      void'(command(
+          rank_mask, lane_mask, lp5x_mrw(LP5X_MR_RDC_PAT_HI, rdc_pattern[15:8]), mrw_wait
+      ));
+      void'(command(rank_mask, lane_mask, lp5x_mrw(LP5X_MR_RDC_INV_LO, rdc_invert[7:0]), mrw_wait));
+      void'(command(rank_mask, lane_mask, lp5x_mrw(LP5X_MR_RDC_INV_HI, rdc_invert[8]), mrw_wait));
+    end
+    void'(command(rank_mask, lane_mask, lp5x_mrw(mode_register(kind), 1), mrw_wait));
+    void'(wait_entry(16));
+    return first;
+  endfunction
+
+  function int add_step(int kind, int rank_mask, int lane_mask, int profile, int bursts,
+                        int data_latency, int dependency = 0);
+    case (kind)
+      STEP_CA_TRAIN:
+      return search(
+          kind, rank_mask, lane_mask, profile, bursts, '0, PAT_ADDRESS, data_latency, dependency
+      );
+      STEP_WCK_LVL:
+      return search(
+          kind,
+          rank_mask,
+          lane_mask,
+          profile,
+          bursts,
+          lp5x_wck_sync(),
+          PAT_FIXED,
+          data_latency,
+          dependency
+      );
+      STEP_RD_EYE: return read_eye(rank_mask, lane_mask, profile, bursts, 0, dependency);
+      STEP_WR_EYE: begin
+        int index = search(
+            kind,
+            rank_mask,
+            lane_mask,
+            profile,
+            bursts,
+            lp5x_rff(),
+            PAT_PRBS15,
+            data_latency,
+            dependency
+        );
+        entries[index].aux = lp5x_wff();
+        return index;
+      end
+      STEP_RD_LAT:
+      return search(
+          kind,
+          rank_mask,
+          lane_mask,
+          profile,
+          bursts,
+          lp5x_rdc(),
+          PAT_FIXED,
+          data_latency,
+          dependency
+      );
+      default:
+      return search(
+          kind, rank_mask, lane_mask, profile, bursts, lp5x_rdc(), PAT_RDC, data_latency, dependency
+      );
+    endcase
+  endfunction
+
+  // Vref-set run of a write eye: both write Vref bytes from the trial row
+  function int vref_set_flow(int lane_mask, int mrw_wait = 4);
+    int first;
+    first = command(1, lane_mask, lp5x_mrw(LP5X_MR_WVREF_LO, 0), mrw_wait, OP_TRIAL_WV_LO,
+                    LP5X_MRW_OP_MASK);
+    void'(command(
+        1, lane_mask, lp5x_mrw(LP5X_MR_WVREF_HI, 0), mrw_wait, OP_TRIAL_WV_HI, LP5X_MRW_OP_MASK
+    ));
+    void'(wait_entry(8));
+    void'(end_entry());
+    return first;
+  endfunction
+
+  // Every step of one set point in the order the DRAM needs them, each
+  // depending on the one before. Read latency reads a static pattern
+  // (RDC 0xFFFF), the read eye the given RDC pattern. Returns the start
+  // entry, the search entries in step-kind order from CA training, and the
+  // Vref-set entry.
+  function int train_all_flow(int rank_mask, int lane_mask, int profile_of[int], int bursts,
+                              int data_latency, logic [15:0] rdc_pattern, logic [8:0] rdc_invert,
+                              output int step_index[6], output int vref_set_entry);
+    int start = next_index;
+    int kinds[6] = '{STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT, STEP_RD_EYE, STEP_WR_EYE};
+    for (int n = 0; n < 6; n++) begin
+      logic [15:0] pattern = (kinds[n] == STEP_RD_EYE) ? rdc_pattern : 16'hFFFF;
+      logic [ 8:0] invert = (kinds[n] == STEP_RD_EYE) ? rdc_invert : 9'h000;
+      void'(prepare(kinds[n], rank_mask, lane_mask, pattern, invert));
+      step_index[n] = add_step(
+          kinds[n],
+          rank_mask,
+          lane_mask,
+          profile_of[kinds[n]],
+          bursts,
+          data_latency,
+          (n == 0) ? 0 : (1 << (n - 1))
+      );
+    end
+    void'(end_entry());
+    for (int n = 0; n < 6; n++) begin
+      link_exit(step_index[n], exit_flow(rank_mask, lane_mask, 4, mode_register(kinds[n])));
+    end
+    vref_set_entry = vref_set_flow(lane_mask);
+    return start;
+  endfunction
+
+  function void link_exit(int step_index, int exit_index);
+    entries[step_index].exit_idx = tbl_idx_t'(exit_index);
+  endfunction
+
+  static function int mode_register(int kind);
+    case (kind)
+      STEP_CA_TRAIN: return LP5X_MR_CBT;
+      STEP_WCK_LVL: return LP5X_MR_WCK_LVL;
+      default: return LP5X_MR_TRAINING;
+    endcase
+  endfunction
+
   // FLOWS
   // Mode-register setup of the RDC pattern, training-mode entry, the read-eye
   // step and END, then the exit sub-sequence. Returns the start entry.
@@ -133,9 +290,10 @@ class table_builder;
   endfunction
 
   // Training-mode exit and the committed write Vref of each byte
-  function int exit_flow(int rank_mask, int lane_mask, int mrw_wait = 4);
+  function int exit_flow(int rank_mask, int lane_mask, int mrw_wait = 4,
+                         int mode = LP5X_MR_TRAINING);
     int first;
-    first = command(rank_mask, lane_mask, lp5x_mrw(LP5X_MR_TRAINING, 0), mrw_wait);
+    first = command(rank_mask, lane_mask, lp5x_mrw(mode, 0), mrw_wait);
     void'(command(
         rank_mask, lane_mask, lp5x_mrw(LP5X_MR_WVREF_LO, 0), mrw_wait, OP_WVREF_LO, LP5X_MRW_OP_MASK
     ));

@@ -1,4 +1,13 @@
 // ENVIRONMENT
+
+// A write frame waiting for its data
+typedef struct {
+  int rank;
+  int bank;
+  int column;
+  bit fifo;    // write-training FIFO, not the array
+} pending_write_t;
+
 class tb_env;
   build_t build;
   virtual tb_apb_if apb_vif;
@@ -11,9 +20,17 @@ class tb_env;
   ref_model ref_;
   scoreboard sb;
   ctrl_model ctrl;
+  drift_model drift;  // tracking and set-point tests, null otherwise
+  track_monitor monitor;
+  eye_bank eyes;
 
   longint cycle;
   longint watchdog_limit;
+  pending_write_t pending_writes[NUM_CHANNELS][$];
+  int step_points[int];  // points of a search entry and rank, index * MAX_RANKS + rank
+  row_log_t write_rows[MAX_RANKS][$];  // rows of the predicted write eye, when exact
+  bit write_rows_known;
+  bit wvref_unknown;  // a passed write eye ran with jitter, its committed Vref is not predicted
   bit reset_release_pending;
   int core_reset_age;  // cycles since i_rst_n was last low
   bit dram_check_on_release = 1'b1;
@@ -23,6 +40,7 @@ class tb_env;
   longint start_cycle;
   longint end_cycle;
   bit last_trn_req;
+  int unsigned live_writes;
   int last_error_count[NUM_PINS];
 
   function new(virtual tb_apb_if apb_vif, virtual tb_dut_if vif, build_t build);
@@ -46,6 +64,17 @@ class tb_env;
     phy.idle_pins();
   endfunction
 
+  // Drift, oscillators, per-set-point eyes and the tracking monitor
+  function void attach_drift();
+    drift = new(build, phy, dram);
+    monitor = new(vif, build, sb, table_, ref_, drift);
+    eyes = new(phy);
+    phy.edges = drift;
+    foreach (dram[r]) dram[r].oscillators = drift;
+    ctrl.eyes = eyes;
+    monitor.ctrl = ctrl;
+  endfunction
+
   // CYCLE LOOP
   task run_cycles();
     phy_beat_t leaving[NUM_LANES];
@@ -56,12 +85,19 @@ class tb_env;
       if (!vif.rst_n) core_reset_age = 0;
       else if (core_reset_age < 1000) core_reset_age++;
 
+      if (drift != null) begin
+        drift.step(cycle);
+        monitor.step(cycle);
+      end
+      sb.live_fsp = ctrl.live_fsp;
       sb.check_handshakes(cycle);
       sb.check_codes(cycle);
       if (vif.trn_valid != '0) begin
         sb.check_frame(cycle);
         dispatch_frames();
       end
+      sb.check_strobes(cycle);
+      data_strobes();
       if (last_trn_req && !vif.trn_req) bus_released();
       last_trn_req = vif.trn_req;
       ctrl.step(cycle);
@@ -82,10 +118,63 @@ class tb_env;
       for (int r = 0; r < build.num_ranks; r++) begin
         if (vif.trn_cs[channel][r] != '0) begin
           dram_reply_t reply = dram[r].command(channel, vif.trn_ca[channel]);
-          if (reply.kind != DRAM_NONE) phy.burst(cycle, r, channel, reply, 1'b0);
+          case (reply.kind)
+            DRAM_NONE: ;
+            DRAM_ECHO: phy.echo_frame(r, channel, reply.frame);
+            DRAM_LEVEL: phy.level_sample(r, channel);
+            DRAM_WRITE, DRAM_WFF: begin
+              pending_write_t item;
+              item.rank   = r;
+              item.bank   = reply.bank;
+              item.column = reply.column;
+              item.fifo   = (reply.kind == DRAM_WFF);
+              pending_writes[channel].push_back(item);
+            end
+            default: phy.burst(cycle, r, channel, reply, 1'b0);
+          endcase
         end
       end
     end
+  endfunction
+
+  // Raw-capture requests and the write data of the block's own writes
+  function void data_strobes();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (vif.raw_req[lane] === 1'b1) phy.raw_capture(cycle, lane);
+    end
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      pending_write_t item;
+      if (vif.wr_en[2*channel+:2] == '0) continue;
+      if (pending_writes[channel].size() == 0) begin
+        tb_log::error($sformatf("write data on channel %0d without a write frame", channel));
+        continue;
+      end
+      item = pending_writes[channel].pop_front();
+      for (int side = 0; side < 2; side++) begin
+        int lane = 2 * channel + side;
+        lane_data_t sampled;
+        if (!vif.wr_en[lane]) continue;
+        sampled = phy.write_sample(cycle, item.rank, lane, vif.wr_data[lane],
+                                   dram[item.rank].write_vref(channel, side));
+        if (item.fifo) dram[item.rank].fifo_push(channel, side, sampled);
+        else dram[item.rank].store(channel, side, item.bank, item.column, sampled, sampled);
+      end
+    end
+  endfunction
+
+  // A controller write of random data at the live write codes. A later
+  // controller read of the address expects the data as sent.
+  function void live_write(int r, int channel, int bank, int column);
+    dram_reply_t reply = dram[r].command(channel, lp5x_wr(bank, column));
+    for (int side = 0; side < 2; side++) begin
+      int lane = 2 * channel + side;
+      lane_data_t sent;
+      for (int word = 0; word < 4; word++) sent[32*word+:32] = $urandom;
+      sent[LANE_BITS-1:128] = 16'($urandom);
+      dram[r].store(channel, side, reply.bank, reply.column, phy.write_sample(
+                    cycle, r, lane, sent, dram[r].write_vref(channel, side)), sent);
+    end
+    live_writes++;
   endfunction
 
   function void bus_released();
@@ -132,6 +221,8 @@ class tb_env;
     vif.rst_n = 1'b1;
     sb.core_reset();
     foreach (dram[r]) dram[r].power_up();
+    foreach (pending_writes[channel]) pending_writes[channel].delete();
+    foreach (phy.feedback[lane]) phy.feedback[lane].delete();
   endtask
 
   task wait_cycles(int cycles);
@@ -141,7 +232,7 @@ class tb_env;
   // CONFIGURATION
   task program_profile(int index, profile_cfg_t profile);
     profiles[index] = profile;
-    for (int word = 0; word < 3; word++) begin
+    for (int word = 0; word < 4; word++) begin
       apb.write_ok(12'(REG_PROFILE0 + 16 * index + 4 * word), profile_word(profile, word));
     end
   endtask
@@ -177,6 +268,11 @@ class tb_env;
       item.min_count = 1;
       item.max_count = 1;
       item.wait_after = entry.wait_cyc;
+      item.strobe = STROBE_NONE;
+      item.data_lat = 0;
+      item.step_frame = 1'b0;
+      item.ignore = '0;
+      if (wvref_unknown && entry.op_src inside {OP_WVREF_LO, OP_WVREF_HI}) item.ignore = entry.aux;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
         item.frame[channel] = entry.frame;
         if (entry.op_src != OP_NONE)
@@ -198,36 +294,160 @@ class tb_env;
     end
   endfunction
 
+  // Frames of one rank of a search step. The number of points comes from
+  // step_points when the reference knows it, otherwise any number of point
+  // frames is accepted.
+  function void plan_search_frames(int index, int r, bit abortable, ref frame_item_t items[$]);
+    tbl_entry_t entry = table_.entries[index];
+    int bursts = (entry.bursts == 0) ? 1 : entry.bursts;
+    int key = index * MAX_RANKS + r;
+    int points = step_points.exists(key) ? step_points[key] : -1;
+    frame_item_t reads[$];
+    plan_entry_frames(index, reads, r);
+    foreach (reads[i]) begin
+      frame_item_t item = reads[i];
+      item.wait_after = -1;
+      item.step_frame = 1'b1;
+      item.data_lat = entry.data_lat;
+      item.strobe = (entry.kind inside {STEP_CA_TRAIN, STEP_WCK_LVL}) ? STROBE_RAW : STROBE_NONE;
+      if (entry.kind == STEP_CA_TRAIN) begin
+        // one item per burst, the address pattern restarts at every point
+        int count = (points < 0) ? 128 : points;
+        for (int point = 0; point < count; point++) begin
+          for (int burst = 0; burst < bursts; burst++) begin
+            frame_item_t one = item;
+            foreach (one.frame[channel]) one.frame[channel] = ref_model::address_frame(burst);
+            one.min_count = (abortable || points < 0) ? 0 : 1;
+            one.max_count = 1;
+            items.push_back(one);
+          end
+        end
+      end else begin
+        item.min_count = abortable ? 0 : ((points < 0) ? 1 : points * bursts);
+        item.max_count = (points < 0) ? -1 : points * bursts;
+        items.push_back(item);
+      end
+    end
+  endfunction
+
+  // Frames of one Vref-set run for rank r. A row Vref below 0 is not known.
+  function void plan_vref_set(int r, int vref[NUM_LANES], int optional, ref frame_item_t items[$]);
+    int index = profiles[table_.entries[write_entry].profile].vref_set_entry;
+    for (int count = 0; count < TBL_DEPTH && index < TBL_DEPTH; count++, index++) begin
+      tbl_entry_t  entry = table_.entries[index];
+      frame_item_t item;
+      if (!(entry.kind inside {STEP_CMD, STEP_MRR})) return;
+      item.rank = r;
+      item.cs = entry.cs_ck;
+      item.entry = index;
+      item.min_count = optional ? 0 : 1;
+      item.max_count = 1;
+      item.wait_after = entry.wait_cyc;
+      item.strobe = STROBE_NONE;
+      item.data_lat = 0;
+      item.step_frame = 1'b0;
+      item.ignore = '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        int lane = 2 * channel + ((entry.op_src == OP_TRIAL_WV_HI) ? 1 : 0);
+        item.channels[channel] = entry.lane_mask[2*channel] || entry.lane_mask[2*channel+1];
+        item.frame[channel] = entry.frame;
+        if (entry.op_src inside {OP_TRIAL_WV_LO, OP_TRIAL_WV_HI}) begin
+          if (vref[lane] < 0) item.ignore = entry.aux;
+          else item.frame[channel] = ref_model::deposit(entry.frame, entry.aux, vref[lane]);
+        end else if (entry.op_src != OP_NONE) begin
+          item.frame[channel] =
+              ref_model::deposit(entry.frame, entry.aux, ref_.operand(entry.op_src, channel, r));
+        end
+      end
+      items.push_back(item);
+    end
+  endfunction
+
+  // Frames of one rank of a write-eye step: per row a Vref-set run, then per
+  // point the write frames and the read frames
+  int write_entry;
+  function void plan_write_eye(int index, int r, bit abortable, ref frame_item_t items[$]);
+    tbl_entry_t entry = table_.entries[index];
+    profile_cfg_t profile = profiles[entry.profile];
+    int bursts = (entry.bursts == 0) ? 1 : entry.bursts;
+    frame_item_t frames[$];
+    frame_item_t writes;
+    frame_item_t reads;
+    row_log_t rows[$];
+    bit exact = write_rows_known && !abortable;
+    write_entry = index;
+    plan_entry_frames(index, frames, r);
+    if (frames.size() == 0) return;
+    reads = frames[0];
+    reads.wait_after = -1;
+    reads.step_frame = 1'b1;
+    reads.strobe = STROBE_NONE;
+    reads.ignore = '0;
+    writes = reads;
+    foreach (writes.frame[channel]) writes.frame[channel] = entry.aux;
+    writes.strobe = STROBE_WRITE;
+    writes.data_lat = entry.data_lat;
+    writes.wait_after = entry.data_lat + 1 + entry.wait_cyc;
+    if (exact) begin
+      rows = write_rows[r];
+      writes.min_count = bursts;
+      reads.min_count = bursts;
+      writes.max_count = bursts;
+      reads.max_count = bursts;
+    end else begin
+      int row_count = profile.vref_count + 2 * profile.vref_step + 1;
+      for (int row = 0; row < row_count; row++) begin
+        row_log_t one;
+        foreach (one.vref[lane]) one.vref[lane] = -1;
+        one.points = 2 * max_int(profile.delay_count, profile.delay_step) + 2;
+        rows.push_back(one);
+      end
+      writes.min_count = 0;
+      reads.min_count  = 0;
+      writes.max_count = -1;
+      reads.max_count  = -1;
+    end
+    foreach (rows[row]) begin
+      if (rows[row].points == 0) continue;
+      plan_vref_set(r, rows[row].vref, !exact, items);
+      for (int point = 0; point < rows[row].points; point++) begin
+        items.push_back(writes);
+        items.push_back(reads);
+      end
+    end
+  endfunction
+
   // eye_ranks: per read-eye entry, the ranks that issue reads
   function void plan_sequence(int start, int eye_ranks[int], int stop_after_eye[int], bit abortable,
                               ref frame_item_t items[$]);
+    bit stop = 1'b0;
     items.delete();
-    for (int index = start; index < TBL_DEPTH; index++) begin
+    wvref_unknown = 1'b0;
+    for (int index = start; index < TBL_DEPTH && !stop; index++) begin
       tbl_entry_t entry = table_.entries[index];
       case (entry.kind)
-        STEP_END: return;
+        STEP_END: stop = 1'b1;
         STEP_CMD, STEP_MRR: plan_entry_frames(index, items);
         STEP_WAIT: ;
-        STEP_RD_EYE: begin
+        STEP_RD_EYE, STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT, STEP_WR_EYE: begin
           for (int r = 0; r < build.num_ranks; r++) begin
             if (!eye_ranks[index][r]) continue;
-            begin
-              frame_item_t reads[$];
-              plan_entry_frames(index, reads, r);
-              foreach (reads[i]) begin
-                reads[i].min_count  = abortable ? 0 : 1;
-                reads[i].max_count  = -1;
-                reads[i].wait_after = -1;
-                items.push_back(reads[i]);
-              end
-            end
+            if (entry.kind == STEP_WR_EYE) plan_write_eye(index, r, abortable, items);
+            else plan_search_frames(index, r, abortable, items);
+          end
+          if (entry.kind == STEP_WR_EYE) begin
+            ref_.op_override = 1'b0;
+            wvref_unknown = phy.jitter != 0 && !abortable &&
+                !(stop_after_eye.exists(index) && stop_after_eye[index]);
           end
           plan_subsequence(entry.exit_idx, items);
-          if (stop_after_eye.exists(index) && stop_after_eye[index]) return;
+          if (stop_after_eye.exists(index) && stop_after_eye[index]) stop = 1'b1;
         end
-        default: return;
+        default: stop = 1'b1;
       endcase
     end
+    wvref_unknown = 1'b0;
+    ref_.op_override = 1'b0;
   endfunction
 
   // SEQUENCES

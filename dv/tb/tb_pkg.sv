@@ -13,9 +13,13 @@ package tb_pkg;
   `include "phy_model.svh"
   `include "ref_model.svh"
   `include "scoreboard.svh"
+  `include "drift_model.svh"
   `include "ctrl_model.svh"
   `include "tb_env.svh"
   `include "tests.svh"
+  `include "tests_train.svh"
+  `include "tests_track.svh"
+  `include "tests_fsp.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */

@@ -1,4 +1,7 @@
 // TOP-LEVEL TESTS
+typedef class tb_train_tests;
+typedef class track_tests;
+typedef class fsp_tests;
 
 // Register description for reset-value and lock checks
 typedef struct {
@@ -52,7 +55,7 @@ class tb_tests;
       add_reg(12'(REG_PROFILE0 + 16 * p), 32'h1008_0000, 32'h3F3F_03FF, 1);
       add_reg(12'(REG_PROFILE0 + 16 * p + 4), 32'h0010_0420, 32'h003F_0F7F, 1);
       add_reg(12'(REG_PROFILE0 + 16 * p + 8), 32'h0000_0808, 32'h007F_FF7F, 1);
-      add_reg(12'(REG_PROFILE0 + 16 * p + 12), 32'h0, 32'h0, 1);
+      add_reg(12'(REG_PROFILE0 + 16 * p + 12), 32'h0, 32'h3FF, 1);  // gate offset
     end
     add_reg(REG_INTR_ENABLE, 32'h0, 32'h1F, 0);
     add_reg(REG_RES_SEL, 32'h0, 32'h17F, 0);
@@ -70,7 +73,7 @@ class tb_tests;
     env.apb.read_expect(REG_ERR_INFO, 32'h0, {when, " ERR_INFO"});
     env.apb.read_expect(REG_STATUS, 32'h0, {when, " STATUS"}, 32'h0000_003F);
     env.apb.read_expect(REG_MRR_DATA, 32'h0, {when, " MRR_DATA"}, 32'h100);
-    env.apb.read_expect(REG_FSP_STATUS, 32'h0, {when, " FSP_STATUS"}, 32'h3);
+    env.apb.read_expect(REG_FSP_STATUS, 32'(env.ctrl.live_fsp), {when, " FSP_STATUS"}, 32'h3);
     check_reset_ports(when);
   endtask
 
@@ -118,7 +121,8 @@ class tb_tests;
     env.apb.write(REG_RES_SEL, 32'd72, error);
     tb_log::check(error, "RES_SEL pin 72 not refused");
     env.apb.write_ok(12'(REG_PROFILE0 + 12), 32'hFFFF_FFFF);
-    env.apb.read_expect(12'(REG_PROFILE0 + 12), 32'h0, "PROFILE word 3");
+    env.apb.read_expect(12'(REG_PROFILE0 + 12), 32'h3FF, "PROFILE word 3, gate offset only");
+    env.apb.write_ok(12'(REG_PROFILE0 + 12), 32'h0);
     env.apb.write_ok(REG_INTR_ENABLE, 32'h1F);
     env.apb.write_ok(REG_INTR_TEST, 32'h1F);
     env.apb.read_expect(REG_INTR_STATE, 32'h1F, "INTR_TEST");
@@ -1114,90 +1118,6 @@ class tb_tests;
     env.apb.read_expect(REG_ID, THN_ID_VALUE, "ID after the clock restarts");
   endtask
 
-  // The DFI deadlock case needs a PHY-update request, which needs pending
-  // tracking steps. The test waits for one and fails when none comes.
-  task test_phyupd_ctrlupd_collision();
-    eye_result_t expected;
-    longint limit;
-    setup_block();
-    default_eyes(2);
-    run_read_eye(all_ranks, all_lanes, 3, expected);
-    env.apb.write_ok(REG_UPD_CFG, {16'd64, 14'b0, 2'd1});
-    env.apb.write_ok(REG_TRACK_CFG, 32'h0101_0403);
-    for (int r = 0; r < MAX_RANKS; r++)
-      for (int pin = 0; pin < NUM_PINS; pin++) env.phy.drift[r][pin] = 6;
-    env.ctrl.traffic_percent = 60;
-    limit = env.cycle + 100_000;
-    while (env.cycle < limit && !env.vif.phyupd_req) env.wait_cycles(1);
-    if (!env.vif.phyupd_req) begin
-      tb_log::error(
-          "no PHY-update request within 100000 cycles of traffic, collision not reachable");
-      return;
-    end
-    env.ctrl.force_fsp = env.ctrl.live_fsp;
-    env.ctrl.force_ctrlupd = 1'b1;
-    limit = env.cycle + 2000;
-    while (env.cycle < limit && !env.vif.ctrlupd_ack) env.wait_cycles(1);
-    tb_log::check(env.vif.ctrlupd_ack,
-                  "controller update not acknowledged while o_phyupd_req waits");
-  endtask
-
-  task test_stress_all();
-    bit aborted;
-    eye_result_t expected;
-    setup_block();
-    for (int round = 0; round < 6; round++) begin
-      int choice = rand_range(0, 4);
-      tb_log::info($sformatf("stress round %0d: sequence %0d", round, choice));
-      env.ctrl.traffic_percent = 0;
-      random_controller(1'b0);
-      case (choice)
-        0: random_read_eye(rand_range(0, 3));
-        1: begin
-          default_eyes(1);
-          abort_mid_eye(1'b0, aborted);
-          resume_after_abort();
-        end
-        2: begin
-          default_eyes(1);
-          abort_mid_eye(1'b1, aborted);
-        end
-        3: begin
-          default_eyes(2);
-          env.program_profile(0, default_profile());
-          run_read_eye(all_ranks, all_lanes, 3, expected);
-        end
-        default: begin
-          env.apb.stop_clock();
-          env.ctrl.traffic_percent = 50;
-          env.wait_cycles(10000);
-          env.apb.start_clock();
-        end
-      endcase
-      random_controller(1'b1);
-      env.ctrl.traffic_percent = 30;
-      env.wait_cycles(rand_range(2000, 8000));
-      env.ctrl.traffic_percent = 0;
-      env.ctrl.switch_percent  = 0;
-      env.wait_cycles(200);
-      case (rand_range(
-          0, 2
-      ))
-        0: begin
-          env.core_reset(rand_range(12, 60));
-          env.wait_cycles(40);
-          check_reset_values("stress core reset");
-          env.init_block();
-          env.program_profile(0, default_profile());
-        end
-        1: begin
-          env.apb.reset(rand_range(4, 12));
-          env.apb.read_expect(REG_ID, THN_ID_VALUE, "ID after a stress APB reset");
-        end
-        default: ;
-      endcase
-    end
-  endtask
 endclass
 
 task automatic run_test(tb_env env, string name);
@@ -1223,9 +1143,17 @@ task automatic run_test(tb_env env, string name);
     "reset_apb": tests.test_reset_apb();
     "lock_then_write": tests.test_lock_then_write();
     "apb_clock_stop": tests.test_apb_clock_stop();
-    "phyupd_ctrlupd_collision": tests.test_phyupd_ctrlupd_collision();
-    "stress_all": tests.test_stress_all();
-    default: tb_log::error($sformatf("unknown test %s", name));
+    // tracking and set-point tests
+    "phyupd_ctrlupd_collision", "track_drift", "track_ui_cross", "track_jitter_hold",
+        "track_remeasure", "track_retrain", "track_owed_switch", "track_write_dqi":
+    track_tests::run(env, name);
+    "fsp_switch", "fsp_collapse", "fsp_collapse_clock_stop", "fsp_resets", "fsp_switch_after_reset",
+        "fsp_retrain_abort":
+    fsp_tests::run(env, name);
+    default: begin
+      if (tb_train_tests::knows(name)) tb_train_tests::run(env, name);
+      else tb_log::error($sformatf("unknown test %s", name));
+    end
   endcase
   env.wait_cycles(20);
   env.finish();

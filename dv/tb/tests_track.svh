@@ -1,0 +1,800 @@
+// DRIFT-TRACKING TESTS
+
+// Every code port at one moment
+typedef struct {
+  code_t [MAX_RANKS-1:0][NUM_PINS-1:0]     rd_code;
+  code_t [MAX_RANKS-1:0][NUM_PINS-1:0]     wr_code;
+  vref_t [MAX_RANKS-1:0][NUM_LANES-1:0]    rd_vref;
+  code_t [MAX_RANKS-1:0][NUM_LANES-1:0]    gate_code;
+  rdlat_t [MAX_RANKS-1:0][NUM_LANES-1:0]   rd_lat;
+  code_t [MAX_RANKS-1:0][NUM_LANES-1:0]    wck_code;
+  code_t [MAX_RANKS-1:0][NUM_CHANNELS-1:0] ca_code;
+} code_set_t;
+
+// Table entries of the tracking flows
+typedef struct {
+  int train_start;
+  int train_eye;
+  int osc_start;
+  int osc_read;
+  int remeasure;
+  int remeasure_eye;
+} track_table_t;
+
+class track_tests extends tb_train_tests;
+  track_table_t flows;
+  int osc_threshold = 8;
+  int retrain_threshold = 64;
+  int osc_interval = 8192;
+  int osc_run = 512;
+  int guard = 4;
+  int el_threshold = 16;
+  int el_hysteresis = 4;
+  int upd_age = 2048;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  // SETUP
+  task setup_tracking_env();
+    env.attach_drift();
+    setup_block();
+  endtask
+
+  // Read-eye training of every rank and lane with a SAVE before its END,
+  // the oscillator start and read sub-sequences and the re-measure.
+  task build_tracking_table(bit new_pattern = 1'b1);
+    logic [15:0] pattern = new_pattern ? 16'($urandom) : env.rdc_pattern;
+    logic [8:0] invert = new_pattern ? 9'($urandom) : env.rdc_invert;
+    int exit_index;
+    env.program_rdc(pattern, invert);
+    env.table_.clear();
+
+    flows.train_start =
+        env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_RDC_PAT_LO, pattern[7:0]), 4);
+    void'(env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_RDC_PAT_HI, pattern[15:8]), 4));
+    void'(env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_RDC_INV_LO, invert[7:0]), 4));
+    void'(env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_RDC_INV_HI, invert[8]), 4));
+    void'(env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_TRAINING, 1), 4));
+    void'(env.table_.wait_entry(16));
+    flows.train_eye = env.table_.read_eye(all_ranks, all_lanes, 0, 3, 0);
+    void'(env.table_.add(env.table_.base(STEP_SAVE, 0, 0)));
+    void'(env.table_.end_entry());
+    exit_index = env.table_.exit_flow(all_ranks, all_lanes);
+    env.table_.entries[flows.train_eye].exit_idx = tbl_idx_t'(exit_index);
+
+    // oscillator start, run time of 16 units of 16 cycles
+    flows.osc_start = env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_OSC_RUN, 16), 2);
+    void'(env.table_.command(all_ranks, all_lanes, lp5x_mpc_osc(), 2));
+    void'(env.table_.end_entry());
+
+    // oscillator read, DQI from the even lane and DQO from the odd lane
+    flows.osc_read = env.table_.next_index;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      void'(env.table_.mode_read(
+          all_ranks, 1 << (2 * channel), LP5X_MR_OSC_DQI_LO, 2, MRR_TO_OSC_LO
+      ));
+      void'(env.table_.mode_read(
+          all_ranks, 1 << (2 * channel), LP5X_MR_OSC_DQI_HI, 2, MRR_TO_OSC_HI
+      ));
+      void'(env.table_.mode_read(
+          all_ranks, 2 << (2 * channel), LP5X_MR_OSC_DQO_LO, 2, MRR_TO_OSC_LO
+      ));
+      void'(env.table_.mode_read(
+          all_ranks, 2 << (2 * channel), LP5X_MR_OSC_DQO_HI, 2, MRR_TO_OSC_HI
+      ));
+    end
+    void'(env.table_.end_entry());
+
+    // re-measure with RDC reads at the live Vref
+    flows.remeasure = env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_TRAINING, 1), 4);
+    void'(env.table_.wait_entry(16));
+    flows.remeasure_eye = env.table_.read_eye(all_ranks, all_lanes, 0, 3, 0);
+    void'(env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_TRAINING, 0), 4));
+    void'(env.table_.wait_entry(8));
+    void'(env.table_.end_entry());
+
+    env.table_.load(env.apb);
+    eye_index  = flows.train_eye;
+    flow_start = flows.train_start;
+
+    env.monitor.autonomous.delete();
+    env.monitor.autonomous.push_back(flows.osc_start);
+    env.monitor.autonomous.push_back(flows.osc_read);
+    env.monitor.autonomous.push_back(flows.remeasure);
+    env.monitor.autonomous.push_back(flows.train_start);
+    env.monitor.full_sequence[flows.train_start] = 1'b1;
+  endtask
+
+  // Tracking registers. The enables are written last.
+  task program_tracking(bit inband, bit oscillator, bit retrain);
+    env.apb.write_ok(REG_SUBSEQ, {
+                     1'b0,
+                     7'(flows.train_start),
+                     1'b0,
+                     7'(flows.remeasure),
+                     1'b0,
+                     7'(flows.osc_read),
+                     1'b0,
+                     7'(flows.osc_start)
+                     });
+    env.apb.write_ok(REG_OSC_CFG, {16'(osc_run), 16'(osc_interval)});
+    env.apb.write_ok(REG_OSC_THR, {4'b0, 12'(retrain_threshold), 8'b0, 8'(osc_threshold)});
+    env.apb.write_ok(REG_UPD_CFG, {16'(upd_age), 14'b0, 2'd0});
+    env.apb.write_ok(
+        REG_TRACK_CFG, {
+        8'(el_hysteresis), 8'(el_threshold), 2'b0, 6'(guard), 5'b0, retrain, oscillator, inband});
+  endtask
+
+  // Trains every rank and lane against the reference and makes the result
+  // the live set that the monitor checks
+  task train_read_eye(output eye_result_t expected);
+    bit done;
+    bit failed;
+    expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
+    plan_read_eye(expected, 1'b0, flows.train_start);
+    env.start_sequence(flows.train_start);
+    env.wait_sequence_end(done, failed);
+    check_outcome(expected, done, failed);
+    if (expected.passed) begin
+      env.check_eye_results(expected, all_ranks, all_lanes, 1'b0);
+      env.adopt_codes(expected, all_lanes);
+    end
+    foreach (env.monitor.pin_on[r, p]) env.monitor.pin_on[r][p] = expected.committed[r];
+  endtask
+
+  function code_set_t snapshot();
+    code_set_t set;
+    set.rd_code = env.vif.rd_code;
+    set.wr_code = env.vif.wr_code;
+    set.rd_vref = env.vif.rd_vref;
+    set.gate_code = env.vif.gate_code;
+    set.rd_lat = env.vif.rd_lat;
+    set.wck_code = env.vif.wck_code;
+    set.ca_code = env.vif.ca_code;
+    return set;
+  endfunction
+
+  // Bit-exact compare of every code port, first difference reported
+  function bit compare_codes(code_set_t expected, string when);
+    code_set_t seen = snapshot();
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        if (seen.rd_code[r][p] !== expected.rd_code[r][p] || seen.wr_code[r][p] !== expected.wr_code[r][p]) begin
+          tb_log::error($sformatf(
+                        "%s: rank %0d pin %0d read/write code %0d/%0d, expected %0d/%0d",
+                        when,
+                        r,
+                        p,
+                        seen.rd_code[r][p],
+                        seen.wr_code[r][p],
+                        expected.rd_code[r][p],
+                        expected.wr_code[r][p]
+                        ));
+          return 1'b0;
+        end
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (seen.rd_vref[r][l] !== expected.rd_vref[r][l] || seen.gate_code[r][l] !== expected.gate_code[r][l]
+            || seen.rd_lat[r][l] !== expected.rd_lat[r][l] || seen.wck_code[r][l] !== expected.wck_code[r][l]) begin
+          tb_log::error($sformatf(
+                        "%s: rank %0d lane %0d Vref/gate/latency/WCK %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
+                        when,
+                        r,
+                        l,
+                        seen.rd_vref[r][l],
+                        seen.gate_code[r][l],
+                        seen.rd_lat[r][l],
+                        seen.wck_code[r][l],
+                        expected.rd_vref[r][l],
+                        expected.gate_code[r][l],
+                        expected.rd_lat[r][l],
+                        expected.wck_code[r][l]
+                        ));
+          return 1'b0;
+        end
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (seen.ca_code[r][c] !== expected.ca_code[r][c]) begin
+          tb_log::error($sformatf(
+                        "%s: rank %0d channel %0d CA code %0d, expected %0d",
+                        when,
+                        r,
+                        c,
+                        seen.ca_code[r][c],
+                        expected.ca_code[r][c]
+                        ));
+          return 1'b0;
+        end
+      end
+    end
+    tb_log::checks++;
+    return 1'b1;
+  endfunction
+
+  // Waits for an oscillator round to read its counts, so the baselines exist
+  task wait_osc_rounds(int rounds, longint timeout = 200_000);
+    longint limit = env.cycle + timeout;
+    int unsigned target = env.monitor.plans_started[flows.osc_read] + rounds;
+    while (env.cycle < limit && env.monitor.plans_started[flows.osc_read] < target)
+      env.wait_cycles(16);
+    tb_log::check(env.monitor.plans_started[flows.osc_read] >= target, $sformatf(
+                  "%0d oscillator read round(s) did not run within %0d cycles", rounds, timeout));
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+  endtask
+
+  // Runs cycles with the APB clock stopped, which is how tracking runs in
+  // the field, and which saves simulation time
+  task run_stopped(longint cycles);
+    env.apb.stop_clock();
+    env.wait_cycles(int'(cycles));
+    env.apb.start_clock();
+  endtask
+
+  function void report_handshakes(string what);
+    tb_log::info($sformatf(
+                 "%s: PHY-update requests %0d, controller updates %0d, oscillator rounds %0d, re-measures %0d, retrains %0d",
+                 what,
+                 env.sb.phyupd_requests,
+                 env.sb.ctrlupd_acks,
+                 env.monitor.plans_started[flows.osc_read],
+                 env.monitor.plans_started[flows.remeasure],
+                 env.monitor.plans_started[flows.train_start]
+                 ));
+  endfunction
+
+  function void report_centers(string what);
+    report_handshakes(what);
+    $display("TRACK MAX ERROR %0.2f FINE STEPS (%s, rank %0d pin %0d, %0d checks)",
+             real'(env.monitor.max_error) / DRIFT_FRAC, what, env.monitor.max_error_rank,
+             env.monitor.max_error_pin, env.monitor.center_checks);
+  endfunction
+
+  function void report_enables();
+    for (int b = 0; b < 4; b++) begin
+      real low = env.monitor.enable_low_percent(b);
+      $display("CLOCK ENABLE LOW %0d %0.2f", b, low);
+      tb_log::check(low >= 97.0, $sformatf(
+                    "clock enable %0d low in %0.2f%% of %0d cycles, target at least 97%%",
+                    b,
+                    low,
+                    env.monitor.enable_cycles
+                    ));
+    end
+  endfunction
+
+  // TRACKING TARGET
+  // A ramp of one fine step per 20,000 cycles and edge jitter of 3 fine
+  // steps over 5,000,000 cycles of random reads. The minimal build tracks
+  // with the DQO oscillators, the default build in-band.
+  task test_track_drift();
+    eye_result_t expected;
+    longint cycles = 5_000_000;
+    longint start;
+    int train_jitter = 3;
+    void'($value$plusargs("TRACK_CYCLES=%d", cycles));
+    void'($value$plusargs("GUARD=%d", guard));
+    void'($value$plusargs("TRAIN_JITTER=%d", train_jitter));
+    setup_tracking_env();
+    default_eyes(train_jitter);
+    env.drift.jitter = 3;
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    env.phy.jitter = 3;
+    program_tracking(build.inband_tracking, 1'b1, 1'b0);
+    env.watchdog_limit = env.cycle + cycles + 400_000;
+    env.ctrl.traffic_percent = 50;
+    wait_osc_rounds(1);
+
+    env.drift.start_ramp(20_000, 1);
+    env.monitor.reset_statistics();
+    env.monitor.check_centers = 1'b1;
+    env.monitor.measure_enables = 1'b1;
+    start = env.cycle;
+    run_stopped(cycles);
+    env.monitor.measure_enables = 1'b0;
+    env.monitor.check_centers   = 1'b0;
+
+    $display(
+        "TRACK CYCLES %0d, guard band %0d, drift %0.2f fine steps, live beats %0d, PHY updates %0d, oscillator rounds %0d, re-measures %0d",
+        env.cycle - start, guard, real'(env.drift.temperature) / DRIFT_FRAC,
+        env.sb.live_beats_checked, env.sb.phyupd_requests,
+        env.monitor.plans_started[flows.osc_read], env.monitor.plans_started[flows.remeasure]);
+    report_centers("drift ramp");
+    report_enables();
+    tb_log::check(env.monitor.center_errors == 0, $sformatf(
+                  "%0d applied read codes more than 2 fine steps from the true center",
+                  env.monitor.center_errors
+                  ));
+    tb_log::check(
+        env.sb.live_beats_checked > 100_000 && env.sb.live_beats_bad == 0, $sformatf(
+        "live reads: %0d checked, %0d wrong", env.sb.live_beats_checked, env.sb.live_beats_bad));
+    tb_log::check(env.drift.temperature >= (cycles / 20_000 - 1) * DRIFT_FRAC,
+                  "the drift ramp did not run");
+  endtask
+
+  // UI BOUNDARY
+  // Eyes centered just below code 64 drift up by 10 fine steps, so codes
+  // pass from UI 0 fine 63 to UI 1 fine 0 in one window.
+  task test_track_ui_cross();
+    eye_result_t expected;
+    int crossings = 0;
+    code_t [MAX_RANKS-1:0][NUM_PINS-1:0] prior;
+    setup_tracking_env();
+    default_eyes(1);
+    for (int r = 0; r < MAX_RANKS; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        env.phy.center[r][p] = 60 + rand_range(-2, 2);
+        env.phy.half_width[r][p] = rand_range(20, 24);
+      end
+    end
+    env.drift.jitter = 1;
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    program_tracking(build.inband_tracking, 1'b1, 1'b0);
+    env.ctrl.traffic_percent = 50;
+    wait_osc_rounds(1);
+    env.drift.start_ramp(5_000, 1);
+    env.monitor.reset_statistics();
+    env.monitor.check_centers = 1'b1;
+    prior = env.vif.rd_code;
+    for (int count = 0; count < 10 * 5_000 + 30_000; count++) begin
+      env.wait_cycles(1);
+      if (count == 10 * 5_000) env.drift.freeze();
+      // trial codes of a re-measure are not live codes
+      if (env.monitor.cycles_since_held <= 3) begin
+        prior = env.vif.rd_code;
+        continue;
+      end
+      for (int r = 0; r < build.num_ranks; r++) begin
+        for (int p = 0; p < NUM_PINS; p++) begin
+          if (prior[r][p] == 10'd63 && env.vif.rd_code[r][p] == 10'd64) crossings++;
+          else if (prior[r][p] != env.vif.rd_code[r][p])
+            tb_log::check(
+                int'(env.vif.rd_code[r][p]) == int'(prior[r][p]) + 1
+                          || int'(env.vif.rd_code[r][p]) == int'(prior[r][p]) - 1,
+                $sformatf(
+                "rank %0d pin %0d code %0d followed by %0d",
+                r,
+                p,
+                prior[r][p],
+                env.vif.rd_code[r][p]
+                ));
+        end
+      end
+      prior = env.vif.rd_code;
+    end
+    env.monitor.check_centers = 1'b0;
+    report_centers("UI boundary");
+    $display("UI CROSSINGS %0d", crossings);
+    tb_log::check(crossings >= build.num_ranks, $sformatf(
+                  "only %0d codes went from 63 to 64 in one cycle", crossings));
+    tb_log::check(env.sb.live_beats_bad == 0, "live read errors across the UI boundary");
+  endtask
+
+  // WRITE-SIDE DRIFT
+  // The write delay alone drifts 10 fine steps. The DQI oscillators owe one
+  // step per threshold of count, so every write code ends exactly 10 up.
+  task test_track_write_dqi();
+    step_outcome_t outcome;
+    code_set_t trained;
+    int steps = 10;
+    env.attach_drift();
+    setup_training(0);
+    env.phy.gate_check = 1'b0;
+    env.phy.latency_check = 1'b0;
+    run_step(STEP_RD_EYE, all_ranks, all_lanes, outcome);
+    run_step(STEP_WR_EYE, all_ranks, all_lanes, outcome);
+    if (!outcome.passed) begin
+      tb_log::error("write-eye training failed, write tracking not reachable");
+      return;
+    end
+    foreach (env.drift.rd_coef[r, p]) env.drift.rd_coef[r][p] = 0;
+    build_tracking_table(1'b0);
+    program_tracking(build.inband_tracking, 1'b1, 1'b0);
+    env.ctrl.traffic_percent = 30;
+    wait_osc_rounds(1);
+    trained = snapshot();
+
+    // the drift stays inside every write window less the guard band
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        logic [31:0] window;
+        env.apb.write_ok(REG_RES_SEL, {23'b0, 1'(r), 1'b0, 7'(p)});
+        env.apb.read_ok(REG_RES_WR_WIN, window);
+        steps = min_int(steps, int'(window[14:8]) - guard);
+      end
+    end
+    tb_log::check(steps >= 3, $sformatf("write windows leave only %0d steps of room", steps));
+    $display("DQI STEPS %0d", steps);
+    env.drift.start_ramp(5_000, 1);
+    env.wait_cycles(steps * 5_000);
+    env.drift.freeze();
+    wait_osc_rounds(2);
+    env.wait_cycles(steps * (upd_age + 200) + 2 * osc_interval);
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        tb_log::check(int'(env.vif.wr_code[r][p]) == int'(trained.wr_code[r][p]) + steps, $sformatf(
+                      "rank %0d pin %0d write code %0d, trained %0d, the write delay drifted %0d steps",
+                      r,
+                      p,
+                      env.vif.wr_code[r][p],
+                      trained.wr_code[r][p],
+                      steps
+                      ));
+      end
+    end
+    $display("DQI TRACKING write code rank 0 pin 0 from %0d to %0d", trained.wr_code[0][0],
+             env.vif.wr_code[0][0]);
+    tb_log::check(!env.vif.intr[INTR_RETRAIN], "RETRAIN during write tracking inside the window");
+  endtask
+
+  // JITTER WITHOUT DRIFT
+  // In-band tracking may pull a trained code that is off toward the center
+  // in the first cycles, then the codes dither around it with no net
+  // movement. Without
+  // in-band tracking the oscillator counts stay inside their noise, so no
+  // code moves at all.
+  task test_track_jitter_hold();
+    eye_result_t expected;
+    code_set_t trained;
+    code_set_t settled;
+    int moved = 0;
+    int net = 0;
+    int pins = 0;
+    setup_tracking_env();
+    default_eyes(3);
+    env.drift.jitter = 3;
+    env.drift.osc_noise = osc_threshold / 2 - 1;
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    program_tracking(build.inband_tracking, 1'b1, 1'b1);
+    env.ctrl.traffic_percent = 60;
+    wait_osc_rounds(1);
+    trained = snapshot();
+    env.monitor.reset_statistics();
+    env.monitor.check_centers = 1'b1;
+    run_stopped(100_000);
+    settled = snapshot();
+    run_stopped(300_000);
+    env.monitor.check_centers = 1'b0;
+    report_centers("jitter, no drift");
+    // a bang-bang loop dithers one step either side of the center
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        int change = int'(env.vif.rd_code[r][p]) - int'(settled.rd_code[r][p]);
+        net += change;
+        pins++;
+        if (env.vif.rd_code[r][p] != trained.rd_code[r][p]) moved++;
+        tb_log::check(abs_int(change
+                      ) <= 2 &&
+                          (build.inband_tracking || env.vif.rd_code[r][p] == trained.rd_code[r][p]),
+                      $sformatf(
+                      "rank %0d pin %0d read code trained %0d, settled %0d, now %0d without drift",
+                      r,
+                      p,
+                      trained.rd_code[r][p],
+                      settled.rd_code[r][p],
+                      env.vif.rd_code[r][p]
+                      ));
+      end
+    end
+    $display("NET CODE CHANGE %0.3f STEPS PER PIN", real'(net) / real'(pins));
+    tb_log::check(abs_int(net) * 4 <= pins, $sformatf(
+                  "codes drifted %0d steps over %0d pins without drift", net, pins));
+    $display("CODES MOVED %0d", moved);
+    tb_log::check(env.vif.wr_code == trained.wr_code, "write codes moved without drift");
+    tb_log::check(!env.vif.intr[INTR_RETRAIN], "RETRAIN without drift");
+    tb_log::check(env.monitor.plans_started[flows.train_start] == 0, "retrain without drift");
+    tb_log::check(env.monitor.center_errors == 0 && env.sb.live_beats_bad == 0,
+                  "codes left the center or live reads failed without drift");
+  endtask
+
+  // RE-MEASURE AT THE GUARD BAND
+  // Eyes of 34 to 38 fine steps, a guard band of 8 and a drift of 30 fine
+  // steps make read steps leave the measured window less the guard band
+  // after about 9 steps, within the 11 steps (guard band + 3) that a
+  // re-measure scans around each stored edge. The re-measure replaces the
+  // windows, and tracking goes on from them.
+  task test_track_remeasure();
+    eye_result_t expected;
+    logic [31:0] window;
+    logic [31:0] code_word;
+    logic [31:0] value;
+    int left_seen[MAX_RANKS][NUM_PINS];  // true edges when the last re-measure began
+    int right_seen[MAX_RANKS][NUM_PINS];
+    int unsigned started = 0;
+    guard = 8;
+    setup_tracking_env();
+    default_eyes(1);
+    foreach (env.phy.half_width[r, p]) env.phy.half_width[r][p] = rand_range(17, 19);
+    foreach (env.phy.vref_slope[r, l]) env.phy.vref_slope[r][l] = 1;
+    env.drift.jitter = 1;
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    program_tracking(build.inband_tracking, 1'b1, 1'b0);
+    env.ctrl.traffic_percent = 50;
+    wait_osc_rounds(1);
+    env.apb.write_ok(REG_INTR_STATE, 32'h1F);
+    env.drift.start_ramp(4_000, 1);
+    env.monitor.reset_statistics();
+    env.monitor.check_centers = 1'b1;
+    for (int count = 0; count < 30 * 4_000 + 40_000; count++) begin
+      if (count == 30 * 4_000) env.drift.freeze();
+      if (env.monitor.plans_started[flows.remeasure] != started) begin
+        started = env.monitor.plans_started[flows.remeasure];
+        for (int r = 0; r < build.num_ranks; r++) begin
+          for (int p = 0; p < NUM_PINS; p++) begin
+            int vref = env.vif.rd_vref[r][p/PINS_PER_LANE];
+            left_seen[r][p]  = lane_left_edge(r, p, vref);
+            right_seen[r][p] = lane_right_edge(r, p, vref);
+          end
+        end
+      end
+      env.wait_cycles(1);
+    end
+    env.monitor.check_centers = 1'b0;
+    report_centers("guard band");
+    $display("RE-MEASURES %0d", started);
+    tb_log::check(started > 0, "no re-measure ran after a read step reached the guard band");
+    tb_log::check(env.monitor.center_errors == 0 && env.sb.live_beats_bad == 0,
+                  "codes left the center or live reads failed around a re-measure");
+    env.apb.read_ok(REG_INTR_STATE, value);
+    if (value[INTR_SEQ_ERROR]) begin
+      env.apb.read_ok(REG_ERR_INFO, value);
+      tb_log::error($sformatf("a re-measure ended with a step error, ERR_INFO 0x%08h", value));
+    end
+    if (started == 0) return;
+
+    // stored windows against the eye the last re-measure saw
+    env.ctrl.traffic_percent = 0;
+    env.wait_cycles(200);
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int p = lane * PINS_PER_LANE + rand_range(0, PINS_PER_LANE - 1);
+        int code;
+        env.apb.write_ok(REG_RES_SEL, {23'b0, 1'(r), 1'b0, 7'(p)});
+        env.apb.read_ok(REG_RES_CODE, code_word);
+        env.apb.read_ok(REG_RES_RD_WIN, window);
+        code = code_word[9:0];
+        tb_log::check(abs_int(code - int'(window[6:0]) - left_seen[r][p]) <= 3 && abs_int(
+                      code + int'(window[14:8]) - right_seen[r][p]) <= 3, $sformatf(
+                      "rank %0d pin %0d stored edges %0d and %0d, the re-measured eye had %0d and %0d",
+                      r,
+                      p,
+                      code - int'(window[6:0]),
+                      code + int'(window[14:8]),
+                      left_seen[r][p],
+                      right_seen[r][p]
+                      ));
+      end
+    end
+  endtask
+
+  // Edges of a pin's eye, or of its lane's common window without per-bit deskew
+  function int lane_left_edge(int r, int p, int vref);
+    int lane = p / PINS_PER_LANE;
+    int boundary = env.phy.left_edge(r, p, vref);
+    if (build.per_bit_deskew) return boundary;
+    for (int q = lane * PINS_PER_LANE; q < (lane + 1) * PINS_PER_LANE; q++)
+    boundary = max_int(boundary, env.phy.left_edge(r, q, vref));
+    return boundary;
+  endfunction
+
+  function int lane_right_edge(int r, int p, int vref);
+    int lane = p / PINS_PER_LANE;
+    int boundary = env.phy.right_edge(r, p, vref);
+    if (build.per_bit_deskew) return boundary;
+    for (int q = lane * PINS_PER_LANE; q < (lane + 1) * PINS_PER_LANE; q++)
+    boundary = min_int(boundary, env.phy.right_edge(r, q, vref));
+    return boundary;
+  endfunction
+
+  // RETRAIN EVENT
+  // A sudden delay change of 12 fine steps moves the counts by 96, past the
+  // retrain threshold of 64. RETRAIN is set and the retrain sequence trains
+  // the drifted eyes. In-band tracking is off so the DQO oscillators count.
+  task test_track_retrain();
+    eye_result_t expected;
+    bit done;
+    bit failed;
+    longint limit;
+    logic [31:0] value;
+    setup_tracking_env();
+    default_eyes(0);
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    program_tracking(1'b0, 1'b1, 1'b1);
+    env.ctrl.traffic_percent = 30;
+    wait_osc_rounds(1);
+    env.apb.write_ok(REG_INTR_STATE, 32'h1F);
+    foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = 12 * DRIFT_FRAC;
+    env.drift.recompute();
+    limit = env.cycle + 3 * osc_interval;
+    while (env.cycle < limit && !env.vif.intr[INTR_RETRAIN]) env.wait_cycles(1);
+    tb_log::check(env.vif.intr[INTR_RETRAIN], "no RETRAIN after the counts passed the threshold");
+    limit = env.cycle + 5000;
+    while (env.cycle < limit && !env.vif.trn_req) env.wait_cycles(1);
+    tb_log::check(env.vif.trn_req, "the retrain did not borrow the bus");
+    env.ctrl.traffic_percent = 0;
+    expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
+    env.wait_sequence_end(done, failed);
+    tb_log::check(env.monitor.plans_started[flows.train_start] > 0,
+                  "the retrain did not start at the retrain entry");
+    check_retrain_outcome(expected, done, failed);
+    if (expected.passed) begin
+      env.check_eye_results(expected, all_ranks, all_lanes, 1'b0);
+      env.adopt_codes(expected, all_lanes);
+    end
+  endtask
+
+  // Outcome of a retrain. Tracking may start a round as soon as it ends, so
+  // STATUS.busy is not looked at.
+  task check_retrain_outcome(eye_result_t expected, bit done, bit failed);
+    logic [31:0] value;
+    tb_log::check(done == expected.passed && failed == !expected.passed, $sformatf(
+                  "retrain ended with done %0b error %0b, reference passed %0b cause %0d",
+                  done,
+                  failed,
+                  expected.passed,
+                  expected.cause
+                  ));
+    env.apb.read_ok(REG_ERR_INFO, value);
+    if (expected.passed)
+      tb_log::check(value[3:0] == CAUSE_NONE, $sformatf("ERR_INFO 0x%08h after a retrain", value));
+  endtask
+
+  // OWED STEP ACROSS A SWITCH
+  // Set points 0 and 1 are trained on the same eyes. A delay change of one
+  // fine step makes the DQO oscillators owe a step up on set point 0. The
+  // PHY update is held off, a switch to set point 1 discards the pending
+  // steps, and after the switch back the step must still be made.
+  task test_track_owed_switch();
+    eye_result_t expected;
+    code_set_t set_zero;
+    code_set_t set_one;
+    longint limit;
+    setup_tracking_env();
+    default_eyes(0);
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    env.eyes.save(0, env.ctrl.trained);
+    set_zero = snapshot();
+    switch_to(1);
+    train_read_eye(expected);
+    env.eyes.save(1, env.ctrl.trained);
+    set_one = snapshot();
+    switch_to(0);
+    compare_codes(set_zero, "after the switch back to set point 0");
+
+    program_tracking(1'b0, 1'b1, 1'b0);
+    env.ctrl.traffic_percent = 30;
+    wait_osc_rounds(1);
+    env.ctrl.phyupd_delay_min = 1_000_000;
+    env.ctrl.phyupd_delay_max = 1_000_000;
+    foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = DRIFT_FRAC;
+    env.drift.recompute();
+    limit = env.cycle + 3 * osc_interval;
+    while (env.cycle < limit && !env.vif.phyupd_req) env.wait_cycles(1);
+    tb_log::check(env.vif.phyupd_req, "the owed step raised no PHY-update request");
+    switch_to(1);
+    compare_codes(set_one, "after the switch with a step pending");
+    release_phyupd();
+    env.wait_cycles(100);
+    switch_to(0);
+    compare_codes(set_zero, "set point 0 after a switch discarded its pending step");
+    wait_osc_rounds(2);
+    env.wait_cycles(upd_age + 500);
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        tb_log::check(int'(env.vif.rd_code[r][p]) == int'(set_zero.rd_code[r][p]) + 1, $sformatf(
+                      "rank %0d pin %0d read code %0d after the switch back, owed step from %0d lost",
+                      r,
+                      p,
+                      env.vif.rd_code[r][p],
+                      set_zero.rd_code[r][p]
+                      ));
+      end
+    end
+  endtask
+
+  // The controller grants PHY updates again after a test held them off
+  function void release_phyupd();
+    env.ctrl.phyupd_delay_min = 2;
+    env.ctrl.phyupd_delay_max = 40;
+    env.ctrl.phyupd_wait = -1;
+  endfunction
+
+  // A switch through a forced controller update, waiting for its end
+  task switch_to(int fsp);
+    longint limit = env.cycle + 5000;
+    while (env.vif.ctrlupd_req && env.cycle < limit) env.wait_cycles(1);
+    env.ctrl.force_fsp = fsp;
+    env.ctrl.force_ctrlupd = 1'b1;
+    while (env.cycle < limit && !(env.ctrl.live_fsp == fsp && !env.vif.ctrlupd_req))
+      env.wait_cycles(1);
+    tb_log::check(env.ctrl.live_fsp == fsp && !env.vif.ctrlupd_req, $sformatf(
+                  "switch to set point %0d not completed", fsp));
+    env.wait_cycles(4);
+  endtask
+
+  // CONTROLLER UPDATE WHILE A PHY UPDATE WAITS
+  // The controller does not acknowledge the PHY update while its own
+  // request is up, so the block must acknowledge the controller update,
+  // apply the pending steps in it and keep its own request up.
+  task test_track_collision();
+    eye_result_t expected;
+    code_set_t prior;
+    bit changed = 1'b0;
+    longint limit;
+    setup_tracking_env();
+    default_eyes(1);
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    program_tracking(1'b0, 1'b1, 1'b0);
+    env.ctrl.traffic_percent = 40;
+    env.ctrl.ctrlupd_interval = 0;
+    env.ctrl.ctrlupd_timer = -1;
+    wait_osc_rounds(1);
+    env.ctrl.phyupd_delay_min = 1_000_000;
+    env.ctrl.phyupd_delay_max = 1_000_000;
+    foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = 2 * DRIFT_FRAC;
+    env.drift.recompute();
+    limit = env.cycle + 3 * osc_interval + upd_age;
+    while (env.cycle < limit && !env.vif.phyupd_req) env.wait_cycles(1);
+    if (!env.vif.phyupd_req) begin
+      tb_log::error("no PHY-update request from tracking, collision not reachable");
+      return;
+    end
+    env.wait_cycles(rand_range(1, 50));
+    prior = snapshot();
+    env.ctrl.force_fsp = env.ctrl.live_fsp;
+    env.ctrl.force_ctrlupd = 1'b1;
+    limit = env.cycle + 2000;
+    while (env.cycle < limit && !env.vif.ctrlupd_ack) env.wait_cycles(1);
+    tb_log::check(env.vif.ctrlupd_ack,
+                  "controller update not acknowledged while o_phyupd_req waits");
+    for (int count = 0; count < 4; count++) begin
+      if (env.vif.rd_code != prior.rd_code) begin
+        changed = 1'b1;
+        tb_log::check(env.vif.ctrlupd_ack, "pending steps applied after o_ctrlupd_ack dropped");
+      end
+      tb_log::check(env.vif.phyupd_req, "o_phyupd_req dropped during the controller update");
+      prior = snapshot();
+      env.wait_cycles(1);
+    end
+    tb_log::check(changed, "the controller update applied no pending step");
+    release_phyupd();
+    limit = env.cycle + 2000;
+    while (env.cycle < limit && (env.vif.phyupd_req || env.vif.phyupd_ack)) env.wait_cycles(1);
+    tb_log::check(!env.vif.phyupd_req, "o_phyupd_req never completed after the collision");
+    env.wait_cycles(2 * osc_interval);
+    tb_log::check(env.sb.live_beats_bad == 0, "live reads failed around the collision");
+  endtask
+
+  static task run(tb_env env, string name);
+    track_tests tests = new(env);
+    case (name)
+      "track_drift": tests.test_track_drift();
+      "track_ui_cross": tests.test_track_ui_cross();
+      "track_jitter_hold": tests.test_track_jitter_hold();
+      "track_remeasure": tests.test_track_remeasure();
+      "track_retrain": tests.test_track_retrain();
+      "track_owed_switch": tests.test_track_owed_switch();
+      "track_write_dqi": tests.test_track_write_dqi();
+      "phyupd_ctrlupd_collision": tests.test_track_collision();
+      default: tb_log::error($sformatf("unknown tracking test %s", name));
+    endcase
+  endtask
+endclass
