@@ -4,9 +4,8 @@ Design review
 The plan was reviewed twice before design work, each time by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 it and reported faults they could show. The table keeps each finding, the
-fix now in the specification and the test or run that covers it. A finding
-whose part is not built yet names the rule that the specification now
-holds and says that its test does not exist yet.
+fix now in the specification and the test or run that covers it. A test
+named here that is on the known-issues list of the README is marked so.
 
 First review
 ------------
@@ -29,7 +28,9 @@ First review
      - The flag is cleared before the first retention row is written, set
        after the last, and cleared when the low-power request ends without
        a core reset.
-     - not built yet (set-point store), no test yet
+     - ``fsp_unit`` (flag cleared before the first row and when the
+       request ends, reset in mid save), ``top_fsp_collapse``,
+       ``top_fsp_resets``
    * - DR-2
      - After a collapse the codes come back but the configuration, the
        table and the lock do not, so tracking stops and the lock is lost.
@@ -37,7 +38,7 @@ First review
      - The retention save also holds the configuration and lock in spare
        rows of the set-point SRAM, and the table SRAM is on the retention
        supply.
-     - not built yet, no test yet
+     - ``fsp_unit``, ``regs_unit`` (restore path), ``top_fsp_collapse``
    * - DR-3
      - Oscillator baselines lived only in flops, so every DVFS step caused a
        retrain and a collapse lost them. A code at 0 stepped down wrapped
@@ -46,15 +47,17 @@ First review
      - Baselines are saved per set point. A switch or low-power entry
        cancels an oscillator round. Every step saturates at the code range
        and is checked against the pin's window less the guard band.
-     - saturation and window clamp: ``apply_unit``. Baselines: not built
-       yet.
+     - saturation and window clamp: ``apply_unit``, ``drift_unit``.
+       Baselines per set point: ``fsp_unit``, ``drift_unit``,
+       ``top_track_owed_switch``.
    * - DR-4
      - An abort during a training step dropped the trial codes but left the
        DRAM in training mode or at a trial write Vref.
      - high
      - Every search entry names an exit sub-sequence that runs after every
        pass, failure and abort, before the bus is released.
-     - ``seq_unit``, ``top_abort_fw``, ``top_abort_switch``
+     - ``seq_unit``, ``top_abort_fw``, ``top_abort_switch``,
+       ``top_abort_steps``, ``top_switch_steps``
    * - DR-5
      - CA training and WCK leveling feedback has no read burst, so every
        run failed on the read timeout.
@@ -62,7 +65,8 @@ First review
      - A raw-capture request per lane returns one beat of ungated samples.
        CA patterns come from the pattern generator, which also supplies
        the expected feedback.
-     - not built yet (leveling unit), no test yet
+     - ``lvl_unit``, ``cmp_unit``, ``patgen_unit``, ``top_ca_train``,
+       ``top_wck_lvl``
    * - DR-6
      - Two lanes of a channel picked different write Vref rows, but the
        Vref-set entry deposited one operand per channel.
@@ -70,14 +74,15 @@ First review
      - The DRAM write Vref is per byte lane, and the Vref-set entries issue
        one MRW per byte with that lane's own trial Vref (operand sources 3
        and 4).
-     - deposit per lane: ``seq_unit``. Write eye: not built yet.
+     - ``seq_unit``, ``eye_wr``, ``top_wr_eye``
    * - DR-7
      - The write-eye commit had no live flops for write windows or the DRAM
        write Vref, so saves wrote zeros over them.
      - medium
      - The live set holds write windows and the DRAM write Vref per lane
        and rank, filled by the commit and read by every save.
-     - ``apply_unit`` (write-target commit and readout)
+     - ``apply_unit`` (write-target commit and readout), ``top_wr_eye``,
+       ``top_fsp_switch``
    * - DR-8
      - An eye from 10 to 50 with a coarse step of 4 and an intermittent
        failure at 28 was split, giving center 39.5 and margin 10 instead of
@@ -86,34 +91,36 @@ First review
      - A lone failing point is measured once more at the end of its row. A
        pass bridges the run, a second failure splits it and sets the
        two-region flag.
-     - ``eye_lone_point``, ``eye_lane_lone_point``, ``top_lone_fail``
+     - ``eye_lone_point``, ``eye_lane_lone_point``, ``eye_wr_lone_point``,
+       ``top_lone_fail``, ``top_wr_eye_lone_fail``
    * - DR-9
      - One oscillator step per 65,536-cycle round left the minimal build 2
        steps behind after about 58,000 cycles.
      - high
      - The default interval is 8,192 cycles and a round owes one step per
        whole threshold crossed.
-     - not built yet (tracking), no test yet
+     - ``drift_unit``, ``top_track_write_dqi``, ``top_track_drift_min``
    * - DR-10
      - Full read-eye re-measures on the worst pin needed every window to be
        at least 29 steps wide to keep the gated enables low 97% of cycles.
      - medium
      - The re-measure scans only the guard band plus 3 steps around each
        stored edge, both ranks in one borrow.
-     - not built yet, no test yet
+     - ``eye_remeasure``, ``eye_lane_remeasure``, ``top_track_remeasure``,
+       ``top_track_drift``
    * - DR-11
      - A PHY-update request whenever any step was pending gave a window
        about every 140 cycles.
      - medium
      - A request is raised once the oldest pending step reaches the
        batching age, or a controller update arriving first is used.
-     - ``apply_unit`` (batching by age)
+     - ``apply_unit`` (batching by age), ``top_track_drift``
    * - DR-12
      - The in-band filters could count edge bits of the block's own
        re-measure reads at trial codes.
      - medium
      - Edge bits are ignored while the block holds the command bus.
-     - not built yet (in-band tracking), no test yet
+     - ``drift_unit`` (edge bits on a held bus)
 
 Second review
 -------------
@@ -149,7 +156,7 @@ Second review
        trained and saved into, that set point since the last core reset.
        Saves go to a spare bank and an always-on pointer moves after the
        last row.
-     - not built yet (set-point store), no test yet
+     - ``fsp_unit`` (reset in mid save), ``top_fsp_switch_after_reset``
    * - DR-15
      - An aborted retrain left a mix of new WCK and old write codes live,
        and a later switch saved the mix as valid.
@@ -158,7 +165,7 @@ Second review
        live set point's stored rows before its exit sub-sequence. A live
        set changed by a sequence that did not reach SAVE is never written
        back.
-     - not built yet (set-point store), no test yet
+     - ``seq_unit``, ``fsp_unit``, ``top_fsp_retrain_abort``
    * - DR-16
      - A raised PHY-update request and a controller update waited for each
        other, since a DFI controller does not acknowledge a PHY update
@@ -168,8 +175,7 @@ Second review
        waits, and applies the pending steps. The request stays up and its
        later window applies whatever is pending then.
      - ``apply_unit`` (collision cases), handshake model,
-       ``top_phyupd_ctrlupd_collision`` (fails until tracking can raise a
-       request, listed as a known issue)
+       ``top_phyupd_ctrlupd_collision``
    * - DR-17
      - The oscillator baseline moved when a step was issued, so a step
        discarded by a switch was lost for good.
@@ -177,7 +183,7 @@ Second review
      - The baseline moves only when the step has been applied to all of
        the channel's codes. A step that waits for a re-measure keeps the
        channel's step owed.
-     - not built yet (tracking), no test yet
+     - ``drift_unit``, ``top_track_owed_switch``
    * - DR-18
      - During a retention restore, APB writes could reach registers before
        the lock was restored, and the lock then froze the altered value.
@@ -185,7 +191,7 @@ Second review
      - The restore counts as reset for the APB port. Every access completes
        with PSLVERR and no effect until configuration, lock and live state
        are all restored.
-     - hold input: ``regs_unit``. Restore: not built yet.
+     - ``regs_unit``, ``fsp_unit``, ``top_fsp_collapse``
 
 Handshake model
 ---------------

@@ -102,7 +102,8 @@ Clocks and resets
    * - always-on
      - ``i_clk``
      - ``i_aon_rst_n``
-     - retention flags of the set-point store (not built yet)
+     - the valid bit of each set point, the live FSP and the retention
+       flag of the set-point store
 
 All resets are synchronous and active low. Each reset input must be held
 low for at least 4 cycles of ``i_clk`` and 4 cycles of ``i_pclk`` (while
@@ -240,7 +241,7 @@ Write data and raw capture
 ``o_wr_data[l]`` (144 bits) and ``o_wr_en[l]`` carry one burst of lane l
 per cycle. ``o_raw_req[l]`` asks the PHY for one beat of ungated DQ
 samples. Both are used by the write eye, CA training and WCK leveling,
-which are not built yet, and stay low in this release.
+with the timing given under Measurement points, and are low otherwise.
 
 Read data
 ~~~~~~~~~
@@ -266,11 +267,10 @@ Read data
      - the rank the beat came from
    * - ``i_rd_early[l][8:0]``, ``i_rd_late[l][8:0]``
      - in
-     - edge-sampler bits of the beat, per pin (used by in-band tracking,
-       not built yet)
+     - edge-sampler bits of the beat, per pin, used by in-band tracking
    * - ``i_preamble[l]``
      - in
-     - preamble detect (used by gate training, not built yet)
+     - preamble detect of the beat, used by gate training
 
 The PHY returns read beats for every read on the bus, including the
 controller's own traffic. The block compares only the beats of its own
@@ -440,7 +440,7 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
    * - 0x08C + 16p
      - PROFILE p word 3
      - RW, locked
-     - reserved, reads 0, writes ignored without error while unlocked
+     - [9:0] gate offset [0]
    * - 0x100
      - RES_SEL
      - RW
@@ -486,7 +486,8 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
    * - 0x124
      - FSP_STATUS
      - RO
-     - [1:0] live FSP, [7:4] FSP valid bits
+     - [1:0] live FSP, [7:4] FSP valid bits, [8] retention flag, [9] live
+       set stored (see Set points and retention)
    * - 0x800 + 16i + 4w
      - TABLE entry i word w
      - RW, locked
@@ -538,7 +539,7 @@ Interrupts
    * - 2
      - RETRAIN
      - a write step would leave its window, or the oscillator passed the
-       retrain threshold (tracking, not built yet)
+       retrain threshold (see Drift tracking)
    * - 3
      - CFG_ERROR
      - a PHY update is due but the programmed window bound of its type is
@@ -593,7 +594,8 @@ Each entry is 128 bits, read by firmware and written as four 32-bit words.
      - the CS bits of the frame, one per CK
    * - 59:32
      - frame
-     - the CA frame. For a search step, the frame of its read bursts.
+     - the CA frame. For a search step, the frame of its read bursts, or
+       of its leveling frames.
    * - 62:60
      - operand source
      - 0 none, 1 committed DRAM write Vref of the channel's even lane,
@@ -613,8 +615,8 @@ Each entry is 128 bits, read by firmware and written as four 32-bit words.
      - cycles from the frame to the next frame or entry
    * - 117:112
      - data latency
-     - cycles from a write frame to its data, or from a frame to its raw
-       capture request
+     - sets when the write data of a write frame leaves, or the raw
+       capture request of a frame (see Measurement points)
    * - 124:118
      - exit entry
      - first entry of the search step's exit sub-sequence
@@ -650,16 +652,27 @@ Step kinds
      - no frame, waits ``wait`` cycles
    * - 4
      - SAVE
-     - not built yet, step error UNSUPPORTED
-   * - 5 to 8
-     - CA training, WCK leveling, gate, read latency
-     - not built yet, step error UNSUPPORTED
+     - writes the live state of the live set point into its rows and marks
+       it valid (see Set points), then the next entry runs. Rank and lane
+       masks are ignored.
+   * - 5
+     - CA_TRAIN
+     - CA training search step
+   * - 6
+     - WCK_LVL
+     - WCK leveling search step
+   * - 7
+     - GATE
+     - gate training search step
+   * - 8
+     - RD_LAT
+     - read-latency search step
    * - 9
      - RD_EYE
      - read-eye search step, see Read-eye search
    * - 10
      - WR_EYE
-     - not built yet, step error UNSUPPORTED
+     - write-eye search step, see Write-eye search
    * - 11 to 15
      -
      - step error ILLEGAL
@@ -668,9 +681,10 @@ Frames
    A frame of channel c for rank r drives ``o_trn_valid[c]`` for one cycle
    with ``o_trn_ca[c]`` and ``o_trn_cs[c][r]`` equal to the CS field. The
    CS bits of other ranks are 0. All addressed channels receive their
-   frames in the same cycle. After a frame, the next frame of the same
-   entry or of the next entry leaves no earlier than ``wait + 1`` cycles
-   later. The exact spacing beyond that minimum is not specified.
+   frames in the same cycle. After a frame of a CMD or MRR entry, the next
+   frame of the same entry or of the next entry leaves no earlier than
+   ``wait + 1`` cycles later. The exact spacing beyond that minimum is not
+   specified. The frames of a search step follow Measurement points.
 
 Operand deposit
    When the operand source is not 0, the operand of channel c and rank r
@@ -687,6 +701,66 @@ Mode-register reads
    channel is ignored. One value is captured per rank, in rank order. A
    value that has not arrived ``read timeout`` cycles after its frame is
    the step error MRR_TIMEOUT.
+   The value carries its lane L and rank. A value with destination 1 or 2
+   is an oscillator count byte for tracking (see Oscillator tracking): L
+   even is the DQI oscillator of channel L/2, L odd its DQO oscillator.
+
+Measurement points
+   A search step runs once per rank in its rank mask, in ascending rank
+   order. For each rank its search unit asks for points one at a time.
+   After the settle time of the entry's profile, the block sends the
+   point's frames to every addressed channel with the rank's CS bits, one
+   frame per cycle, and nothing else is sent until the point's result is
+   in. The frames of one point are:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 22 78
+
+      * - Kind
+        - Frames of one point
+      * - RD_EYE, GATE, RD_LAT
+        - ``bursts`` read frames (the entry's frame), back to back
+      * - WR_EYE
+        - ``bursts`` write frames (the entry's aux field), back to back,
+          then ``bursts`` read frames (the entry's frame), back to back
+      * - CA_TRAIN
+        - ``bursts`` frames, back to back, whose bits are the next frames
+          of the address pattern (see Patterns) of each channel
+      * - WCK_LVL
+        - ``bursts`` frames (the entry's frame), back to back
+
+   A ``bursts`` field of 0 counts as 1. No operand is deposited into the
+   frames of a point.
+
+   * Write data: for each write frame, ``o_wr_en[l]`` and ``o_wr_data[l]``
+     of both lanes of every addressed channel carry one burst for exactly
+     one cycle, ``data latency + 1`` cycles after the frame's
+     ``o_trn_valid``. The first read frame of a write-eye point leaves no
+     earlier than ``wait + 1`` cycles after the point's last ``o_wr_en``.
+   * Raw capture: for each CA-training or leveling frame, ``o_raw_req[l]``
+     of both lanes of every addressed channel is high for exactly one
+     cycle, ``data latency`` cycles after the frame's ``o_trn_valid`` (in
+     the same cycle when the data latency is 0). The PHY answers each
+     request with one beat flagged by ``i_rd_capture``.
+   * A point fails with RD_TIMEOUT when its beats have not all returned
+     ``read timeout`` cycles after its last read frame, or after its last
+     raw request for CA training and leveling.
+   * Write data and raw requests of frames already sent are still sent
+     after a step error or an abort. The drain waits for them, then for
+     the beats, at most ``read timeout`` cycles after the last request.
+
+Vref-set run
+   A write-eye step measures each DRAM write Vref row after setting it in
+   the DRAM. Each time its search moves to a new row, the block runs the
+   entries from the profile's Vref-set entry up to the next END while it
+   keeps the bus, with the row's trial write Vref of each lane as operand
+   sources 3 and 4. Every CMD and MRR entry of the run is sent once, to
+   the rank of the running step, whatever its rank mask. Only END, CMD,
+   MRR and WAIT are legal in the run. An illegal entry, an MRR timeout or
+   an abort during the run stops the write-eye step after the current
+   entry, as a step error or abort found in the step would, and ERR_INFO
+   names the write-eye entry.
 
 Sequence control
 ~~~~~~~~~~~~~~~~
@@ -713,13 +787,56 @@ Bus borrowing
 Entries run strictly in table order. A sequence that runs past entry 127
 without an END stops with the step error ILLEGAL.
 
-Sub-sequences
+Retrain
+   A retrain asked for by oscillator tracking (see Oscillator tracking)
+   starts a sequence at SUBSEQ's retrain entry. It is accepted like START
+   and ignored when START would be, and it clears the passed-step record,
+   the aborted flag and the error fields. When
+   the live set point is valid, the live state is first saved into it as
+   by SAVE, before the bus is requested, so a retrain that fails or is
+   aborted reloads the codes it started from. RESUME after an aborted
+   retrain runs the whole retrain again from its first entry, with the
+   save and with the passed-step record cleared. A retrain ends with
+   SEQ_DONE or SEQ_ERROR like a sequence. START, RESUME, a retrain and a
+   sub-sequence request that arrive together are taken in that order.
+
+Exit sub-sequences
    A search step names the first entry of its exit sub-sequence. It runs
    after the last rank of the step has passed, after a step failure and
    after an abort, before the bus is released. It puts the DRAM back in
-   normal operation. Only END, CMD, MRR and WAIT are legal in a
-   sub-sequence. Any other kind ends it at once with the step error
-   ILLEGAL.
+   normal operation. Only END, CMD, MRR and WAIT are legal in it. Any
+   other kind ends it at once with the step error ILLEGAL. When the exit
+   sub-sequence of a step that passed reaches its END, the step's kind is
+   set in the passed-step record (STATUS bits 21:16, bit n for kind
+   5 + n) and the entry after the search entry runs.
+
+Reload
+   When a search step fails or is aborted, after its reads have drained
+   and before its exit sub-sequence, the live set point's rows are loaded
+   back into the live set when they are valid and the live set was changed
+   by a commit since it was last loaded or saved. Otherwise the live set
+   is kept. The exit sub-sequence then runs with the reloaded codes and
+   DRAM write Vref.
+
+Requested sub-sequences
+   Oscillator tracking asks for the oscillator start, oscillator read and
+   re-measure sub-sequences at SUBSEQ's entries. A request is served when
+   no sequence runs, START would be accepted and no START, RESUME or
+   retrain arrives in the same cycle, otherwise it waits. The sub-sequence
+   borrows the bus like a sequence, leaves the passed-step record, the
+   resume point and STATUS.aborted alone, and never raises SEQ_DONE. A
+   step error or abort in it raises SEQ_ERROR and goes to ERR_INFO. Only END, CMD,
+   MRR and WAIT are legal in it, and in the re-measure sub-sequence also
+   RD_EYE. A read-eye entry there runs as a re-measure (see Re-measure)
+   with no dependency check, no exit sub-sequence and no reload, and the
+   next entry follows its last rank. Any other kind ends the sub-sequence
+   at once with the step error ILLEGAL. A failed re-measure ends it with
+   its step error.
+
+SAVE
+   A SAVE entry waits until the live state is written, then the next
+   entry runs. An abort during it takes effect once the save is complete.
+   SAVE is illegal in every sub-sequence.
 
 Empty lane mask
    A search step with an empty lane mask stops the sequence with the step
@@ -779,7 +896,9 @@ Read-eye search
 
 A read-eye step measures every pin of every lane in its lane mask in
 parallel, for one rank at a time. Let d_j = delay start + j * delay step
-(j from 0 to delay count - 1) and v_i = Vref start + i * Vref step.
+(j from 0 to delay count - 1) and v_i = Vref start + i * Vref step. A
+read-eye entry in the re-measure sub-sequence runs as a re-measure
+instead (see Re-measure).
 
 Measurement point
    A point sets a trial read code on each pin and a trial read Vref on
@@ -872,6 +991,269 @@ Timing of trial codes
    When the step ends, passes, fails or is aborted, the ports show the live
    codes again.
 
+Write-eye search
+----------------
+
+A write-eye step (kind 10) runs the read-eye search on the write side. The
+write code of each pin takes the place of the read code, and the DRAM
+write Vref of each lane takes the place of the read Vref. The profile
+check, the point order, rows, lone failing points, both fine passes,
+edges, centers, margins, two-region flags, the minimum-margin check, the
+step errors and the per-lane form without per-bit deskew are those of the
+read eye.
+
+Measurement point
+   A point sets a trial write code on each pin of the step's rank and lane
+   mask, seen on ``o_wr_code`` with the timing of read trial codes. The
+   point's write frames, write data and read frames are given under
+   Measurement points. The read beats are compared and voted as in the
+   read eye. The trial write Vref is not driven on a port and reaches the
+   DRAM only through a Vref-set run.
+
+Vref-set runs
+   A Vref-set run (see Vref-set run) comes before the first point of every
+   coarse and fine Vref row, and before the first point of the fine delay
+   pass when there is one. No point is measured during a run, and a run is
+   never followed by another without a point between them. The trial
+   write Vref of a lane in the run is the Vref at which the lane measures
+   the points that follow:
+
+   * the row's Vref, or the lane's best Vref so far when its fine row falls
+     outside 0 to 127,
+   * the lane's best Vref for the fine delay pass,
+   * for a lane outside the lane mask, v_i in the coarse pass and v_last
+     from then on.
+
+Commit
+   The write codes, the per-lane DRAM write Vref and the write windows of
+   the rank and lanes are written into the live set in one cycle. They read
+   back through RES_CODE, RES_WR_WIN and RES_LANE. The write eye's
+   two-region flags are not kept, so RES_RD_WIN bit 24 always shows the
+   read eye's flag. A failed or aborted write-eye step leaves the DRAM at
+   a trial write Vref until its exit sub-sequence sets the Vref again
+   (operand sources 1 and 2 give the committed value).
+
+Re-measure
+----------
+
+A read-eye entry that runs in the re-measure sub-sequence is a
+re-measure. It refreshes the stored read windows around the live read
+codes without moving any code. Like a read-eye step it runs once per rank
+of its rank mask and measures every pin of its lane mask in parallel.
+
+Let c be a pin's live read code. The block keeps the distances from c to
+the pin's left and right window edges with 8 bits, and RES_RD_WIN shows
+them saturated to 127. Every applied tracking step moves c and both
+distances by one (see Live codes and updates), so the stored edges stay
+where they were measured while the eye drifts with the code. The
+re-measure therefore scans around the written window moved by the steps
+taken since. Let a and b be the left and right distances as last written
+to the pin by a read commit, a re-measure commit or a set-point load, and
+n the net number of steps applied to the pin's read code since then (a
+step up counts +1, a step down -1). The live distances are a + n and
+b - n, and the scans are placed around the edges c - a and c + b. The
+block never needs to saturate n, because a written distance is at most
+127 and a step toward an edge needs a live distance above the guard band.
+
+H is the guard band of TRACK_CFG plus 3. Without per-bit deskew every pin
+of a lane uses the values of the lane's pin 0, and the lane passes a point
+only when all nine of its pins pass.
+
+The profile's delay and Vref fields are neither used nor checked, so a
+re-measure never stops with PROFILE. The settle time and ``bursts`` apply
+as in the read eye.
+
+Scans
+   Every lane stays at its live read Vref. The left scan measures 2H + 1
+   points, point k (k from 0 to 2H) setting each pin to S_L + k, where
+   S_L = c - a - H. Then the right scan measures 2H + 1 points at S_R + k,
+   where S_R = c + b - H. A start below 0 is raised to 0 and a start above
+   1023 - 2H is lowered to it, so a span is moved whole into the code
+   range. A rank therefore takes 4H + 2 points (30 with the reset guard
+   band of 4).
+
+Edges
+   * The left scan counts only points at or below c. The new left edge is
+     1 plus the highest counted code that failed, or S_L when none failed.
+   * The right scan counts only points at or above c. The new right edge
+     is the lowest counted code that failed minus 1, or S_R + 2H when none
+     failed.
+   * A scan that finds no failure takes its outer span end as the edge.
+     The true edge lies at or beyond it, so the stored window can only
+     come out narrower than the eye.
+   * A side whose innermost counted point fails (the last counted point of
+     the left scan, the first counted point of the right scan) has lost
+     its window. The edge has moved inward past the span or across the
+     live code, and nothing measured says where it is.
+
+Commit
+   When no pin of the mask has lost a side, the new windows of the rank
+   and lanes are written in one cycle: left distance c minus left edge,
+   right distance right edge minus c, each saturated to 0 to 127. The
+   codes, the read Vref and the two-region flags stay as they were, and no
+   minimum margin applies. Otherwise nothing is written for the rank and
+   the step fails with NO_WINDOW and the lowest pin that lost a side (the
+   lane's pin 0 without per-bit deskew). The failure ends the re-measure
+   sub-sequence. A rank re-measured before it keeps its new windows.
+
+Example
+   A pin whose eye now passes from 100 to 200 has live code 150 and a guard
+   band of 4, so H = 7. With written distances of 56 and no step since
+   (edges 94 and 206) the left scan covers 87 to 101 and finds the edge at
+   100, the right scan covers 199 to 213 and finds 200, and the new
+   distances are 50 and 50. With written distances of 32 (edges 118 and
+   182) neither scan fails, the edges are taken at 111 and 189, and the
+   distances become 39 and 39. With written distances of 70 (edges 80 and
+   220) the left scan covers 73 to 87 and fails throughout, and the step
+   fails with NO_WINDOW.
+
+   Drift moves the same eye to 120 to 220 after the window was written
+   with code 150 and distances 50 and 50, and tracking steps the code up
+   20 times to 170. RES_RD_WIN shows 70 and 30. The scans are placed
+   around 170 - 50 = 120 and 170 + 50 = 220 (113 to 127 and 213 to 227),
+   find the edges at 120 and 220, and write the distances 50 and 50.
+
+CA training
+-----------
+
+A CA-training step (kind 5) trains the CA delay code of every addressed
+channel, for one rank at a time. Channel c is addressed when lane 2c or
+lane 2c+1 is in the lane mask. As in the read eye, d_j = delay start +
+j * delay step for j from 0 to last = delay count - 1, and s is the delay
+step. Only the delay fields, the minimum margin and the settle time of the
+profile are used here. A delay step outside 1 to 63, a delay count outside
+1 to 32 or a last coarse delay above 1023 stops the step with PROFILE
+before any point is measured.
+
+Measurement point
+   A point sets a trial CA code on each addressed channel of the step's
+   rank. Other channels and ranks keep their live codes. The frames and
+   raw captures of the point are those given under Measurement points.
+   The captured beats are compared with the address feedback (see
+   Patterns) and voted per pin as in the read eye. A channel
+   passes the point when every lane of the channel that is in the lane
+   mask passes on all nine pins. DQ7 and DMI are not compared, so they
+   always pass.
+
+Search order
+   #. Coarse pass: d_0 to d_last in ascending order, every addressed
+      channel at the same code.
+   #. Each channel's window [L, R] is its longest run of consecutive
+      passing coarse points, the lowest one on a tie. A channel without a
+      passing point fails the step with NO_WINDOW and pin 18c of the
+      lowest such channel, before any fine point.
+   #. Fine pass, when s is above 1: a left scan at d_L - s + k for k from
+      1 to s-1, then a right scan at d_R + k for k from 1 to s-1, every
+      channel at once. A channel with L = 0 holds d_L during the left scan,
+      and a channel with R = last holds d_R during the right scan. Their
+      results are ignored.
+
+Edges, center and commit
+   * Left edge: d_0 when L = 0, otherwise d_L - s + 1 + f, where f is the
+     largest k at which the left scan failed, or 0.
+   * Right edge: d_last when R = last, otherwise d_R + g - 1, where g is
+     the smallest k at which the right scan failed, or s.
+   * The channel's code is floor((left + right) / 2). Its left margin is
+     code minus left edge and its right margin is right edge minus code.
+   * When both margins of every addressed channel are at least the
+     profile's minimum margin, the CA codes of the addressed channels of
+     the rank are written into the live set in one cycle. Otherwise
+     nothing is written and the step fails with NO_WINDOW and pin 18c of
+     the lowest failing channel.
+
+Example
+   With delay start 0, step 8 and count 16, a channel that passes from
+   code 21 to 90 has its widest run from 24 to 88. The left scan measures
+   17 to 23 and fails last at 20, so the left edge is 21. The right scan
+   measures 89 to 95 and fails first at 91, so the right edge is 90. The
+   code is 55, with margins 34 and 35.
+
+WCK leveling
+------------
+
+A WCK-leveling step (kind 6) trains the WCK-to-CK code of every lane in
+the lane mask, for one rank at a time. The profile is used and checked as
+in CA training, without the minimum margin.
+
+Measurement point
+   A point sets a trial WCK code on each lane of the mask for the step's
+   rank, with frames and raw captures as given under Measurement points.
+   The captured beats are compared with the entry's pattern as read beats
+   are (see Patterns) and voted per pin. The level of a lane at
+   the point is 1 when all nine pins of the lane pass. With the fixed
+   pattern 0xFFFF, invert mask 0 and DMI mode 0 or 3, the level is 1 when
+   the lane captured 1 on every pin.
+
+Edge search
+   #. Coarse pass: d_0 to d_last in ascending order, every lane at the same
+      code.
+   #. The coarse edge of a lane is the smallest j of at least 1 at which
+      the level was 0 at d_(j-1) and 1 at d_j. A lane without one fails
+      the step with NO_WINDOW and pin 9l of the lowest such lane l, before
+      any fine point.
+   #. Fine pass, when s is above 1: points at d_j - s + k for k from 1 to
+      s-1, each lane at its own coarse edge d_j.
+   #. The lane's edge is the first fine code at which its level was 1, or
+      d_j when there is none. The resolution is therefore one fine step.
+
+Commit
+   The edges of all lanes in the mask are written as the WCK codes of the
+   rank in one cycle.
+
+Example
+   With delay start 0, step 8 and count 32, a lane whose level is 1 from
+   code 100 to 355 has its coarse edge at 104 (level 0 at 96). The fine
+   points are 97 to 103, the first with level 1 is 100, so its WCK code is
+   100.
+
+Gate training
+-------------
+
+A gate step (kind 7) trains the read gate code of every lane in the lane
+mask, for one rank at a time. Its points are reads, issued and returned
+as in the read eye. The PHY returns a beat for every read whatever the
+gate code. The read data is not used. The level of a lane at a point is
+its voted preamble detect: 1 when more of the lane's beats had
+``i_preamble`` high than low.
+
+The profile is checked and the points are ordered as in WCK leveling,
+with one difference: the coarse edge of a lane is the smallest j
+(including 0) at which its level was 1. A lane whose coarse edge is d_0
+holds d_0 during the fine pass, its results are ignored, and its edge is
+d_0.
+
+The committed gate code of a lane is its edge plus the profile's gate
+offset (PROFILE word 3, bits 9:0). When that sum is above 1023 for a lane
+of the mask, nothing is written and the step fails with NO_WINDOW and pin
+9l of the lowest such lane. Otherwise the gate codes of all lanes in the
+mask are written in one cycle.
+
+Read-latency calibration
+------------------------
+
+A read-latency step (kind 8) finds the read latency of every lane in the
+lane mask, for one rank at a time. The trial latency of a point is d_j
+(or a fine code), driven on ``o_rd_lat``. A last coarse delay above 63
+stops the step with PROFILE before any point is measured, so every trial
+latency fits the 6-bit port. The points are reads compared with the
+entry's pattern as in the read eye, and the level of a lane is 1 when all
+nine pins of the lane pass.
+
+The search is that of gate training: the edge of a lane is the first
+latency, coarse then fine, at which every pin of the lane passes. The
+edges of all lanes in the mask are written as the read latencies of the
+rank in one cycle. A lane without a passing coarse point fails the step
+with NO_WINDOW and pin 9l of the lowest such lane.
+
+Common rules of these steps
+   * Points are measured one at a time. Trial codes reach the code ports
+     as described for the read eye, and the ports show the live codes
+     again when the step ends.
+   * A point whose beats have not all returned in time fails with
+     RD_TIMEOUT, as given under Measurement points.
+   * After the last rank has committed, the exit sub-sequence runs as for
+     the read eye. A failed step writes nothing for the failing rank.
+
 Patterns
 --------
 
@@ -899,7 +1281,8 @@ every measurement point, so every point sees the same data.
    * - fixed
      - fixed pattern bit u, XOR fixed invert mask bit p
    * - address
-     - CA training, not built yet
+     - CA training only, see below. In any other step kind nothing is
+       compared and the write data is 0.
 
 DMI mode (every pattern but RDC):
 
@@ -911,7 +1294,33 @@ DMI mode (every pattern but RDC):
 * 3 acts as 0.
 
 The expected stream of a lane advances on each of the lane's read beats,
-so the compare stays aligned with each lane's own return.
+so the compare stays aligned with each lane's own return. In a
+CA-training or WCK-leveling step it advances on the lane's raw captures
+instead, and read beats leave it unchanged.
+
+Address pattern
+   A CA-training step sends the address pattern whatever its pattern
+   field. The frame is 28 bits in four groups of seven, group g (g = 0
+   to 3) being bits 7g to 7g+6. In the frame of burst k of a point (k
+   counts from 0 at the first burst of each point), bit 7g + n is 1 when
+   n = (k + g) mod 7, inverted when g is odd. Every addressed channel gets
+   the same frame, with the CS bits of the entry for the step's rank. A
+   step that was aborted in the middle of a point leaves no trace, because
+   the count restarts at every step.
+
+Address feedback
+   The DRAM echoes each frame on both lanes of the channel. In the raw
+   capture, DQn (n = 0 to 6) carries bit 7g + n of the frame in UI 4g to
+   4g+3. Those 112 bits are compared. DQ7 and DMI are not compared, and
+   the DMI mode does not apply.
+
+Matching beats
+   Each lane matches its beats in order with its outstanding training
+   reads and raw-capture requests. A read beat that meets a raw-capture
+   request at the head of the order, a raw capture that meets a read, and
+   any beat with nothing outstanding are stray. They are not compared, do
+   not advance the order and are treated as STRAY_READ (see Aborts and
+   errors).
 
 Error counters
    Each pin counts its failing bursts over every compared beat, including
@@ -924,45 +1333,69 @@ Live codes and updates
 ----------------------
 
 Once training has released the bus and traffic runs, a live code changes
-only in a granted window: the grant of a PHY update, or a controller
-update the block acknowledged. In it a code moves by at most one fine
-step, and every code of the window changes in the same cycle. The only
-other changes are a commit while the block holds the bus and a set-point
-switch.
+only in an update window: the window of a granted PHY update, or of a
+controller update the block acknowledged. In it a code moves by at most
+one fine step, and every code of the window changes in the same cycle.
+The other changes are a commit while the block holds the bus, a reload of
+the stored set point while it holds the bus (see Aborts and errors), a
+set-point switch and the restore after a power collapse.
 
 Pending steps
    Tracking keeps one pending step per read and write code (up, down or
-   none). A new step for a code replaces its pending one. In-band and
-   oscillator tracking, which produce the steps, are not built yet.
+   none). A new step for a code replaces its pending one. The steps come
+   from drift tracking. A commit of a code, a set-point switch and a
+   reload of the code's row clear its pending step. A re-measure commit
+   keeps it.
 
 Batching
    A PHY update is requested once the oldest pending step has waited the
-   batching age. It is not requested while a training sequence runs or a
-   low-power request is acknowledged. When the window bound of the
-   programmed type is below 4 cycles, no request is raised and CFG_ERROR
-   is set instead.
+   batching age. It is not requested while a training sequence runs, a
+   low-power request is acknowledged or a restore is in progress. When the
+   window bound of the programmed type is below 4 cycles, no request is
+   raised and CFG_ERROR is set instead.
 
-Grant
-   In the grant cycle every pending step is applied and cleared. A step
-   that arrives in the grant cycle stays pending for the next window. A
-   step is dropped when the code would leave 0 to 1023, or leave its pin's
-   last measured window less the guard band. A dropped read step asks for
-   a re-measure, a dropped write step sets RETRAIN. The new codes show at
-   the ports while ``o_phyupd_req`` is still high, and the request drops
-   no later than 4 cycles after the grant. No new request is raised until
-   ``i_phyupd_ack`` has dropped, while ``o_ctrlupd_ack`` is high, or
-   before ``i_ctrlupd_req`` has dropped after an acknowledge.
+PHY-update window
+   The grant is the first cycle in which ``i_phyupd_ack`` is high under
+   ``o_phyupd_req``. The block registers it, and its window is the cycle
+   after the grant. In the window every pending step is applied and
+   cleared, so a step that arrives up to and including the grant cycle is
+   applied, and a step that arrives in the window cycle stays pending for
+   the next window. A step is dropped when the code would leave 0 to
+   1023, or when it moves the code toward an edge of its pin's last
+   measured window and would end closer than the guard band to that edge
+   (a step up needs a right distance above the guard band, a step down a
+   left distance above it). A step away from an edge is never dropped for
+   the guard band, so a code that a re-measure left inside the band can
+   still walk back toward the center. An applied step keeps the window
+   edges where they are, so a step up adds one to the left distance and
+   takes one from the right distance (RES_RD_WIN, RES_WR_WIN), and a step
+   down does the opposite. A dropped read step asks for a re-measure, a
+   dropped write step sets RETRAIN. The new codes show at the ports in the
+   second cycle after the grant, while ``o_phyupd_req`` is still high, and
+   the request drops in the third cycle after the grant (3 cycles, within
+   the limit of 4). No
+   new request is raised until ``i_phyupd_ack`` has dropped, while
+   ``o_ctrlupd_ack`` is high, or before ``i_ctrlupd_req`` has dropped after
+   an acknowledge.
 
 Controller update
    A controller update for the live FSP is acknowledged when training does
-   not hold a granted bus, no PHY-update window is open and no low-power
-   request is acknowledged. It is acknowledged even while ``o_phyupd_req``
-   is waiting for its own acknowledge, because a DFI controller does not
-   acknowledge a PHY update while its own request is up. The pending steps
-   are applied in its grant cycle, and the acknowledge stays high for
-   exactly two cycles, so the new codes show while it is high.
-   ``o_phyupd_req`` stays up. The window it later opens applies whatever is
-   pending then, possibly nothing.
+   not hold a granted bus, no PHY-update grant or window is in progress,
+   no low-power request is acknowledged and no restore is in progress. It
+   is acknowledged even while ``o_phyupd_req`` is waiting for its own
+   acknowledge, because a DFI controller does not acknowledge a PHY update
+   while its own request is up. ``o_ctrlupd_ack`` rises in the cycle after
+   the request is seen, and that first acknowledge cycle is the window.
+   The acknowledge stays high for exactly two cycles, so the new codes
+   show while it is high. ``o_phyupd_req`` stays up. The window it later
+   opens applies whatever is pending then, possibly nothing.
+
+Re-measure commit
+   A re-measure (see Drift tracking) ends with a read commit that replaces
+   the read windows of the pins of its lanes and rank, measured around the
+   live codes. The live read codes, the read Vref and the two-region flags
+   are kept, so the read codes move only through later update windows.
+   RES_RD_WIN shows the new windows from the cycle after the commit.
 
 Set-point switch
    A controller update naming another FSP is a switch. When training holds
@@ -970,26 +1403,311 @@ Set-point switch
    ABORT_FSP: it stops issuing, drains in-flight reads, returns the code
    ports to the live codes, runs the step's exit sub-sequence with the old
    codes and the old DRAM write Vref, and releases the bus (its request
-   and then the grant have dropped). Only then does
-   it raise ``o_ctrlupd_ack``. When the block's bus request is still
-   waiting for its grant, the switch is acknowledged at once, and the
-   sequence is aborted with ABORT_FSP without issuing a frame. In the grant
-   cycle the pending steps are discarded and the target becomes the live
-   FSP. The set-point store is not built yet, so every FSP is untrained:
-   the live codes stay, FSP_UNTRAINED is set, and the acknowledge drops two
-   cycles after it rose.
+   and then the grant have dropped). Only then does it raise
+   ``o_ctrlupd_ack``. When the block's bus request is still waiting for
+   its grant, the switch is acknowledged at once, and the sequence is
+   aborted with ABORT_FSP without issuing a frame.
+
+   In the first acknowledge cycle the pending steps are discarded (they
+   are not applied and stay owed to drift tracking), and the set-point
+   store starts the swap. It writes the live set back to the old FSP's
+   rows where the rules of the set-point store allow, then loads the new
+   FSP's codes, windows and DRAM write Vref into the live state. The code
+   ports show each loaded row from the cycle after its load, and the
+   acknowledge stays high until the cycle after the last row is loaded,
+   so every new code shows while it is high. The acknowledge drops within
+   200 cycles of its rise. The target is the live FSP from the end of the
+   swap. A reloaded window is a saved window, whose margins saturate at
+   127, so it is never wider than the one saved.
+
+   A switch to an untrained FSP keeps the live codes, makes the target the
+   live FSP and sets FSP_UNTRAINED. Its acknowledge also stays high until
+   the store has finished (a write-back of the old FSP may come first),
+   and drops within 200 cycles of its rise. The limit of 4 cycles applies
+   to a controller update for the live FSP only.
+
+Restore
+   While the block restores its state after a power collapse, no
+   controller update is acknowledged and no PHY update is requested. A
+   request waiting at the end of the restore is then handled as above.
+
+Drift tracking
+--------------
+
+Once training has released the bus, the block keeps the live read and
+write codes centered by two kinds of tracking. In-band tracking watches
+the edge-sampler bits of the controller's own reads and steps read codes.
+Oscillator tracking runs the DRAM's DQS interval oscillators at a fixed
+interval and steps the write codes, and also the read codes when in-band
+tracking is not used. Both produce pending steps of one fine step, which
+the update windows apply (see Live codes and updates). Tracking runs on
+the ungated clock, and STATUS.busy is not raised by it except while one
+of its sub-sequences runs.
+
+Settings come from TRACK_CFG, OSC_CFG, OSC_THR and SUBSEQ, through the
+configuration shadow like every other register.
+
+Step requests
+~~~~~~~~~~~~~
+
+A step names one rank, one kind (read or write) and, per pin, up, down or
+nothing. Steps are queued per rank and kind, and one rank and kind is
+passed to the pending steps per cycle, taking the queued ranks and kinds
+in turn. A new step for a code replaces the one queued for it, as it does
+among the pending steps. Without per-bit deskew a lane's step is made on
+all nine pins of the lane. A set-point switch empties the queue. A commit
+of read or write codes (a re-measure commit excepted) removes the queued
+steps of that kind for the lanes and rank it wrote.
+
+Up means a larger code (a later sampling point). Every step of one code
+becomes pending in the order it was made.
+
+In-band tracking
+~~~~~~~~~~~~~~~~
+
+Built when ``INBAND_TRACKING`` is 1 and enabled by TRACK_CFG bit 0. With
+per-bit deskew there is one loop filter per read pin and rank (144), and
+without it one per lane and rank.
+
+* A beat counts when ``i_rd_valid[l]`` is high, ``i_rd_capture[l]`` is
+  low, the block did not hold the command bus in that cycle, and
+  ``i_rd_rank[l]`` is below ``NUM_RANKS``. It counts for the filter of its
+  rank.
+* An early bit says the sampling point is early. A pin's filter adds
+  ``i_rd_early`` minus ``i_rd_late`` of its pin (+1, 0 or -1) to its sum.
+  A lane's filter adds the number of early bits of the lane's nine pins
+  minus the number of late bits.
+* The sum is a signed value saturating at -511 and +511. After the beat
+  is added, a sum at or above the up limit asks for one step up of the
+  read code and a sum at or below minus the down limit asks for one step
+  down. The sum then restarts at 0 with the next beat.
+* The limit is the threshold (TRACK_CFG bits 23:16, where 0 acts as 1).
+  A step against the filter's last step direction needs the threshold
+  plus the hysteresis (TRACK_CFG bits 31:24). So after a step up, the
+  down limit is threshold plus hysteresis and the up limit the
+  threshold. A filter with no step yet uses the threshold both ways.
+* A set-point switch clears every filter (sum 0, no last direction), and
+  a read commit that is not a re-measure clears the filters of its rank
+  and lanes. A clear in cycle t discards the beats up to cycle t and
+  counts the beats from cycle t+1. Disabling in-band tracking clears
+  every filter.
+* The step asked for by the beat of cycle t becomes pending no earlier
+  than cycle t+7 and no later than cycle t+6+2 x ``NUM_RANKS``, unless a
+  clear removes it.
+
+Example
+   Threshold 4, hysteresis 2, one pin: four early beats ask for one step
+   up. Then six late beats reach -6, the threshold plus the hysteresis,
+   and ask for a step down. Since the last step was down, the next step
+   up needs six early beats.
+
+Oscillator tracking
+~~~~~~~~~~~~~~~~~~~
+
+Enabled by TRACK_CFG bit 1. Each rank has one DQI and one DQO oscillator
+per channel. Oscillator (rank r, lane l) is the DQI oscillator of channel
+l/2 when l is even and its DQO oscillator when l is odd. Each keeps a
+16-bit baseline with a valid bit (reset 0 and invalid), its last count
+with a valid bit, and at most one step in flight.
+
+Rounds
+   A round runs the oscillator start sub-sequence (SUBSEQ bits 6:0),
+   waits at least the run time (OSC_CFG bits 31:16) after it ends, with
+   the bus released, and then runs the oscillator read sub-sequence
+   (SUBSEQ bits 14:8). The start sub-sequence of the next round is asked
+   for once the interval (OSC_CFG bits 15:0) has passed since the previous
+   round ended or was cancelled, or since oscillator tracking was
+   enabled. Asked for means the request is made in the first cycle in
+   which the interval has passed, no sequence or sub-sequence runs or is
+   being asked for, the bus is not held, no low-power request is being
+   accepted or acknowledged and no switch takes effect. Both requests are
+   made no earlier than the interval or run time and, when nothing holds
+   them back, no more than 2 cycles later.
+
+Cancel
+   A set-point switch, a low-power request being accepted or acknowledged,
+   or disabling oscillator tracking cancels a round in progress. A round
+   waiting for its run time ends at once. A round whose sub-sequence was
+   asked for lets it run, and nothing more of the round follows. Count bytes are taken only while
+   the read sub-sequence of a round that has not been cancelled runs.
+
+Counts
+   A count is two MRR values (see Mode-register reads) of one rank and
+   lane: the low byte (destination 1) and then the high byte
+   (destination 2). The high byte completes the count with the last low
+   byte of the same rank and lane in the same read sub-sequence. A high
+   byte without one is ignored. Count bytes of a rank at or above
+   ``NUM_RANKS`` are ignored.
+
+Baselines
+   A completed count of an oscillator with no valid baseline becomes its
+   baseline, and no step or retrain follows from it. A commit of write
+   codes (a re-measure commit excepted) of a rank invalidates the DQI
+   baselines of that rank for every channel with a lane in the commit's
+   lane mask, and a commit of read codes does the same for the DQO
+   baselines. The first round after training therefore takes the
+   baselines. The set-point store saves and loads baselines with their
+   valid bits (see Set points). A load replaces the baseline and valid bit
+   and forgets the oscillator's count and step.
+
+Owed steps
+   Let d = count minus baseline. While the count and baseline are valid,
+   the oscillator is tracked, no step of it is in flight and the step
+   threshold (OSC_THR bits 7:0) is not 0, an oscillator with d at or
+   below minus the threshold owes a step up, and one with d at or above
+   the threshold owes a step down. The step is made on the write codes of
+   both lanes of the channel (DQI) or on their read codes (DQO) for the
+   oscillator's rank, 18 codes in all. The DQI oscillators are always
+   tracked. The DQO oscillators are tracked only when in-band tracking is
+   not built or is disabled. Otherwise their baselines are still taken,
+   but they make no steps and no retrain.
+
+   After each update window the step is asked for again on the codes of
+   the channel that the window did not move in that direction. Once every
+   one of the 18 codes has moved, the baseline moves one threshold toward
+   the count (down after a step up, up after a step down, clamped to 0 and
+   65535) and the step is no longer in flight. If d still reaches the
+   threshold, the next step follows. An oscillator therefore owes one step
+   per whole threshold its count moved, and they are made one per window
+   at most. A step dropped at the guard band or discarded by a switch
+   stays owed. A switch forgets every count and every step in flight, so
+   the count of the next round decides again against the baseline of the
+   new set point. A commit that invalidates a baseline also forgets the
+   oscillator's count and step.
+
+Example
+   Threshold 8, baseline 1000, a DQI count of 979 (d = -21): the channel's
+   write codes owe two steps up. After the first has moved all 18 codes
+   the baseline is 992, after the second 984, and d = -5 owes nothing
+   more. A retrain threshold of 20 raises a retrain event on that count.
+
+Re-measure and retrain requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Re-measure
+   A read step dropped at the guard band asks for the re-measure
+   sub-sequence (SUBSEQ bits 22:16). It is asked for under the same
+   conditions as a round's sub-sequence and before a round's sub-sequence
+   due in the same cycle. Further drops before it ends add nothing. A
+   switch forgets a re-measure not yet asked for.
+
+Retrain event
+   A tracked oscillator whose new count is more than the retrain
+   threshold (OSC_THR bits 27:16) away from its valid baseline, or a
+   write step dropped at the guard band, is a retrain event. It sets
+   RETRAIN. When TRACK_CFG bit 2 is set it also starts a retrain (see
+   Retrain) under the same conditions as a sub-sequence request, after any
+   re-measure or round sub-sequence due in the same cycle. A switch
+   forgets a retrain not yet started.
+
+Set points and retention
+------------------------
+
+The block stores four set points. For every rank below ``NUM_RANKS`` and
+every lane, a set point holds the read and write codes of the nine pins,
+their read and write windows as left and right margins saturated to 127,
+the two-region flags, the read Vref, the DRAM write Vref, the gate code,
+the read latency, the WCK code, the CA code of the lane's channel and the
+lane's oscillator baseline with its valid bit (DQI in the even lane of a
+channel, DQO in the odd lane). A load gives each channel the CA code
+stored with its even lane. A window loaded from a set point is its saved
+margins around the loaded code.
+
+The valid bit of each set point, the live FSP and the retention flag are
+always-on state. A core reset keeps them, and ``i_aon_rst_n`` clears the
+valid bits and the retention flag and makes FSP 0 live. The live codes
+are not changed by an always-on reset alone.
+
+Live set stored
+   The block keeps a flag (FSP_STATUS bit 9) that the live set equals the
+   stored rows of the live FSP, apart from tracking updates made since.
+   It is set when a SAVE ends, when a switch or a reload loads rows, and
+   by a restore to its saved value. It is cleared by a core reset, an
+   always-on reset, a commit of a training step (a re-measure commit does
+   not clear it) and a switch to an untrained set point.
+
+SAVE
+   A SAVE entry writes the live state of every rank and lane into the
+   live FSP and sets its valid bit, then the next entry runs. It takes at
+   most 4 * ``NUM_RANKS`` * 8 + 8 cycles. A core reset during a SAVE
+   leaves that set point either with all of its old contents and its old
+   valid bit, or with all of the new contents and the valid bit set.
+
+Switch
+   In the grant of a controller update that names another FSP, the live
+   state is first written back into the old FSP when that FSP is valid
+   and the live set is stored. The written-back state includes the
+   tracking updates and baselines since the load. Then, when the target
+   is valid, all of its stored state replaces the live state, and every
+   code is in place within 200 cycles of the grant. When the target is
+   untrained, the live state is kept, FSP_UNTRAINED is set and the stored
+   flag is cleared. Either way the target becomes the live FSP. Because
+   a core reset clears the stored flag, the first switch after a plain
+   core reset never writes reset codes over a trained set point.
+
+Reload
+   When a search step fails or is aborted, and a training commit has been
+   made since the live FSP's rows were last loaded or saved, the block
+   reloads the live state from those rows before the exit sub-sequence
+   runs, provided the live FSP is valid. Otherwise the live state is left
+   as it is.
+
+Collapse save
+   A low-power request whose ``i_lp_wakeup`` is at or above LP_CFG's
+   collapse threshold is acknowledged only after a collapse save. Once the
+   block is idle (see Low power), it clears the retention flag, saves the
+   live state of every rank and lane, the configuration registers from
+   SEQ_CFG to PROFILE 3 word 3 as they read over APB, LOCK and the stored
+   flag, and then sets the retention flag and raises ``o_lp_ack``. The
+   save takes about 45 cycles. When ``i_lp_req`` falls without a core
+   reset after the save, the retention flag is cleared, because the copy
+   is stale from then on.
+
+Restore
+   A core reset that ends with the retention flag set is taken as the end
+   of a power collapse. The block restores the configuration registers,
+   LOCK, every live code, window, Vref and baseline, and the stored flag,
+   bit-exact, and then clears the retention flag. The restore takes about
+   45 cycles after the reset ends. Until it is complete, every APB access
+   completes with PSLVERR and has no effect, no controller update is
+   acknowledged and no low-power request is taken. A core reset during
+   the restore starts it again, and a core reset during a collapse save
+   leaves the flag clear, so nothing is restored. The interrupt registers,
+   RES_SEL and the read-only registers are not saved and come back at
+   their reset values. The sequence table keeps its contents in any case.
+
+Storage
+   The store is one 256-row SRAM of 256-bit rows. Each set point, rank and
+   lane owns a code row and a window row in one of five banks of 32 rows,
+   four in use and one spare. A SAVE or a write-back fills the spare bank
+   and then, in one cycle, makes it the set point's bank and the old bank
+   the spare. Bank 5 holds the retention copy of the live rows, and the
+   first four rows of bank 6 the saved configuration, LOCK and flags. The
+   bank map is always-on state beside the valid bits.
 
 Low power
 ---------
 
 A low-power request is acknowledged when no training sequence or
-sub-sequence runs, no PHY update is requested or open, and no controller
-update or switch is in progress. No PHY-update request is raised in the
-cycle a low-power request is accepted. After a core reset, no low-power
-request is acknowledged until ``i_lp_req`` has been seen low. While it is acknowledged the block raises
-no PHY-update request and does not borrow the bus (a START is ignored). The
-retention save for a request at or above the collapse threshold is not
-built yet, so such a request is acknowledged the same way without a save.
+sub-sequence runs, no PHY update is requested or open, no controller
+update or switch is in progress and the set-point store is idle. A
+request at or above the collapse threshold is acknowledged after its
+collapse save, a lighter one at once. A request that drops during the
+collapse save is not acknowledged, and the flag is cleared again. No
+PHY-update request is raised in the cycle a low-power request is accepted.
+After a core reset, no low-power request is acknowledged until
+``i_lp_req`` has been seen low, and none is taken during a restore. While
+it is acknowledged the block raises no PHY-update request and does not
+borrow the bus (a START is ignored). Tracking runs with the APB clock
+stopped, because the store, the live codes and the tracking unit are on
+the core clock.
+
+Clock gating
+   Each of thn_seq, thn_patgen, thn_cmp, thn_eye, thn_lvl and thn_gate runs
+   on a clock opened only while it has work, shown on ``o_clk_en`` (see
+   Status). Bit 4 is high while a CA-training or WCK-leveling step runs and
+   bit 5 while a gate or read-latency step runs, each also in the cycle
+   after. ``i_scan_mode`` opens every gate.
 
 Aborts and errors
 -----------------
@@ -999,8 +1717,10 @@ comes from the step itself. Either ends the sequence the same way: the
 running search step stops issuing, in-flight reads drain (at most
 ``read timeout`` cycles), the trial codes are dropped so the ports show
 the last committed set, the step's exit sub-sequence runs, and the bus is
-released. An abort during a CMD, MRR or WAIT entry lets the current frame
-finish and runs no exit sub-sequence. An abort while an exit sub-sequence
+released. When the step fails or is aborted, the live set point is
+reloaded (see Reload) before the exit sub-sequence. An abort during a
+CMD, MRR, WAIT or SAVE entry lets the current frame or save finish and
+runs no exit sub-sequence. An abort while an exit sub-sequence
 runs lets it finish. An abort when nothing runs is ignored.
 
 After an abort, STATUS.aborted is set. RESUME restarts the sequence at
@@ -1009,8 +1729,9 @@ included), or at the start entry when none has passed, keeping the
 passed-step record. The entries that prepare the aborted step (a
 training-mode entry, for example) therefore run again before it. A search
 step error found once the step has started (PROFILE, NO_WINDOW,
-RD_TIMEOUT, STRAY_READ) runs the exit sub-sequence. An error found before
-the step starts (ILLEGAL, DEP_UNMET, UNSUPPORTED) does not. SEQ_ERROR is
+RD_TIMEOUT, STRAY_READ, or an error in its Vref-set run) runs the exit
+sub-sequence. An error found before the step starts (ILLEGAL, DEP_UNMET)
+does not. SEQ_ERROR is
 set after every abort and step error, and ERR_INFO holds the cause, the
 entry (the search entry, also when its exit sub-sequence was running) and
 the pin.
@@ -1050,7 +1771,7 @@ the pin.
      - abort by a set-point switch
    * - 9
      - UNSUPPORTED
-     - the step kind is not built in this release
+     - reserved, not raised by this release
    * - 10
      - STRAY_READ
      - a read beat arrived with no training read outstanding while the
@@ -1069,8 +1790,22 @@ Requests that meet
      - the controller update is acknowledged and applies the pending steps.
        The PHY-update request stays up, and its window applies what is
        pending then.
-   * - controller update while a PHY-update window is open
+   * - controller update while a PHY-update grant or window is in
+       progress
      - it waits until ``i_phyupd_ack`` drops
+   * - controller update or PHY-update grant during a restore
+     - the acknowledge waits for the end of the restore, and no PHY update
+       is requested until then
+   * - tracking step in the cycle of a PHY-update grant
+     - applied in the window that follows
+   * - tracking step in the window cycle
+     - pending for the next window
+   * - commit of a code in the window cycle
+     - the commit sets the code and clears its pending step, and the step
+       is not applied. A re-measure commit sets the windows only, and the
+       code's pending step waits for the next window.
+   * - set-point switch with steps pending
+     - the steps are discarded, not applied
    * - controller update for the live FSP while training holds a granted
        bus
      - it waits until the sequence has released the bus
@@ -1087,8 +1822,19 @@ Requests that meet
      - it waits until all have ended
    * - START during a low-power acknowledge
      - ignored
-   * - START, RESUME while a sequence runs
+   * - ``i_lp_req`` drops during a collapse save
+     - the save completes, no acknowledge is given, and the retention flag
+       is cleared
+   * - APB access, controller update or low-power request during a
+       restore
+     - PSLVERR and no effect, or waits until the restore is complete
+   * - core reset during a SAVE, a write-back or a collapse save
+     - the set point keeps all old or all new contents, and a cut
+       collapse save leaves the retention flag clear
+   * - START, RESUME or a retrain while a sequence or sub-sequence runs
      - ignored
+   * - abort during a SAVE entry or the save before a retrain
+     - the save completes, then the sequence stops
    * - two steps for one code before a window
      - the later one replaces the earlier one
    * - APB write to a locked register or the table
@@ -1099,32 +1845,3 @@ Requests that meet
      - written at once, used from the end of the sequence
    * - ABORT and a step error in the same sequence
      - the first one decides the cause, the sequence ends once
-
-Not built in this release
--------------------------
-
-Write-eye, CA training, WCK leveling, gate and read-latency steps, the
-SAVE step, the set-point store with its retention copy, in-band and
-oscillator tracking, and the collapse save. Their ports are held at their
-inactive values and their step kinds stop a sequence with UNSUPPORTED.
-
-The following rules bind those parts when they are built. They are stated
-here because they change what is seen at the ports.
-
-* The retention flag is cleared before the first retention row is
-  written, set after the last, and cleared when a low-power request ends
-  without a core reset. A core reset that ends with the flag set restores
-  configuration, lock and live state bit-exact before the controller port
-  and the APB port accept anything. Until then every APB access completes
-  with PSLVERR and has no effect.
-* A switch writes the live set back to the old set point only when the
-  live set was loaded from it, or trained and saved into it, since the
-  last core reset, and no sequence has changed it since without reaching
-  SAVE.
-* A sequence that has committed and then aborts or fails reloads the live
-  set point's stored rows before its exit sub-sequence runs, when they are
-  valid.
-* An oscillator baseline moves only when the step it owes has been
-  applied to every code of the channel. Steps discarded by a switch stay
-  owed.
-* Edge bits of reads are ignored while the block holds the command bus.
