@@ -718,11 +718,16 @@ class track_tests extends tb_train_tests;
   // A switch through a forced controller update, waiting for its end
   task switch_to(int fsp);
     longint limit = env.cycle + 5000;
+    int traffic = env.ctrl.traffic_percent;
     while (env.vif.ctrlupd_req && env.cycle < limit) env.wait_cycles(1);
+    // The controller model offers an update only with no live read
+    // outstanding, which steady traffic may never leave, so it pauses here.
+    env.ctrl.traffic_percent = 0;
     env.ctrl.force_fsp = fsp;
     env.ctrl.force_ctrlupd = 1'b1;
     while (env.cycle < limit && !(env.ctrl.live_fsp == fsp && !env.vif.ctrlupd_req))
       env.wait_cycles(1);
+    env.ctrl.traffic_percent = traffic;
     tb_log::check(env.ctrl.live_fsp == fsp && !env.vif.ctrlupd_req, $sformatf(
                   "switch to set point %0d not completed", fsp));
     env.wait_cycles(4);
