@@ -380,4 +380,28 @@ package thn_pkg;
 
   localparam logic [31:0] THN_ID_VALUE = 32'h5448_0100;
 
+  // Decoded register of an access, thn_regs_core to thn_regs_file
+  typedef logic [4:0] reg_sel_t;
+  localparam reg_sel_t SEL_NONE = 5'd0;
+  localparam reg_sel_t SEL_ID = 5'd1;
+  localparam reg_sel_t SEL_CTRL = 5'd2;
+  localparam reg_sel_t SEL_STATUS = 5'd3;
+  localparam reg_sel_t SEL_LOCK = 5'd4;
+  localparam reg_sel_t SEL_INTR_STATE = 5'd5;
+  localparam reg_sel_t SEL_INTR_ENABLE = 5'd6;
+  localparam reg_sel_t SEL_INTR_TEST = 5'd7;
+  localparam reg_sel_t SEL_ERR_INFO = 5'd8;
+  localparam reg_sel_t SEL_CFG = 5'd9;
+  localparam reg_sel_t SEL_RES_SEL = 5'd10;
+  localparam reg_sel_t SEL_RES_CODE = 5'd11;
+  localparam reg_sel_t SEL_RES_RD_WIN = 5'd12;
+  localparam reg_sel_t SEL_RES_WR_WIN = 5'd13;
+  localparam reg_sel_t SEL_RES_LANE = 5'd14;
+  localparam reg_sel_t SEL_RES_LANE2 = 5'd15;
+  localparam reg_sel_t SEL_RES_ERRCNT = 5'd16;
+  localparam reg_sel_t SEL_TRAIN_CYCLES = 5'd17;
+  localparam reg_sel_t SEL_MRR_DATA = 5'd18;
+  localparam reg_sel_t SEL_FSP_STATUS = 5'd19;
+  localparam reg_sel_t SEL_TABLE = 5'd20;
+
 endpackage

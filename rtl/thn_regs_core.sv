@@ -1,4 +1,4 @@
-// Core half of the register bridge and the register file.
+// Core half of the register bridge, with the lock and the table window.
 module thn_regs_core
   import thn_pkg::*;
 (
@@ -60,20 +60,10 @@ module thn_regs_core
   localparam int WORD_W = 32;
   localparam int TBL_WORDS = TBL_W / WORD_W;
   localparam logic [1:0] TBL_LAST_WORD = 2'd3;
-  localparam int ERRCNT_GROUPS = (NUM_PINS + 7) / 8;
-  localparam int RES_SETTLE = 4;  // i_res follows o_res_sel after 3 cycles
-  localparam int SETTLE_W = $clog2(RES_SETTLE + 1);
-  localparam int HALF_W = 16;
   localparam logic [6:0] PIN_LAST = 7'(NUM_PINS - 1);
-  localparam logic [HALF_W-1:0] HALF_ONES = '1;
-  localparam logic [HALF_W-1:0] HALF_ONES_LESS_ONE = HALF_ONES - 1'b1;
 
   typedef logic [WORD_W-1:0] word_t;
   typedef word_t [TBL_WORDS-1:0] tbl_words_t;
-  typedef logic [NUM_INTR-1:0] intr_t;
-  typedef logic [ERRCNT_W-1:0] errcnt_t;
-  typedef errcnt_t [ERRCNT_GROUPS-1:0] errcnt_groups_t;
-  typedef logic [HALF_W-1:0] half_t;
 
   typedef enum logic [2:0] {
     B_IDLE,
@@ -84,122 +74,60 @@ module thn_regs_core
     B_ACK
   } bridge_state_e;
 
-  // Register selector
-  typedef logic [4:0] sel_t;
-  localparam sel_t SEL_NONE = 5'd0;
-  localparam sel_t SEL_ID = 5'd1;
-  localparam sel_t SEL_CTRL = 5'd2;
-  localparam sel_t SEL_STATUS = 5'd3;
-  localparam sel_t SEL_LOCK = 5'd4;
-  localparam sel_t SEL_INTR_STATE = 5'd5;
-  localparam sel_t SEL_INTR_ENABLE = 5'd6;
-  localparam sel_t SEL_INTR_TEST = 5'd7;
-  localparam sel_t SEL_ERR_INFO = 5'd8;
-  localparam sel_t SEL_CFG = 5'd9;
-  localparam sel_t SEL_RES_SEL = 5'd10;
-  localparam sel_t SEL_RES_CODE = 5'd11;
-  localparam sel_t SEL_RES_RD_WIN = 5'd12;
-  localparam sel_t SEL_RES_WR_WIN = 5'd13;
-  localparam sel_t SEL_RES_LANE = 5'd14;
-  localparam sel_t SEL_RES_LANE2 = 5'd15;
-  localparam sel_t SEL_RES_ERRCNT = 5'd16;
-  localparam sel_t SEL_TRAIN_CYCLES = 5'd17;
-  localparam sel_t SEL_MRR_DATA = 5'd18;
-  localparam sel_t SEL_FSP_STATUS = 5'd19;
-  localparam sel_t SEL_TABLE = 5'd20;
-
-  function automatic margin_t margin_min(margin_t left, margin_t right);
-    return (left < right) ? left : right;
-  endfunction
-
   // DECLARATIONS
-  logic                          req_s;
+  logic                      req_s;
 
-  bridge_state_e                 state_r;
-  bridge_state_e                 state_nxt;
-  logic                          abandon_r;
-  logic                          abandon_nxt;
-  logic                          ack_r;
-  logic                          ack_nxt;
-  sel_t                          sel_r;
-  sel_t                          sel_nxt;
-  logic                          err_r;
-  logic                          err_nxt;
-  word_t                         read_word_r;
-  word_t                         read_word_nxt;
+  bridge_state_e             state_r;
+  bridge_state_e             state_nxt;
+  logic                      abandon_r;
+  logic                      abandon_nxt;
+  logic                      ack_r;
+  logic                      ack_nxt;
+  reg_sel_t                  sel_r;
+  reg_sel_t                  sel_nxt;
+  logic                      err_r;
+  logic                      err_nxt;
+  word_t                     read_word_r;
+  word_t                     read_word_nxt;
 
   // Held command and response, without reset. The response in particular
   // must not change under a core reset, because the APB side may still be
   // sampling it in the cycle the reset begins.
-  logic                          cmd_write_r;
-  logic           [        11:0] cmd_addr_r;
-  word_t                         cmd_wdata_r;
-  logic           [         3:0] cmd_strb_r;
-  word_t                         rsp_rdata_r;
-  logic                          rsp_err_r;
-  logic                          capture;
-  logic                          respond;
+  logic                      cmd_write_r;
+  logic          [     11:0] cmd_addr_r;
+  word_t                     cmd_wdata_r;
+  logic          [      3:0] cmd_strb_r;
+  word_t                     rsp_rdata_r;
+  logic                      rsp_err_r;
+  logic                      capture;
+  logic                      respond;
 
-  word_t                         strb_mask;
-  word_t                         set_bits;
-  logic                          is_read_only;
-  logic                          is_locked_class;
-  logic                          is_result;
-  logic                          pin_refused;
-  logic                          exec_err;
-  logic                          do_write;
+  word_t                     strb_mask;
+  word_t                     set_bits;
+  logic                      settled;
+  logic                      is_read_only;
+  logic                      is_locked_class;
+  logic                      is_result;
+  logic                      pin_refused;
+  logic                      exec_err;
+  logic                      do_write;
 
-  logic                          cfg_hit;
-  word_t                         cfg_rdata;
-  logic                          cfg_we;
-  logic                          lock_r;
-  logic                          lock_nxt;
-  logic                          start_r;
-  logic                          start_nxt;
-  logic                          abort_r;
-  logic                          abort_nxt;
-  logic                          resume_r;
-  logic                          resume_nxt;
+  logic                      cfg_hit;
+  word_t                     cfg_rdata;
+  logic                      cfg_we;
+  logic                      lock_r;
+  logic                      lock_nxt;
 
-  intr_t                         intr_state_r;
-  intr_t                         intr_state_nxt;
-  intr_t                         intr_enable_r;
-  intr_t                         intr_enable_nxt;
-  intr_t                         intr_clear;
-  intr_t                         intr_test;
-  intr_t                         intr_r;
-
-  res_sel_t                      res_sel_r;
-  res_sel_t                      res_sel_nxt;
-  logic           [SETTLE_W-1:0] settle_r;
-  logic           [SETTLE_W-1:0] settle_nxt;
-  errcnt_groups_t                errcnt_group_r;
-  logic           [         3:0] errcnt_group_sel_r;
-  errcnt_t                       errcnt_r;
-
-  tbl_words_t                    staging_r;
-  tbl_words_t                    staging_nxt;
-  tbl_words_t                    staging_merged;
-  tbl_words_t                    tbl_rdata_words;
-  logic                          tbl_req_r;
-  logic                          tbl_req_nxt;
-  logic                          tbl_we_r;
-  tbl_idx_t                      tbl_addr_r;
-  logic           [   TBL_W-1:0] tbl_wdata_r;
-  logic                          tbl_issue;
-
-  logic                          busy_q_r;
-  logic                          cycles_armed_r;
-  logic                          cycles_armed_nxt;
-  logic                          cycles_inc;
-  logic                          start_accepted;
-  half_t                         cycles_lo_r;
-  half_t                         cycles_hi_r;
-  logic                          cycles_lo_full_r;
-  logic                          cycles_hi_full_r;
-
-  logic           [         7:0] mrr_data_r;
-  logic                          mrr_seen_r;
+  tbl_words_t                staging_r;
+  tbl_words_t                staging_nxt;
+  tbl_words_t                staging_merged;
+  tbl_words_t                tbl_rdata_words;
+  logic                      tbl_req_r;
+  logic                      tbl_req_nxt;
+  logic                      tbl_we_r;
+  tbl_idx_t                  tbl_addr_r;
+  logic          [TBL_W-1:0] tbl_wdata_r;
+  logic                      tbl_issue;
 
   // REQUEST SYNCHRONIZER
   // The request and the acknowledge follow the APB reset, not the core
@@ -310,75 +238,6 @@ module thn_regs_core
       || (cmd_write_r && pin_refused)
       || ((sel_r == SEL_TABLE) && i_seq_status.busy);
 
-  // READ MUX
-  always_comb begin
-    read_word_nxt = '0;
-    case (sel_r)
-      SEL_ID:           read_word_nxt = THN_ID_VALUE;
-      SEL_STATUS: begin
-        read_word_nxt[0]     = i_seq_status.busy;
-        read_word_nxt[1]     = i_seq_status.bus_held;
-        read_word_nxt[2]     = i_seq_status.aborted;
-        read_word_nxt[3]     = lock_r;
-        read_word_nxt[10:4]  = i_seq_status.entry;
-        read_word_nxt[21:16] = i_seq_status.passed;
-        read_word_nxt[25:24] = i_live_fsp;
-        read_word_nxt[31:28] = i_fsp_valid;
-      end
-      SEL_LOCK:         read_word_nxt[0] = lock_r;
-      SEL_INTR_STATE:   read_word_nxt[NUM_INTR-1:0] = intr_state_r;
-      SEL_INTR_ENABLE:  read_word_nxt[NUM_INTR-1:0] = intr_enable_r;
-      SEL_ERR_INFO: begin
-        read_word_nxt[3:0]   = i_seq_status.err_cause;
-        read_word_nxt[14:8]  = i_seq_status.err_entry;
-        read_word_nxt[22:16] = i_seq_status.err_pin;
-      end
-      SEL_CFG:          read_word_nxt = cfg_rdata;
-      SEL_RES_SEL: begin
-        read_word_nxt[6:0] = res_sel_r.pin;
-        read_word_nxt[8]   = res_sel_r.rank;
-      end
-      SEL_RES_CODE: begin
-        read_word_nxt[9:0]   = i_res.rd_code;
-        read_word_nxt[25:16] = i_res.wr_code;
-      end
-      SEL_RES_RD_WIN: begin
-        read_word_nxt[6:0]   = i_res.rd_left;
-        read_word_nxt[14:8]  = i_res.rd_right;
-        read_word_nxt[22:16] = margin_min(i_res.rd_left, i_res.rd_right);
-        read_word_nxt[24]    = i_res.two_region;
-      end
-      SEL_RES_WR_WIN: begin
-        read_word_nxt[6:0]   = i_res.wr_left;
-        read_word_nxt[14:8]  = i_res.wr_right;
-        read_word_nxt[22:16] = margin_min(i_res.wr_left, i_res.wr_right);
-      end
-      SEL_RES_LANE: begin
-        read_word_nxt[6:0]   = i_res.rd_vref;
-        read_word_nxt[14:8]  = i_res.wr_vref;
-        read_word_nxt[21:16] = i_res.rd_lat;
-      end
-      SEL_RES_LANE2: begin
-        read_word_nxt[9:0]   = i_res.gate_code;
-        read_word_nxt[19:10] = i_res.wck_code;
-        read_word_nxt[29:20] = i_res.ca_code;
-      end
-      SEL_RES_ERRCNT:   read_word_nxt[ERRCNT_W-1:0] = errcnt_r;
-      SEL_TRAIN_CYCLES: read_word_nxt = {cycles_hi_r, cycles_lo_r};
-      SEL_MRR_DATA: begin
-        read_word_nxt[7:0] = mrr_data_r;
-        read_word_nxt[8]   = mrr_seen_r;
-      end
-      SEL_FSP_STATUS: begin
-        read_word_nxt[1:0] = i_live_fsp;
-        read_word_nxt[7:4] = i_fsp_valid;
-        read_word_nxt[8]   = i_ret_valid;
-        read_word_nxt[9]   = i_live_owned;
-      end
-      default:          read_word_nxt = '0;
-    endcase
-  end
-
   // BRIDGE CONTROL
   always_comb begin
     state_nxt   = state_r;
@@ -417,7 +276,7 @@ module thn_regs_core
             tbl_req_nxt = 1'b1;
             state_nxt   = B_TABLE;
           end
-        end else if (!(is_result && settle_r != '0)) begin
+        end else if (settled || !is_result) begin
           state_nxt = B_RESP;
         end
       end
@@ -516,102 +375,53 @@ module thn_regs_core
     end
   end
 
-  // CONFIGURATION, CONTROL AND LOCK
+  // LOCK
   always_comb begin
-    lock_nxt    = lock_r;
-    start_nxt   = 1'b0;
-    abort_nxt   = 1'b0;
-    resume_nxt  = 1'b0;
-    intr_enable_nxt = intr_enable_r;
-    intr_clear  = '0;
-    intr_test   = '0;
-    res_sel_nxt = res_sel_r;
-
+    lock_nxt = lock_r;
     if (i_cfg_restore) begin
       lock_nxt = i_lock_restore;
     end
-
-    if (do_write) begin
-      case (sel_r)
-        SEL_CTRL: begin
-          start_nxt  = set_bits[0];
-          abort_nxt  = set_bits[1];
-          resume_nxt = set_bits[2];
-        end
-        SEL_LOCK: lock_nxt = lock_r | set_bits[0];
-        SEL_INTR_STATE: intr_clear = set_bits[NUM_INTR-1:0];
-        SEL_INTR_ENABLE: begin
-          intr_enable_nxt = (intr_enable_r & ~strb_mask[NUM_INTR-1:0]) | set_bits[NUM_INTR-1:0];
-        end
-        SEL_INTR_TEST: intr_test = set_bits[NUM_INTR-1:0];
-        SEL_RES_SEL: begin
-          res_sel_nxt.pin  = cmd_strb_r[0] ? cmd_wdata_r[6:0] : res_sel_r.pin;
-          res_sel_nxt.rank = cmd_strb_r[1] ? cmd_wdata_r[8] : res_sel_r.rank;
-        end
-        default: begin
-        end
-      endcase
+    if (do_write && sel_r == SEL_LOCK) begin
+      lock_nxt = lock_r | set_bits[0];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lock_r        <= 1'b0;
-      start_r       <= 1'b0;
-      abort_r       <= 1'b0;
-      resume_r      <= 1'b0;
-      intr_enable_r <= '0;
-      res_sel_r     <= '0;
+      lock_r <= 1'b0;
     end else begin
-      lock_r        <= lock_nxt;
-      start_r       <= start_nxt;
-      abort_r       <= abort_nxt;
-      resume_r      <= resume_nxt;
-      intr_enable_r <= intr_enable_nxt;
-      res_sel_r     <= res_sel_nxt;
+      lock_r <= lock_nxt;
     end
   end
 
-  // INTERRUPTS
-  // An event in the cycle of a clear wins, so no event is lost.
-  assign intr_state_nxt = (intr_state_r & ~intr_clear) | intr_test | i_intr_event;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      intr_state_r <= '0;
-      intr_r       <= '0;
-    end else begin
-      intr_state_r <= intr_state_nxt;
-      intr_r       <= intr_state_nxt & intr_enable_nxt;
-    end
-  end
-
-  // RESULT SELECT AND ERROR COUNT MUX
-  assign settle_nxt = (res_sel_nxt != res_sel_r) ? SETTLE_W'(RES_SETTLE)
-      : (settle_r != '0) ? settle_r - 1'b1 : settle_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      settle_r <= SETTLE_W'(RES_SETTLE);
-    end else begin
-      settle_r <= settle_nxt;
-    end
-  end
-
-  // Eight pins per group first, then across the nine groups
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      errcnt_group_r     <= '0;
-      errcnt_group_sel_r <= '0;
-      errcnt_r           <= '0;
-    end else begin
-      for (int group = 0; group < ERRCNT_GROUPS; group++) begin
-        errcnt_group_r[group] <= i_err_cnt[group*8+int'(res_sel_r.pin[2:0])];
-      end
-      errcnt_group_sel_r <= res_sel_r.pin[6:3];
-      errcnt_r           <= errcnt_group_r[errcnt_group_sel_r];
-    end
-  end
+  // REGISTER FILE
+  thn_regs_file u_file (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sel       (sel_r),
+      .i_we        (do_write),
+      .i_wdata     (cmd_wdata_r),
+      .i_wmask     (strb_mask),
+      .o_rdata     (read_word_nxt),
+      .o_settled   (settled),
+      .i_lock      (lock_r),
+      .i_cfg_rdata (cfg_rdata),
+      .o_start     (o_start),
+      .o_abort     (o_abort),
+      .o_resume    (o_resume),
+      .i_seq_status(i_seq_status),
+      .o_res_sel   (o_res_sel),
+      .i_res       (i_res),
+      .i_err_cnt   (i_err_cnt),
+      .i_mrr_valid (i_mrr_valid),
+      .i_mrr_data  (i_mrr_data),
+      .i_live_fsp  (i_live_fsp),
+      .i_fsp_valid (i_fsp_valid),
+      .i_ret_valid (i_ret_valid),
+      .i_live_owned(i_live_owned),
+      .i_intr_event(i_intr_event),
+      .o_intr      (o_intr)
+  );
 
   // TABLE WINDOW
   assign tbl_rdata_words = tbl_words_t'(i_tbl_rdata);
@@ -652,66 +462,15 @@ module thn_regs_core
     end
   end
 
-  // TRAINING CYCLE COUNTER
-  // The halves are carried through registered full flags, which keeps each
-  // stage to one 16-bit add while the count stays exact in every cycle.
-  assign start_accepted = start_r && !i_seq_status.busy;
-  assign cycles_armed_nxt = start_accepted ? 1'b1
-      : (busy_q_r && !i_seq_status.busy) ? 1'b0 : cycles_armed_r;
-  assign cycles_inc = cycles_armed_r && i_seq_status.busy && !(cycles_lo_full_r && cycles_hi_full_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_q_r         <= 1'b0;
-      cycles_armed_r   <= 1'b0;
-      cycles_lo_r      <= '0;
-      cycles_hi_r      <= '0;
-      cycles_lo_full_r <= 1'b0;
-      cycles_hi_full_r <= 1'b0;
-    end else begin
-      busy_q_r       <= i_seq_status.busy;
-      cycles_armed_r <= cycles_armed_nxt;
-      if (start_accepted) begin
-        cycles_lo_r      <= '0;
-        cycles_hi_r      <= '0;
-        cycles_lo_full_r <= 1'b0;
-        cycles_hi_full_r <= 1'b0;
-      end else if (cycles_inc) begin
-        cycles_lo_r      <= cycles_lo_r + 1'b1;
-        cycles_lo_full_r <= (cycles_lo_r == HALF_ONES_LESS_ONE);
-        if (cycles_lo_full_r) begin
-          cycles_hi_r      <= cycles_hi_r + 1'b1;
-          cycles_hi_full_r <= (cycles_hi_r == HALF_ONES_LESS_ONE);
-        end
-      end
-    end
-  end
-
-  // MODE-REGISTER READ CAPTURE
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mrr_data_r <= '0;
-      mrr_seen_r <= 1'b0;
-    end else if (i_mrr_valid) begin
-      mrr_data_r <= i_mrr_data;
-      mrr_seen_r <= 1'b1;
-    end
-  end
-
   // OUTPUTS
   assign o_ack       = ack_r;
   assign o_rsp_rdata = rsp_rdata_r;
   assign o_rsp_err   = rsp_err_r;
   assign o_lock      = lock_r;
-  assign o_start     = start_r;
-  assign o_abort     = abort_r;
-  assign o_resume    = resume_r;
   assign o_tbl_req   = tbl_req_r;
   assign o_tbl_we    = tbl_we_r;
   assign o_tbl_addr  = tbl_addr_r;
   assign o_tbl_wdata = tbl_wdata_r;
-  assign o_res_sel   = res_sel_r;
-  assign o_intr      = intr_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -742,10 +501,6 @@ module thn_regs_core
   thn_regs_core_tbl_req_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_req && i_tbl_ack |=> !o_tbl_req);
 
-  thn_regs_core_ctrl_pulses :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_start || o_abort || o_resume) |=> !(o_start || o_abort || o_resume));
-
   thn_regs_core_lock_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock |=> o_lock);
 
@@ -753,21 +508,9 @@ module thn_regs_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_lock |-> !cfg_we && !(tbl_issue && cmd_write_r));
 
-  thn_regs_core_intr_event_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_intr_event != '0) |=> ((intr_state_r & $past(
-      i_intr_event
-  )) == $past(
-      i_intr_event
-  )));
-
-  thn_regs_core_intr_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_intr == (intr_state_r & intr_enable_r));
-
   thn_regs_core_res_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == B_EXEC && is_result && state_nxt == B_RESP && !exec_err |-> settle_r == '0);
+    state_r == B_EXEC && is_result && state_nxt == B_RESP && !exec_err |-> settled);
 
   thn_regs_core_pin_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_sel.pin <= PIN_LAST);

@@ -4,16 +4,16 @@
 # start from their reset state, written back as init values by sim,
 # because the solver does not close the proof from an x start.
 [gold]
-read_slang -D SYNTHESIS gold/thn_pkg.sv gold/thn_sync.sv gold/thn_regs_cfg.sv gold/thn_regs_core.sv --top thn_regs_core
-prep -top thn_regs_core
+read_slang -D SYNTHESIS gold/thn_pkg.sv gold/thn_regs_file.sv --top thn_regs_file
+prep -top thn_regs_file
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
 
 [gate]
-read_slang -D SYNTHESIS gate/thn_pkg.sv gate/thn_sync.sv gate/thn_regs_cfg.sv gate/thn_regs_core.sv --top thn_regs_core
-prep -top thn_regs_core
+read_slang -D SYNTHESIS gate/thn_pkg.sv gate/thn_regs_file.sv --top thn_regs_file
+prep -top thn_regs_file
 sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w
 
-[match thn_regs_core]
+[match thn_regs_file]
 gold-nomatch cycles_lo_full_r
 gold-nomatch cycles_armed_r
 gold-nomatch cycles_armed_nxt
