@@ -18,6 +18,7 @@ rtl/thn_patgen.sv
 rtl/thn_cmp.sv
 rtl/thn_eye_edge.sv
 rtl/thn_eye_span.sv
+rtl/thn_eye_coarse.sv
 rtl/thn_eye_ctrl.sv
 rtl/thn_eye_pin.sv
 rtl/thn_eye_tree.sv

@@ -219,6 +219,32 @@ package thn_pkg;
     tag_t       tag;
   } point_res_t;
 
+  // Eye search state, thn_eye_ctrl to thn_eye_coarse
+  typedef enum logic [4:0] {
+    EYE_IDLE,
+    EYE_CHECK,
+    EYE_ROW_START,
+    EYE_VSET_ROW,
+    EYE_ROW_REQ,
+    EYE_ROW_WAIT,
+    EYE_SCAN_START,
+    EYE_SCAN,
+    EYE_LONE_REQ,
+    EYE_LONE_WAIT,
+    EYE_SCORE,
+    EYE_NEXT_ROW,
+    EYE_WINDOW,
+    EYE_SPAN,
+    EYE_LEFT_SETUP,
+    EYE_VSET_FINE,
+    EYE_LEFT_REQ,
+    EYE_LEFT_WAIT,
+    EYE_RIGHT_SETUP,
+    EYE_RIGHT_REQ,
+    EYE_RIGHT_WAIT,
+    EYE_CENTER
+  } eye_state_e;
+
   // Targets of the trial override and of a commit
   typedef enum logic [2:0] {
     TGT_RD   = 3'd0,  // read code per pin and read Vref per lane

@@ -3,6 +3,7 @@ rtl/thn_eye_tree.sv
 rtl/thn_eye_first.sv
 rtl/thn_eye_edge.sv
 rtl/thn_eye_span.sv
+rtl/thn_eye_coarse.sv
 rtl/thn_eye_ctrl.sv
 rtl/thn_eye_pin.sv
 rtl/thn_eye_center.sv
