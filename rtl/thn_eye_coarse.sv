@@ -289,6 +289,7 @@ module thn_eye_coarse
         end
       end
 
+      // The rows hold through the requests and the fine pass
       EYE_VSET_ROW, EYE_ROW_REQ, EYE_LONE_REQ, EYE_WINDOW, EYE_SPAN, EYE_VSET_FINE, EYE_LEFT_REQ,
           EYE_LEFT_WAIT, EYE_RIGHT_SETUP, EYE_RIGHT_REQ, EYE_RIGHT_WAIT, EYE_CENTER: begin
       end
