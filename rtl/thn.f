@@ -5,6 +5,7 @@ rtl/thn_sync.sv
 rtl/thn_rst_sync.sv
 rtl/thn_regs_apb.sv
 rtl/thn_regs_cfg.sv
+rtl/thn_regs_file.sv
 rtl/thn_regs_core.sv
 rtl/thn_regs.sv
 rtl/thn_seq_table.sv
@@ -17,6 +18,7 @@ rtl/thn_patgen.sv
 rtl/thn_cmp.sv
 rtl/thn_eye_edge.sv
 rtl/thn_eye_span.sv
+rtl/thn_eye_coarse.sv
 rtl/thn_eye_ctrl.sv
 rtl/thn_eye_pin.sv
 rtl/thn_eye_tree.sv
