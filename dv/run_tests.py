@@ -94,7 +94,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600,
                         help="wall-clock limit of each test run, seconds, "
                         "unless its row gives timeout=N")
-    parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--build-timeout", type=int, default=2400,
+                        help="wall-clock limit of each testbench build, seconds")
     args = parser.parse_args()
     for option in ("list", "known", "build_dir"):
         setattr(args, option, os.path.abspath(getattr(args, option)))
