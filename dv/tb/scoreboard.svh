@@ -35,6 +35,15 @@ class scoreboard;
   bit codes_free;  // set by the tracking monitor during a switch or a restore
   bit window_changed;
 
+  // last measured read window of every pin, known from a checked read commit
+  bit win_known[MAX_RANKS][NUM_PINS];
+  int win_left[MAX_RANKS][NUM_PINS];
+  int win_right[MAX_RANKS][NUM_PINS];
+  int win_slack[MAX_RANKS][NUM_PINS];  // reference edges are exact only without jitter
+  bit win_pending;
+  int unsigned window_checks;
+  int unsigned window_errors;
+
   // handshakes
   bit prev_phyupd_req;
   bit prev_phyupd_ack;
@@ -112,6 +121,45 @@ class scoreboard;
     reads_in_entry = 0;
     expected_raw.delete();
     expected_wr.delete();
+    forget_windows();
+  endfunction
+
+  // READ WINDOWS
+  function void forget_windows();
+    foreach (win_known[r, p]) win_known[r][p] = 1'b0;
+  endfunction
+
+  function void set_window(int r, int p, int left, int right, int slack);
+    win_known[r][p] = 1'b1;
+    win_left[r][p]  = left;
+    win_right[r][p] = right;
+    win_slack[r][p] = slack;
+    win_pending = 1'b1;
+  endfunction
+
+  // Every applied read code lies inside the last measured window of its pin
+  function void check_read_windows();
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        int code = vif.rd_code[r][p];
+        if (!win_known[r][p]) continue;
+        window_checks++;
+        if (code >= win_left[r][p] - win_slack[r][p] && code <= win_right[r][p] + win_slack[r][p])
+          continue;
+        window_errors++;
+        tb_log::error($sformatf(
+                      "rank %0d pin %0d applied read code %0d outside its last measured window %0d to %0d",
+                      r,
+                      p,
+                      code,
+                      win_left[r][p],
+                      win_right[r][p]
+                      ));
+        // reported once until the next measurement
+        win_known[r][p] = 1'b0;
+      end
+    end
+    tb_log::checks++;
   endfunction
 
   function logic [MAX_RANKS*NUM_LANES*(2*CODE_W+RDLAT_W)+MAX_RANKS*NUM_CHANNELS*CODE_W-1:0] other_codes();
@@ -126,6 +174,8 @@ class scoreboard;
     plan_index = 0;
     plan_count = 0;
     plan_active = 1'b1;
+    // a search step may measure new windows, known again once its result is checked
+    foreach (items[i]) if (items[i].step_frame || items[i].max_count < 0) forget_windows();
     last_frame_cycle = -1000;
     last_wait = -1;
     read_frames_in_step = 0;
@@ -287,6 +337,7 @@ class scoreboard;
   function void check_codes(longint cycle);
     bit held = vif.trn_req && vif.trn_gnt;
     bit rd_changed = (vif.rd_code != prev_rd_code) || (vif.rd_vref != prev_rd_vref);
+    bit vref_changed = (vif.rd_vref != prev_rd_vref);
     bit wr_changed = (vif.wr_code != prev_wr_code);
     bit other_changed = (other_codes() != prev_other);
 
@@ -306,6 +357,12 @@ class scoreboard;
         tb_log::check(!window_changed, "codes changed in two cycles of one update window");
         window_changed = 1'b1;
         check_single_steps();
+        // tracking keeps pending steps for read and write codes only
+        tb_log::check(!vref_changed && !other_changed, $sformatf(
+                      "read Vref %0b or gate, latency, WCK or CA code %0b changed in an update window",
+                      vref_changed,
+                      other_changed
+                      ));
       end else begin
         tb_log::error($sformatf(
                       "code port changed outside a window and without the bus (read %0b write %0b other %0b)",
@@ -315,6 +372,11 @@ class scoreboard;
                       ));
         report_first_change();
       end
+    end
+    if (codes_free || !vif.rst_n) forget_windows();
+    else if ((rd_changed || win_pending) && cycles_since_held > 3 && cycles_since_reset > 4) begin
+      check_read_windows();
+      win_pending = 1'b0;
     end
     prev_rd_code = vif.rd_code;
     prev_wr_code = vif.wr_code;

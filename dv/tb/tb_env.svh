@@ -650,6 +650,13 @@ class tb_env;
         ref_.live_vref[r][lane] = vif.rd_vref[r][lane];
         for (int pin = 0; pin < PINS_PER_LANE; pin++)
         ref_.live_code[r][lane*PINS_PER_LANE+pin] = vif.rd_code[r][lane*PINS_PER_LANE+pin];
+
+        // The reference edges hold for the lane only at the reference's Vref
+        if (vif.rd_vref[r][lane] != result.vref[r][lane]) continue;
+        for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+          sb.set_window(r, pin, result.left[r][pin], result.right[r][pin],
+                        (phy.jitter == 0) ? 0 : 2 + phy.jitter);
+        end
       end
     end
   endfunction
