@@ -142,6 +142,10 @@ class track_tests extends tb_train_tests;
       env.adopt_codes(expected, all_lanes);
     end
     foreach (env.monitor.pin_on[r, p]) env.monitor.pin_on[r][p] = expected.committed[r];
+    // the tracking tests need trained codes, so a failing setup fails the test
+    tb_log::check(expected.passed, $sformatf(
+                  "the reference fails the read-eye training (cause %0d), tracking not reachable",
+                  expected.cause));
   endtask
 
   function code_set_t snapshot();
