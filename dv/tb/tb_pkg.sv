@@ -20,6 +20,7 @@ package tb_pkg;
   `include "tests_train.svh"
   `include "tests_track.svh"
   `include "tests_fsp.svh"
+  `include "tests_extra.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */
