@@ -22,7 +22,7 @@ class extra_tests extends fsp_tests;
 
   static function bit knows(string name);
     return name inside {"fsp_switch_all_codes", "wr_eye_split", "train_abort_reload",
-                        "save_core_reset", "reset_aon", "lock_traffic"};
+                        "save_core_reset", "reset_aon", "lock_traffic", "fsp_collapse_all_codes"};
   endfunction
 
   static task run(tb_env env, string name);
@@ -34,6 +34,7 @@ class extra_tests extends fsp_tests;
       "save_core_reset": tests.test_save_core_reset();
       "reset_aon": tests.test_reset_aon();
       "lock_traffic": tests.test_lock_traffic();
+      "fsp_collapse_all_codes": tests.test_fsp_collapse_all_codes();
       default: tb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -178,6 +179,60 @@ class extra_tests extends fsp_tests;
     end
     $display("SWITCH CYCLES MAX %0d", max_switch_cycles);
     tb_log::check(env.sb.live_beats_bad == 0, "live reads failed after the switches");
+  endtask
+
+  // POWER COLLAPSE WITH EVERY CODE PORT IN USE
+  // Every step trained, so no code port sits at its reset value, then a
+  // collapse with locked random configuration. Every code, window,
+  // configuration register and the lock must come back, and traffic must
+  // run on the restored codes.
+  task test_fsp_collapse_all_codes();
+    logic [31:0] config_values[$];
+    logic [31:0] cycles;
+    code_set_t prior;
+    code_set_t reset_set;
+    window_set_t windows;
+    longint limit;
+    bit acked;
+    int refused;
+    env.attach_drift();
+    setup_training(0);
+    train_all(all_ranks, all_lanes, cycles);
+    live_traffic(3000);
+    program_random_configuration(config_values);
+    env.apb.write_ok(REG_LOCK, 32'h1);
+    prior = snapshot();
+    read_windows(windows);
+    reset_set = prior;
+    foreach (reset_set.rd_vref[r, l]) reset_set.rd_vref[r][l] = 7'd64;
+    foreach (reset_set.rd_code[r, p]) begin
+      reset_set.rd_code[r][p] = '0;
+      reset_set.wr_code[r][p] = '0;
+    end
+    foreach (reset_set.gate_code[r, l]) begin
+      reset_set.gate_code[r][l] = '0;
+      reset_set.rd_lat[r][l] = '0;
+      reset_set.wck_code[r][l] = '0;
+    end
+    foreach (reset_set.ca_code[r, c]) reset_set.ca_code[r][c] = '0;
+    check_sets_differ(prior, reset_set, "trained set and reset values");
+
+    collapse(1'b0, rand_range(20, 60), acked);
+    restore(1'b1, config_values[0], prior, refused);
+    $display("RESTORE REFUSED ACCESSES %0d", refused);
+    limit = env.cycle + 2000;
+    while (env.cycle < limit && env.vif.ctrlupd_req) env.wait_cycles(1);
+    void'(compare_codes(prior, "after the collapse"));
+    env.monitor.restoring = 1'b0;
+    compare_windows(windows, "after the collapse");
+    foreach (regs[i]) begin
+      if (regs[i].address == REG_INTR_ENABLE || regs[i].address == REG_RES_SEL) continue;
+      env.apb.read_expect(regs[i].address, config_values[i], "configuration after the collapse");
+    end
+    env.apb.read_expect(REG_LOCK, 32'h1, "LOCK after the collapse");
+
+    live_traffic(5000);
+    tb_log::check(env.sb.live_beats_bad == 0, "live reads failed on the restored codes");
   endtask
 
   // TWO-REGION WRITE EYE
