@@ -664,13 +664,14 @@ class tb_env;
   // END OF TEST
   function void finish();
     tb_log::info($sformatf(
-                 "cycles %0d, checks %0d, errors %0d, frames %0d, live beats %0d, APB accesses %0d",
+                 "cycles %0d, checks %0d, errors %0d, frames %0d, live beats %0d, APB accesses %0d, read window checks %0d",
                  cycle,
                  tb_log::checks,
                  tb_log::errors,
                  sb.frames_seen,
                  sb.live_beats_checked,
-                 apb.completed
+                 apb.completed,
+                 sb.window_checks
                  ));
     if (tb_log::errors == 0 && tb_log::checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");

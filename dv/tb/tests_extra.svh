@@ -73,12 +73,11 @@ class extra_tests extends fsp_tests;
     end
   endfunction
 
-  // A sequence of one SAVE entry, placed at the end of the table
+  // A sequence of one SAVE entry, placed at the end of the table. Returns
+  // the cycles from the grant to the fall of o_trn_req.
   task save_live_set(output longint held_cycles);
     frame_item_t items[$];
     logic [31:0] value;
-    longint rise = -1;
-    longint limit;
     int index = TBL_DEPTH - 2;
     bit done;
     bit failed;
@@ -87,11 +86,8 @@ class extra_tests extends fsp_tests;
     env.table_.load(env.apb);
     env.sb.expect_frames(items);
     env.start_sequence(index);
-    limit = env.cycle + 20_000;
-    while (env.cycle < limit && !env.vif.trn_req && !env.vif.intr[INTR_SEQ_DONE]) env.wait_cycles(1);
-    rise = env.cycle;
     env.wait_sequence_end(done, failed);
-    held_cycles = env.sb.trn_req_fall_cycle - rise;
+    held_cycles = env.sb.trn_req_fall_cycle - env.sb.trn_gnt_rise_cycle;
     tb_log::check(done && !failed, "SAVE sequence did not end with SEQ_DONE");
     env.apb.read_ok(REG_FSP_STATUS, value);
     tb_log::check(value[1:0] == env.ctrl.live_fsp && value[4+env.ctrl.live_fsp] && value[9],
@@ -418,13 +414,16 @@ class extra_tests extends fsp_tests;
     build_tracking_table();
     train_fsp(0, 0);
     save_live_set(held);
-    $display("SAVE SEQUENCE CYCLES %0d", held);
+    $display("SAVE CYCLES FROM THE GRANT %0d", held);
     tb_log::check(held > 4, $sformatf("SAVE sequence held the bus %0d cycles", held));
     old_set = fsp_codes[0];
     old_windows = fsp_windows[0];
 
-    for (int attempt = 0; attempt < 3; attempt++) begin
-      int delay = rand_range(attempt * held / 3, (attempt + 1) * held / 3);
+    // three cuts spread over the SAVE, one at its end, and one reset after
+    // it that must find the new set
+    for (int attempt = 0; attempt < 5; attempt++) begin
+      int delay = (attempt < 3) ? rand_range(attempt * held / 3, (attempt + 1) * held / 3) :
+          ((attempt == 3) ? rand_range(held - 3, held) : held + 20);
       default_eyes(0);
       run_read_eye(all_ranks, all_lanes, 3, expected);
       tb_log::check(expected.passed, "the reference fails the read eye of the new set");
@@ -441,9 +440,14 @@ class extra_tests extends fsp_tests;
         env.sb.expect_frames(items);
       end
       env.start_sequence(TBL_DEPTH - 2);
-      while (!env.vif.trn_req) env.wait_cycles(1);
+      begin
+        longint limit = env.cycle + 20_000;
+        while (env.cycle < limit && !env.vif.trn_gnt && !env.vif.intr[INTR_SEQ_DONE])
+          env.wait_cycles(1);
+        tb_log::check(env.vif.trn_gnt, "the SAVE had ended before the reset could cut it");
+      end
       env.wait_cycles(delay);
-      tb_log::info($sformatf("core reset %0d cycles into a SAVE of %0d", delay, held));
+      tb_log::info($sformatf("core reset %0d cycles after the grant of a SAVE of %0d", delay, held));
       env.core_reset(30);
       first_access("a core reset in a SAVE");
       env.apb.read_ok(REG_FSP_STATUS, value);
@@ -458,6 +462,8 @@ class extra_tests extends fsp_tests;
       switch_to(0);
       seen = snapshot();
       read_windows(seen_windows);
+      if (attempt == 4)
+        tb_log::check(same_codes(seen, new_set), "set point 0 lost a SAVE that had ended");
       if (same_codes(seen, new_set)) begin
         outcome_new++;
         compare_windows(new_windows, "set point 0 holds the new codes");
@@ -468,7 +474,7 @@ class extra_tests extends fsp_tests;
         compare_windows(old_windows, "set point 0 holds the old codes");
       end
     end
-    $display("SAVES KEPT NEW %0d OF 3", outcome_new);
+    $display("SAVES KEPT NEW %0d OF 5", outcome_new);
   endtask
 
   // ALWAYS-ON RESET ALONE
