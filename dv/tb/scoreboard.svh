@@ -42,7 +42,6 @@ class scoreboard;
   int win_slack[MAX_RANKS][NUM_PINS];  // reference edges are exact only without jitter
   bit win_pending;
   int unsigned window_checks;
-  int unsigned window_errors;
 
   // handshakes
   bit prev_phyupd_req;
@@ -146,7 +145,6 @@ class scoreboard;
         window_checks++;
         if (code >= win_left[r][p] - win_slack[r][p] && code <= win_right[r][p] + win_slack[r][p])
           continue;
-        window_errors++;
         tb_log::error($sformatf(
                       "rank %0d pin %0d applied read code %0d outside its last measured window %0d to %0d",
                       r,

@@ -205,23 +205,25 @@ class tb_tests;
 
   task check_outcome(eye_result_t expected, bit done, bit failed);
     logic [31:0] value;
+    env.apb.read_ok(REG_ERR_INFO, value);
     tb_log::info($sformatf(
-                 "sequence ended: done %0b error %0b, reference passed %0b cause %0d pin %0d, %0d points",
+                 "sequence ended: done %0b error %0b ERR_INFO 0x%08h, reference passed %0b cause %0d pin %0d, %0d points",
                  done,
                  failed,
+                 value,
                  expected.passed,
                  expected.cause,
                  expected.error_pin,
                  expected.points
                  ));
     tb_log::check(done == expected.passed && failed == !expected.passed, $sformatf(
-                  "sequence ended with done %0b error %0b, reference passed %0b cause %0d",
+                  "sequence ended with done %0b error %0b ERR_INFO 0x%08h, reference passed %0b cause %0d",
                   done,
                   failed,
+                  value,
                   expected.passed,
                   expected.cause
                   ));
-    env.apb.read_ok(REG_ERR_INFO, value);
     if (!expected.passed) begin
       tb_log::check(value[3:0] == expected.cause, $sformatf(
                     "ERR_INFO cause %0d, reference %0d", value[3:0], expected.cause));
