@@ -91,8 +91,8 @@ class extra_tests extends fsp_tests;
     tb_log::check(done && !failed, "SAVE sequence did not end with SEQ_DONE");
     env.apb.read_ok(REG_FSP_STATUS, value);
     tb_log::check(value[1:0] == env.ctrl.live_fsp && value[4+env.ctrl.live_fsp] && value[9],
-                  $sformatf("FSP_STATUS 0x%08h after a SAVE of set point %0d", value,
-                            env.ctrl.live_fsp));
+                  $sformatf(
+                  "FSP_STATUS 0x%08h after a SAVE of set point %0d", value, env.ctrl.live_fsp));
   endtask
 
   function bit same_codes(code_set_t a, code_set_t b);
@@ -110,8 +110,15 @@ class extra_tests extends fsp_tests;
   // compare after a switch between them could not see a missed load
   function void check_sets_differ(code_set_t a, code_set_t b, string what);
     int differ[7];
-    string names[7] = '{"read code", "write code", "read Vref", "gate code", "read latency",
-                        "WCK code", "CA code"};
+    string names[7] = '{
+        "read code",
+        "write code",
+        "read Vref",
+        "gate code",
+        "read latency",
+        "WCK code",
+        "CA code"
+    };
     foreach (differ[k]) differ[k] = 0;
     for (int r = 0; r < build.num_ranks; r++) begin
       for (int p = 0; p < NUM_PINS; p++) begin
@@ -152,8 +159,8 @@ class extra_tests extends fsp_tests;
 
     switch_to(1);
     env.apb.read_ok(REG_INTR_STATE, value);
-    tb_log::check(value[INTR_FSP_UNTRAINED], "switch to an untrained set point without FSP_UNTRAINED"
-                  );
+    tb_log::check(value[INTR_FSP_UNTRAINED],
+                  "switch to an untrained set point without FSP_UNTRAINED");
     void'(compare_codes(fsp_codes[0], "after the switch to an untrained set point"));
 
     env.phy.randomize_timing(24, 480, 40, 440, 24, 400, 6, 44);
@@ -264,14 +271,13 @@ class extra_tests extends fsp_tests;
     env.ref_.clear_visits();
     run_step(STEP_WR_EYE, all_ranks, all_lanes, outcome);
     for (int r = 0; r < build.num_ranks; r++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) if (eye.two_region[r][hole_pin[r][lane]]) split++;
+      for (int lane = 0; lane < NUM_LANES; lane++)
+      if (eye.two_region[r][hole_pin[r][lane]]) split++;
     end
     $display("WRITE EYE SPLIT PINS %0d", split);
-    tb_log::check(outcome.passed && split >= build.num_ranks * NUM_LANES / 2, $sformatf(
-                  "two-region write setup: reference passed %0b with %0d split pins",
-                  outcome.passed,
-                  split
-                  ));
+    tb_log::check(
+        outcome.passed && split >= build.num_ranks * NUM_LANES / 2, $sformatf(
+        "two-region write setup: reference passed %0b with %0d split pins", outcome.passed, split));
 
     for (int r = 0; r < build.num_ranks; r++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -380,13 +386,14 @@ class extra_tests extends fsp_tests;
       for (int c = 0; c < NUM_CHANNELS; c++)
       if (before_abort.ca_code[r][c] != stored.ca_code[r][c]) moved++;
     end
-    tb_log::check(moved > 0, "the chain committed nothing before the abort, the reload is not seen");
+    tb_log::check(moved > 0,
+                  "the chain committed nothing before the abort, the reload is not seen");
 
     void'(compare_codes(stored, "after the abort, saved set reloaded"));
     compare_windows(stored_windows, "after the abort, saved set reloaded");
     env.apb.read_ok(REG_FSP_STATUS, value);
-    tb_log::check(value[9], $sformatf("FSP_STATUS 0x%08h after the reload lacks the stored flag",
-                                      value));
+    tb_log::check(value[9], $sformatf(
+                  "FSP_STATUS 0x%08h after the reload lacks the stored flag", value));
 
     switch_to(1);
     void'(compare_codes(stored, "after a switch to an untrained set point"));
@@ -422,8 +429,11 @@ class extra_tests extends fsp_tests;
     // three cuts spread over the SAVE, one at its end, and one reset after
     // it that must find the new set
     for (int attempt = 0; attempt < 5; attempt++) begin
-      int delay = (attempt < 3) ? rand_range(attempt * held / 3, (attempt + 1) * held / 3) :
-          ((attempt == 3) ? rand_range(held - 3, held) : held + 20);
+      int delay = (attempt < 3) ? rand_range(
+          attempt * held / 3, (attempt + 1) * held / 3
+      ) : ((attempt == 3) ? rand_range(
+          held - 3, held
+      ) : held + 20);
       default_eyes(0);
       run_read_eye(all_ranks, all_lanes, 3, expected);
       tb_log::check(expected.passed, "the reference fails the read eye of the new set");
@@ -443,11 +453,12 @@ class extra_tests extends fsp_tests;
       begin
         longint limit = env.cycle + 20_000;
         while (env.cycle < limit && !env.vif.trn_gnt && !env.vif.intr[INTR_SEQ_DONE])
-          env.wait_cycles(1);
+        env.wait_cycles(1);
         tb_log::check(env.vif.trn_gnt, "the SAVE had ended before the reset could cut it");
       end
       env.wait_cycles(delay);
-      tb_log::info($sformatf("core reset %0d cycles after the grant of a SAVE of %0d", delay, held));
+      tb_log::info($sformatf("core reset %0d cycles after the grant of a SAVE of %0d", delay, held
+                   ));
       env.core_reset(30);
       first_access("a core reset in a SAVE");
       env.apb.read_ok(REG_FSP_STATUS, value);
@@ -470,7 +481,9 @@ class extra_tests extends fsp_tests;
         old_set = new_set;
         old_windows = new_windows;
       end else begin
-        void'(compare_codes(old_set, "set point 0 after a core reset in a SAVE, neither old nor new"));
+        void'(compare_codes(
+            old_set, "set point 0 after a core reset in a SAVE, neither old nor new"
+        ));
         compare_windows(old_windows, "set point 0 holds the old codes");
       end
     end
@@ -506,11 +519,9 @@ class extra_tests extends fsp_tests;
 
     // the core and the bridge were not reset, so the first access is normal
     env.apb.read(REG_FSP_STATUS, value, error);
-    tb_log::check(!error && value[9:0] == 10'h000, $sformatf(
-                  "first access after an always-on reset: PSLVERR %0b FSP_STATUS 0x%08h",
-                  error,
-                  value
-                  ));
+    tb_log::check(
+        !error && value[9:0] == 10'h000, $sformatf(
+        "first access after an always-on reset: PSLVERR %0b FSP_STATUS 0x%08h", error, value));
     env.apb.read_ok(REG_STATUS, value);
     tb_log::check(value[25:24] == 2'd0 && value[31:28] == 4'd0, $sformatf(
                   "STATUS 0x%08h after an always-on reset", value));
@@ -523,8 +534,11 @@ class extra_tests extends fsp_tests;
       int unsigned beats = env.sb.live_beats_checked;
       env.wait_cycles(5000);
       tb_log::check(env.sb.live_beats_checked > beats + 100 && env.sb.live_beats_bad == 0,
-                    $sformatf("traffic after an always-on reset: %0d beats checked, %0d wrong",
-                              env.sb.live_beats_checked - beats, env.sb.live_beats_bad));
+                    $sformatf(
+                    "traffic after an always-on reset: %0d beats checked, %0d wrong",
+                    env.sb.live_beats_checked - beats,
+                    env.sb.live_beats_bad
+                    ));
     end
     env.ctrl.traffic_percent = 0;
     env.ctrl.ctrlupd_interval = 0;
@@ -536,8 +550,8 @@ class extra_tests extends fsp_tests;
     env.apb.write_ok(REG_INTR_STATE, 32'h1F);
     switch_to(1);
     env.apb.read_ok(REG_INTR_STATE, value);
-    tb_log::check(value[INTR_FSP_UNTRAINED], "switch after an always-on reset without FSP_UNTRAINED"
-                  );
+    tb_log::check(value[INTR_FSP_UNTRAINED],
+                  "switch after an always-on reset without FSP_UNTRAINED");
     env.apb.read_ok(REG_FSP_STATUS, value);
     tb_log::check(value[1:0] == 2'd1 && value[7:4] == 4'd0, $sformatf(
                   "FSP_STATUS 0x%08h after the switch", value));
@@ -557,7 +571,8 @@ class extra_tests extends fsp_tests;
     setup_block();
     default_eyes(1);
     run_read_eye(all_ranks, all_lanes, 3, expected);
-    tb_log::check(expected.passed, "the reference fails the read eye, lock in traffic not reachable");
+    tb_log::check(expected.passed,
+                  "the reference fails the read eye, lock in traffic not reachable");
     random_controller(1'b0);
     env.ctrl.lp_interval = 0;
     env.ctrl.lp_timer = -1;
