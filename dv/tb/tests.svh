@@ -277,6 +277,42 @@ class tb_tests;
     forget_training();
   endfunction
 
+  // Jitter can cost a row one coarse point at each end, so the block may
+  // settle on any row that scores within two points of the reference's best.
+  // Every such row must keep the minimum margin with both edges moved in by
+  // the jitter, or the outcome is not predictable from the jitter-free eye.
+  function bit margin_survives_jitter(eye_result_t expected, int rank_mask, int lane_mask,
+                                      profile_cfg_t profile);
+    int first = profile.delay_start;
+    int last = profile.delay_start + (profile.delay_count - 1) * profile.delay_step;
+    int vref_low = max_int(profile.vref_start - profile.vref_step + 1, 0);
+    int vref_high = min_int(
+        profile.vref_start + (profile.vref_count - 1) * profile.vref_step + profile.vref_step - 1,
+        127);
+    int jitter = env.phy.jitter;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      if (!rank_mask[r]) continue;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!lane_mask[lane]) continue;
+        for (int vref = vref_low; vref <= vref_high; vref++) begin
+          int lane_left = first;
+          int lane_right = last;
+          if (env.ref_.score_at(r, lane, vref) < expected.score[r][lane] - 2) continue;
+          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+            int left = max_int(env.phy.left_edge(r, pin, vref), first) + jitter;
+            int right = min_int(env.phy.right_edge(r, pin, vref), last) - jitter;
+            if (build.per_bit_deskew && (right - left) / 2 < profile.min_margin) return 1'b0;
+            lane_left  = max_int(lane_left, left);
+            lane_right = min_int(lane_right, right);
+          end
+          if (!build.per_bit_deskew && lane_right - lane_left < 2 * profile.min_margin)
+            return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // New hidden eyes make every trained code stale
   function void forget_training();
     env.ref_.clear_visits();
@@ -1098,10 +1134,22 @@ class tb_tests;
     eye_result_t expected;
     bit done;
     bit failed;
+    int draws = 0;
+    bit usable;
     setup_block();
-    default_eyes(2);
     build_read_eye(all_ranks, all_lanes, 3);
-    expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
+
+    // wide eyes whose outcome the jitter cannot change
+    do begin
+      env.phy.randomize_eyes(0, 120, 28, 36, 40, 84);
+      env.phy.jitter = 2;
+      forget_training();
+      expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
+      usable = expected.passed &&
+          margin_survives_jitter(expected, all_ranks, all_lanes, env.profiles[0]);
+      draws++;
+    end while (!usable && draws < 100);
+    tb_log::check(usable, "no eye draw passes with margin to spare for the jitter");
     plan_read_eye(expected, 1'b0, flow_start);
     env.start_sequence(flow_start);
     env.apb.stop_clock();
