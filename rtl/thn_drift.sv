@@ -76,15 +76,15 @@ module thn_drift
   // COMMITS
   logic                                     commit;
   logic      [NUM_RANKS-1:0][NUM_LANES-1:0] forget;
-  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] rd_commit_lane;
+  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] rd_clear_lane;  // read commit or row load
   pin_mask_t [NUM_RANKS-1:0][          1:0] queue_clear;
 
   assign commit = i_commit && i_bus_held && !i_commit_data.win_only;
 
   always_comb begin
-    forget         = '0;
-    rd_commit_lane = '0;
-    queue_clear    = '0;
+    forget        = '0;
+    rd_clear_lane = '0;
+    queue_clear   = '0;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       automatic logic hit = commit && i_commit_data.rank == rank_t'(rank);
       automatic logic rd_hit = hit && target_e'(i_commit_data.target) == TGT_RD;
@@ -92,7 +92,8 @@ module thn_drift
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         automatic logic chan_hit = i_commit_data.lane_mask[lane] || i_commit_data.lane_mask[lane^1];
         forget[rank][lane] = lane[0] ? rd_hit && chan_hit : wr_hit && chan_hit;
-        rd_commit_lane[rank][lane] = rd_hit && i_commit_data.lane_mask[lane];
+        rd_clear_lane[rank][lane] = (rd_hit && i_commit_data.lane_mask[lane])
+            || (i_base_load && i_base_sel.rank == rank_t'(rank) && i_base_sel.lane == lane_t'(lane));
         queue_clear[rank][KIND_RD][lane*PINS_PER_LANE+:PINS_PER_LANE] =
             {PINS_PER_LANE{i_switch || (rd_hit && i_commit_data.lane_mask[lane])}};
         queue_clear[rank][KIND_WR][lane*PINS_PER_LANE+:PINS_PER_LANE] =
@@ -246,7 +247,17 @@ module thn_drift
   // OSCILLATOR COUNTS AND OWED STEPS
   pin_mask_t [NUM_RANKS-1:0][1:0] osc_up;
   pin_mask_t [NUM_RANKS-1:0][1:0] osc_down;
+  pin_mask_t [NUM_RANKS-1:0][1:0] sent;
   logic                           osc_busy;
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        sent[rank][kind] = (o_trk_valid && o_trk_rank == rank_t'(rank) && o_trk_wr == kind[0]) ?
+            o_trk_up | o_trk_down : '0;
+      end
+    end
+  end
 
   thn_drift_osc #(
       .NUM_RANKS(NUM_RANKS)
@@ -267,6 +278,7 @@ module thn_drift
       .i_forget     (forget),
       .o_set_up     (osc_up),
       .o_set_down   (osc_down),
+      .i_sent       (sent),
       .i_trk_applied(i_trk_applied),
       .o_osc_base   (o_osc_base),
       .o_osc_valid  (o_osc_valid),
@@ -281,7 +293,14 @@ module thn_drift
   // IN-BAND FILTERS
   pin_mask_t [NUM_RANKS-1:0] filter_up;
   pin_mask_t [NUM_RANKS-1:0] filter_down;
+  pin_mask_t [NUM_RANKS-1:0] rd_sent;
   logic                      filter_busy;
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      rd_sent[rank] = sent[rank][KIND_RD];
+    end
+  end
 
   if (INBAND_TRACKING) begin : g_inband
     thn_drift_filter #(
@@ -294,7 +313,9 @@ module thn_drift
         .i_thr       (i_cfg.el_thr),
         .i_hyst      (i_cfg.el_hyst),
         .i_clear     (i_switch),
-        .i_clear_lane(rd_commit_lane),
+        .i_clear_lane(rd_clear_lane),
+        .i_sent      (rd_sent),
+        .i_applied   (i_trk_applied),
         .i_bus_held  (i_bus_held),
         .i_rd_valid  (i_rd_valid),
         .i_rd_capture(i_rd_capture),

@@ -25,9 +25,10 @@ module thn_drift_osc
     input logic                                i_clear,
     input logic [NUM_RANKS-1:0][NUM_LANES-1:0] i_forget, // a commit of the oscillator's codes
 
-    // Steps to the queue, and what the windows applied
+    // Steps to the queue, steps on the step port, and what the windows applied
     output pin_mask_t    [NUM_RANKS-1:0][1:0] o_set_up,
     output pin_mask_t    [NUM_RANKS-1:0][1:0] o_set_down,
+    input  pin_mask_t    [NUM_RANKS-1:0][1:0] i_sent,
     input  trk_applied_t                      i_trk_applied,
 
     // Baselines
@@ -48,6 +49,12 @@ module thn_drift_osc
   localparam int KIND_WR = 1;
 
   localparam logic [OSC_W:0] OSC_TOP = {1'b0, {OSC_W{1'b1}}};
+
+  // Progress of a step in flight
+  localparam logic [1:0] STAGE_ASKED = 2'd0;  // not yet on the step port
+  localparam logic [1:0] STAGE_SENT = 2'd1;  // on the port last cycle
+  localparam logic [1:0] STAGE_PENDING = 2'd2;  // pending in thn_apply
+  localparam logic [1:0] STAGE_PARKED = 2'd3;  // dropped twice, waits for the next count
 
   // THRESHOLDS
   logic signed [DIFF_W-1:0] step_pos_r;
@@ -88,6 +95,8 @@ module thn_drift_osc
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] owed_r;  // a step is out
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] owed_up_r;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0][CHAN_PINS-1:0] remain_r;  // codes still to step
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0][1:0] stage_r;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] retried_r;  // dropped codes were asked once more
 
   osc_t [NUM_RANKS-1:0][NUM_LANES-1:0] base_nxt;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] base_valid_nxt;
@@ -100,6 +109,8 @@ module thn_drift_osc
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] owed_nxt;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] owed_up_nxt;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0][CHAN_PINS-1:0] remain_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0][1:0] stage_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] retried_nxt;
   logic retrain_nxt;
   pin_mask_t [NUM_RANKS-1:0][1:0] set_up_nxt;
   pin_mask_t [NUM_RANKS-1:0][1:0] set_down_nxt;
@@ -116,6 +127,8 @@ module thn_drift_osc
     owed_nxt        = owed_r;
     owed_up_nxt     = owed_up_r;
     remain_nxt      = remain_r;
+    stage_nxt       = stage_r;
+    retried_nxt     = retried_r;
     retrain_nxt     = 1'b0;
     set_up_nxt      = '0;
     set_down_nxt    = '0;
@@ -134,15 +147,18 @@ module thn_drift_osc
         load_hit = i_base_load && i_base_sel.rank == rank_t'(rank)
             && i_base_sel.lane == lane_t'(lane);
         automatic logic [CHAN_PINS-1:0] applied;
+        automatic logic [CHAN_PINS-1:0] left;
         automatic logic [OSC_W:0] moved;
+        automatic logic new_count;
         automatic logic signed [DIFF_W-1:0] diff = $signed(diff_r[rank][lane]);
+
+        new_count = byte_hit && mrr_dst_e'(i_mrr_dst) == MRR_TO_OSC_HI && low_valid_r[rank][lane];
 
         // Count bytes, low then high
         if (byte_hit && mrr_dst_e'(i_mrr_dst) == MRR_TO_OSC_LO) begin
           low_nxt[rank][lane]       = i_mrr_data;
           low_valid_nxt[rank][lane] = 1'b1;
-        end else if (byte_hit && mrr_dst_e'(i_mrr_dst) == MRR_TO_OSC_HI
-            && low_valid_r[rank][lane]) begin
+        end else if (new_count) begin
           low_valid_nxt[rank][lane]   = 1'b0;
           count_nxt[rank][lane]       = {i_mrr_data, low_r[rank][lane]};
           count_valid_nxt[rank][lane] = 1'b1;
@@ -170,6 +186,8 @@ module thn_drift_osc
           owed_nxt[rank][lane]    = 1'b1;
           owed_up_nxt[rank][lane] = diff <= step_neg_r;
           remain_nxt[rank][lane]  = '1;
+          stage_nxt[rank][lane]   = STAGE_ASKED;
+          retried_nxt[rank][lane] = 1'b0;
           if (diff <= step_neg_r) begin
             set_up_nxt[rank][kind][first_pin+:CHAN_PINS] = '1;
           end else begin
@@ -190,21 +208,49 @@ module thn_drift_osc
           end
         end
 
-        // Codes stepped by a window, the others asked again. The baseline
-        // moves in the same cycle, so a switch right after the window keeps it.
+        // Codes stepped by a window. The baseline moves in the same cycle, so
+        // a switch right after the window keeps it. Codes that a window found
+        // pending and did not move were dropped. They are asked for once more,
+        // and after a second drop only when the next count arrives, because a
+        // step asked again after every window would keep the PHY updates and
+        // the re-measures running while the code sits at the guard band.
         applied = owed_up_r[rank][lane] ?
             i_trk_applied.up[rank][kind][first_pin+:CHAN_PINS] :
             i_trk_applied.down[rank][kind][first_pin+:CHAN_PINS];
+        left = remain_r[rank][lane] & ~applied;
+        case (stage_r[rank][lane])
+          STAGE_ASKED: begin
+            if (|i_sent[rank][kind][first_pin+:CHAN_PINS]) begin
+              stage_nxt[rank][lane] = STAGE_SENT;
+            end
+          end
+          STAGE_SENT: stage_nxt[rank][lane] = STAGE_PENDING;
+          default: ;
+        endcase
         if (i_trk_applied.valid && owed_r[rank][lane]) begin
-          remain_nxt[rank][lane] = remain_r[rank][lane] & ~applied;
-          if ((remain_r[rank][lane] & ~applied) == '0) begin
+          remain_nxt[rank][lane] = left;
+          if (left == '0) begin
             base_nxt[rank][lane]  = moved[OSC_W-1:0];
             owed_nxt[rank][lane]  = 1'b0;
             stale_nxt[rank][lane] = 1'b1;
-          end else if (owed_up_r[rank][lane]) begin
-            set_up_nxt[rank][kind][first_pin+:CHAN_PINS] = remain_r[rank][lane] & ~applied;
+          end else if (stage_r[rank][lane] == STAGE_PENDING && retried_r[rank][lane]) begin
+            stage_nxt[rank][lane] = STAGE_PARKED;
+          end else if (stage_r[rank][lane] == STAGE_PENDING) begin
+            stage_nxt[rank][lane]   = STAGE_ASKED;
+            retried_nxt[rank][lane] = 1'b1;
+            if (owed_up_r[rank][lane]) begin
+              set_up_nxt[rank][kind][first_pin+:CHAN_PINS] = left;
+            end else begin
+              set_down_nxt[rank][kind][first_pin+:CHAN_PINS] = left;
+            end
+          end
+        end
+        if (new_count && owed_r[rank][lane] && stage_r[rank][lane] == STAGE_PARKED) begin
+          stage_nxt[rank][lane] = STAGE_ASKED;
+          if (owed_up_r[rank][lane]) begin
+            set_up_nxt[rank][kind][first_pin+:CHAN_PINS] = remain_r[rank][lane];
           end else begin
-            set_down_nxt[rank][kind][first_pin+:CHAN_PINS] = remain_r[rank][lane] & ~applied;
+            set_down_nxt[rank][kind][first_pin+:CHAN_PINS] = remain_r[rank][lane];
           end
         end
 
@@ -245,6 +291,8 @@ module thn_drift_osc
       owed_r        <= '0;
       owed_up_r     <= '0;
       remain_r      <= '0;
+      stage_r       <= '0;
+      retried_r     <= '0;
       o_retrain     <= 1'b0;
       o_set_up      <= '0;
       o_set_down    <= '0;
@@ -260,6 +308,8 @@ module thn_drift_osc
       owed_r        <= owed_nxt;
       owed_up_r     <= owed_up_nxt;
       remain_r      <= remain_nxt;
+      stage_r       <= stage_nxt;
+      retried_r     <= retried_nxt;
       o_retrain     <= retrain_nxt;
       o_set_up      <= set_up_nxt;
       o_set_down    <= set_down_nxt;
@@ -286,6 +336,12 @@ module thn_drift_osc
       base_r[0][0]
   ) |-> stale_r[0][0])
   else $error("thn_drift_osc: a baseline moved without marking its difference stale");
+
+  thn_drift_osc_parked_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    owed_r[0][0] && stage_r[0][0] == STAGE_PARKED |-> o_set_up[0][1][0+:CHAN_PINS] == '0
+      && o_set_down[0][1][0+:CHAN_PINS] == '0)
+  else $error("thn_drift_osc: a parked step was asked for again without a new count");
 
   thn_drift_osc_one_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_set_up & o_set_down) == '0)
