@@ -16,46 +16,46 @@ module tb_drift #(
   localparam tbl_idx_t REMEASURE_IDX = 7'd30;
 
   // DUT PORTS
-  logic                                                        clk = 1'b0;
-  logic                                                        rst_n = 1'b0;
-  cfg_t                                                        cfg;
-  logic                                                        bus_held = 1'b0;
-  logic                                                        seq_busy = 1'b0;
-  logic                                                        lp_active = 1'b0;
-  logic                                                        switch_pulse = 1'b0;
-  logic         [NUM_LANES-1:0]                                rd_valid = '0;
-  logic         [NUM_LANES-1:0]                                rd_capture = '0;
-  rank_t        [NUM_LANES-1:0]                                rd_rank = '0;
-  logic         [NUM_LANES-1:0][PINS_PER_LANE-1:0]             rd_early = '0;
-  logic         [NUM_LANES-1:0][PINS_PER_LANE-1:0]             rd_late = '0;
-  logic                                                        sub_req;
-  tbl_idx_t                                                    sub_idx;
-  logic                                                        sub_remeasure;
-  logic                                                        sub_done = 1'b0;
-  logic                                                        retrain_start;
-  logic                                                        retrain_event;
-  logic                                                        mrr_valid = 1'b0;
-  logic         [          7:0]                                mrr_data = '0;
-  logic         [          1:0]                                mrr_dst = '0;
-  lane_t                                                       mrr_lane = '0;
-  rank_t                                                       mrr_rank = '0;
-  logic                                                        trk_valid;
-  rank_t                                                       trk_rank;
-  logic                                                        trk_wr;
-  pin_mask_t                                                   trk_up;
-  pin_mask_t                                                   trk_down;
-  trk_applied_t                                                trk_applied;
-  logic                                                        remeasure_req = 1'b0;
-  logic                                                        retrain_req = 1'b0;
-  logic                                                        commit = 1'b0;
-  commit_t                                                     commit_data;
-  osc_t         [NUM_RANKS-1:0][NUM_LANES-1:0]                 osc_base;
-  logic         [NUM_RANKS-1:0][NUM_LANES-1:0]                 osc_valid;
-  logic                                                        base_load = 1'b0;
-  row_sel_t                                                    base_sel = '0;
-  osc_t                                                        base_value = '0;
-  logic                                                        base_valid = 1'b0;
-  logic                                                        busy;
+  logic                                            clk = 1'b0;
+  logic                                            rst_n = 1'b0;
+  cfg_t                                            cfg;
+  logic                                            bus_held = 1'b0;
+  logic                                            seq_busy = 1'b0;
+  logic                                            lp_active = 1'b0;
+  logic                                            switch_pulse = 1'b0;
+  logic         [NUM_LANES-1:0]                    rd_valid = '0;
+  logic         [NUM_LANES-1:0]                    rd_capture = '0;
+  rank_t        [NUM_LANES-1:0]                    rd_rank = '0;
+  logic         [NUM_LANES-1:0][PINS_PER_LANE-1:0] rd_early = '0;
+  logic         [NUM_LANES-1:0][PINS_PER_LANE-1:0] rd_late = '0;
+  logic                                            sub_req;
+  tbl_idx_t                                        sub_idx;
+  logic                                            sub_remeasure;
+  logic                                            sub_done = 1'b0;
+  logic                                            retrain_start;
+  logic                                            retrain_event;
+  logic                                            mrr_valid = 1'b0;
+  logic         [          7:0]                    mrr_data = '0;
+  logic         [          1:0]                    mrr_dst = '0;
+  lane_t                                           mrr_lane = '0;
+  rank_t                                           mrr_rank = '0;
+  logic                                            trk_valid;
+  rank_t                                           trk_rank;
+  logic                                            trk_wr;
+  pin_mask_t                                       trk_up;
+  pin_mask_t                                       trk_down;
+  trk_applied_t                                    trk_applied;
+  logic                                            remeasure_req = 1'b0;
+  logic                                            retrain_req = 1'b0;
+  logic                                            commit = 1'b0;
+  commit_t                                         commit_data;
+  osc_t         [NUM_RANKS-1:0][    NUM_LANES-1:0] osc_base;
+  logic         [NUM_RANKS-1:0][    NUM_LANES-1:0] osc_valid;
+  logic                                            base_load = 1'b0;
+  row_sel_t                                        base_sel = '0;
+  osc_t                                            base_value = '0;
+  logic                                            base_valid = 1'b0;
+  logic                                            busy;
 
   thn_drift #(
       .NUM_RANKS      (NUM_RANKS),
@@ -121,10 +121,14 @@ module tb_drift #(
     int beat;
   } event_t;
 
-  int     sum          [MAX_RANKS][NUM_PINS];
-  int     last_dir     [MAX_RANKS][NUM_PINS];  // 0 none, 1 up, 2 down
-  event_t expected     [MAX_RANKS][NUM_PINS][$];
+  int     sum                [MAX_RANKS][NUM_PINS];
+  int     last_dir           [MAX_RANKS][NUM_PINS];  // 0 none, 1 up, 2 down
+  int     step_state         [MAX_RANKS][NUM_PINS];  // 0 counting, 1 asked, 2 sent
+  int     sent_cycle         [MAX_RANKS][NUM_PINS];
+  bit     retried            [MAX_RANKS][NUM_PINS];
+  event_t expected           [MAX_RANKS][NUM_PINS]                                 [$];
   int     inband_steps = 0;
+  int     inband_retries = 0;
 
   function automatic int filter_of(input int pin);
     return PER_BIT_DESKEW ? pin : (pin / PINS_PER_LANE) * PINS_PER_LANE;
@@ -132,8 +136,10 @@ module tb_drift #(
 
   function automatic void model_clear_lane(input int rank, input int lane);
     for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
-      sum[rank][pin]      = 0;
-      last_dir[rank][pin] = 0;
+      sum[rank][pin]        = 0;
+      last_dir[rank][pin]   = 0;
+      step_state[rank][pin] = 0;
+      retried[rank][pin]    = 1'b0;
       expected[rank][pin].delete();
     end
   endfunction
@@ -151,6 +157,7 @@ module tb_drift #(
         automatic int delta = 0;
         automatic int up_limit;
         automatic int down_limit;
+        if (step_state[rank][filter] != 0) continue;
         if (PER_BIT_DESKEW) begin
           delta = int'(rd_early[lane][slot]) - int'(rd_late[lane][slot]);
         end else begin
@@ -166,9 +173,38 @@ module tb_drift #(
           sum[rank][filter] = 0;
           last_dir[rank][filter] = up ? 1 : 2;
           inband_steps++;
-          for (int pin = filter; pin < filter + (PER_BIT_DESKEW ? 1 : PINS_PER_LANE); pin++) begin
-            expected[rank][pin].push_back('{up: up, beat: now});
-          end
+          model_fire(rank, filter, up, now, 1'b0);
+        end
+      end
+    end
+  endfunction
+
+  // A filter discards its beats from its step until the window that resolves it
+  function automatic void model_fire(input int rank, input int filter, input bit up, input int beat,
+                                     input bit retry);
+    step_state[rank][filter] = 1;
+    retried[rank][filter] = retry;
+    for (int pin = filter; pin < filter + (PER_BIT_DESKEW ? 1 : PINS_PER_LANE); pin++) begin
+      expected[rank][pin].push_back('{up: up, beat: beat});
+    end
+  endfunction
+
+  // A window resolves every step sent at least two cycles before its record.
+  // A dropped step is asked for once more, as if its beat came 3 cycles ago.
+  function automatic void model_inband_window(input trk_applied_t applied, input int now);
+    if (!INBAND_TRACKING || !cfg.inband_en) return;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int filter = 0; filter < NUM_PINS; filter++) begin
+        automatic bit up = last_dir[rank][filter] == 1;
+        automatic
+        bit
+        moved = up ? applied.up[rank][KIND_RD][filter] : applied.down[rank][KIND_RD][filter];
+        if (step_state[rank][filter] != 2 || sent_cycle[rank][filter] > now - 2) continue;
+        if (!moved && !retried[rank][filter]) begin
+          inband_retries++;
+          model_fire(rank, filter, up, now - 3, 1'b1);
+        end else begin
+          step_state[rank][filter] = 0;
         end
       end
     end
@@ -189,14 +225,22 @@ module tb_drift #(
     end else if (last_up != up) begin
       fail($sformatf("read step rank %0d pin %0d in the wrong direction", rank, pin));
     end
+    if (pin == filter_of(pin) && step_state[rank][pin] == 1) begin
+      step_state[rank][pin] = 2;
+      sent_cycle[rank][pin] = now;
+    end
   endfunction
 
   function automatic void check_inband_late(input int now);
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         if (expected[rank][pin].size() > 0 && expected[rank][pin][0].beat + LAT_MAX < now) begin
-          fail($sformatf("filter step of rank %0d pin %0d (beat %0d) not sent", rank, pin,
-                         expected[rank][pin][0].beat));
+          fail($sformatf(
+               "filter step of rank %0d pin %0d (beat %0d) not sent",
+               rank,
+               pin,
+               expected[rank][pin][0].beat
+               ));
           void'(expected[rank][pin].pop_front());
         end
       end
@@ -204,22 +248,27 @@ module tb_drift #(
   endfunction
 
   // OSCILLATOR REFERENCE MODEL
-  int      base        [MAX_RANKS][NUM_LANES];
-  bit      base_ok     [MAX_RANKS][NUM_LANES];
-  int      count       [MAX_RANKS][NUM_LANES];
-  bit      count_ok    [MAX_RANKS][NUM_LANES];
-  int      low_byte    [MAX_RANKS][NUM_LANES];
-  bit      low_ok      [MAX_RANKS][NUM_LANES];
-  bit      in_flight   [MAX_RANKS][NUM_LANES];
-  bit      flight_up   [MAX_RANKS][NUM_LANES];
-  bit      [CHAN_PINS-1:0] remain[MAX_RANKS][NUM_LANES];
-  int      owed_since  [MAX_RANKS][NUM_LANES];
-  int      base_change [MAX_RANKS][NUM_LANES];
-  int      hidden      [MAX_RANKS][NUM_LANES];  // counts the DRAM reports
-  int      retrain_expected = 0;
-  int      retrain_seen = 0;
-  int      osc_steps = 0;
-  int      baseline_moves = 0;
+  int base[MAX_RANKS][NUM_LANES];
+  bit base_ok[MAX_RANKS][NUM_LANES];
+  int count[MAX_RANKS][NUM_LANES];
+  bit count_ok[MAX_RANKS][NUM_LANES];
+  int low_byte[MAX_RANKS][NUM_LANES];
+  bit low_ok[MAX_RANKS][NUM_LANES];
+  bit in_flight[MAX_RANKS][NUM_LANES];
+  bit flight_up[MAX_RANKS][NUM_LANES];
+  bit [CHAN_PINS-1:0] remain[MAX_RANKS][NUM_LANES];
+  bit was_pending[MAX_RANKS][NUM_LANES];  // the last window found the step pending
+  bit retried_osc[MAX_RANKS][NUM_LANES];
+  bit parked[MAX_RANKS][NUM_LANES];  // dropped twice, waits for the next count
+  int asked_at[MAX_RANKS][NUM_LANES];
+  int osc_parks = 0;
+  int owed_since[MAX_RANKS][NUM_LANES];
+  int base_change[MAX_RANKS][NUM_LANES];
+  int hidden[MAX_RANKS][NUM_LANES];  // counts the DRAM reports
+  int retrain_expected = 0;
+  int retrain_seen = 0;
+  int osc_steps = 0;
+  int baseline_moves = 0;
 
   function automatic bit tracked(input int lane);
     if (!cfg.osc_en) return 1'b0;
@@ -238,8 +287,8 @@ module tb_drift #(
   endfunction
 
   function automatic void forget_osc(input int rank, input int lane);
-    count_ok[rank][lane]  = 1'b0;
-    in_flight[rank][lane] = 1'b0;
+    count_ok[rank][lane]   = 1'b0;
+    in_flight[rank][lane]  = 1'b0;
     owed_since[rank][lane] = -1;
   endfunction
 
@@ -252,7 +301,11 @@ module tb_drift #(
       return;
     end
     if (!low_ok[rank][lane]) return;
-    low_ok[rank][lane]   = 1'b0;
+    low_ok[rank][lane] = 1'b0;
+    if (in_flight[rank][lane] && parked[rank][lane]) begin
+      parked[rank][lane]   = 1'b0;
+      asked_at[rank][lane] = now;
+    end
     count[rank][lane]    = value * 256 + low_byte[rank][lane];
     count_ok[rank][lane] = 1'b1;
     if (!base_ok[rank][lane]) begin
@@ -285,11 +338,16 @@ module tb_drift #(
         in_flight[rank][lane] = 1'b1;
         flight_up[rank][lane] = up;
         remain[rank][lane]    = '1;
+        retried_osc[rank][lane] = 1'b0;
+        parked[rank][lane] = 1'b0;
+        was_pending[rank][lane] = 1'b0;
         owed_since[rank][lane] = -1;
         osc_steps++;
       end else if (flight_up[rank][lane] != up || (part & ~remain[rank][lane]) != '0) begin
-        fail($sformatf("oscillator step rank %0d lane %0d asks codes already stepped", rank,
-                       lane));
+        fail($sformatf("oscillator step rank %0d lane %0d asks codes already stepped", rank, lane));
+      end else if (parked[rank][lane]) begin
+        fail($sformatf(
+             "oscillator step rank %0d lane %0d asked again before its next count", rank, lane));
       end
     end
   endfunction
@@ -308,8 +366,20 @@ module tb_drift #(
         moved = flight_up[rank][lane] ? applied.up[rank][kind][chan*CHAN_PINS+:CHAN_PINS]
             : applied.down[rank][kind][chan*CHAN_PINS+:CHAN_PINS];
         remain[rank][lane] &= ~moved;
-        trace($sformatf("applied rank %0d lane %0d moved %h remain %h", rank, lane, moved,
-                        remain[rank][lane]));
+        trace($sformatf(
+              "applied rank %0d lane %0d moved %h remain %h", rank, lane, moved, remain[rank][lane]
+              ));
+        if (remain[rank][lane] != '0 && was_pending[rank][lane]) begin
+          // Dropped: asked again once, then only after the next count
+          if (retried_osc[rank][lane]) begin
+            parked[rank][lane] = 1'b1;
+            osc_parks++;
+          end else begin
+            retried_osc[rank][lane] = 1'b1;
+            asked_at[rank][lane] = now;
+          end
+        end
+        was_pending[rank][lane] = 1'b0;
         if (remain[rank][lane] == '0) begin
           in_flight[rank][lane] = 1'b0;
           base[rank][lane] += flight_up[rank][lane] ? -int'(cfg.osc_step_thr)
@@ -337,12 +407,17 @@ module tb_drift #(
         end
         if (now - base_change[rank][lane] > 4) begin
           if (osc_valid[rank][lane] != base_ok[rank][lane]) begin
-            fail($sformatf("baseline valid of rank %0d lane %0d is %0d", rank, lane,
-                           osc_valid[rank][lane]));
+            fail($sformatf(
+                 "baseline valid of rank %0d lane %0d is %0d", rank, lane, osc_valid[rank][lane]));
             base_change[rank][lane] = now;
           end else if (base_ok[rank][lane] && int'(osc_base[rank][lane]) != base[rank][lane]) begin
-            fail($sformatf("baseline of rank %0d lane %0d is %0d, expected %0d", rank, lane,
-                           osc_base[rank][lane], base[rank][lane]));
+            fail($sformatf(
+                 "baseline of rank %0d lane %0d is %0d, expected %0d",
+                 rank,
+                 lane,
+                 osc_base[rank][lane],
+                 base[rank][lane]
+                 ));
             base_change[rank][lane] = now;
           end
         end
@@ -359,6 +434,18 @@ module tb_drift #(
     trace("window");
     applied_next = '0;
     applied_next.valid = 1'b1;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        automatic int kind = (lane % 2 == 0) ? KIND_WR : KIND_RD;
+        if (!in_flight[rank][lane]) continue;
+        for (int bit_index = 0; bit_index < CHAN_PINS; bit_index++) begin
+          automatic int pin = (lane / 2) * CHAN_PINS + bit_index;
+          if (remain[rank][lane][bit_index]
+              && pending[rank][kind][pin] == (flight_up[rank][lane] ? 1 : 2))
+            was_pending[rank][lane] = 1'b1;
+        end
+      end
+    end
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int kind = 0; kind < 2; kind++) begin
         for (int pin = 0; pin < NUM_PINS; pin++) begin
@@ -379,15 +466,18 @@ module tb_drift #(
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         automatic int kind = (lane % 2 == 0) ? KIND_WR : KIND_RD;
-        if (!in_flight[rank][lane]) continue;
+        if (!in_flight[rank][lane] || parked[rank][lane] || cycle - asked_at[rank][lane] < 8)
+          continue;
         for (int bit_index = 0; bit_index < CHAN_PINS; bit_index++) begin
           automatic int pin = (lane / 2) * CHAN_PINS + bit_index;
-          automatic bit arriving = trk_valid && int'(trk_rank) == rank && int'(trk_wr) == kind
+          automatic
+          bit
+          arriving = trk_valid && int'(trk_rank) == rank && int'(trk_wr) == kind
               && (flight_up[rank][lane] ? trk_up[pin] : trk_down[pin]);
           if (remain[rank][lane][bit_index] && !arriving
               && pending[rank][kind][pin] != (flight_up[rank][lane] ? 1 : 2)) begin
-            fail($sformatf("owed step of rank %0d lane %0d not asked again on pin %0d", rank,
-                           lane, pin));
+            fail($sformatf(
+                 "owed step of rank %0d lane %0d not asked again on pin %0d", rank, lane, pin));
             return;
           end
         end
@@ -402,7 +492,7 @@ module tb_drift #(
     bit       remeasure;
   } request_t;
 
-  request_t requests[$];
+  request_t requests                                                           [$];
   int       serve_left = 0;
   int       serve_delay = 0;
   int       serve_byte = 0;
@@ -436,9 +526,23 @@ module tb_drift #(
   bit       retrain_once = 1'b0;
 
   // One cycle: outputs of this cycle are checked, then the inputs of this
-  // cycle are driven and fed to the model.
+  // cycle are driven and fed to the model. A single process does the work of
+  // every cycle, because Verilator copies a task body into each caller.
+  bit       switch_next = 1'b0;
+  event     cycle_done;
+
   task automatic step_cycle(input bit do_switch = 1'b0);
-    @(negedge clk);
+    switch_next = do_switch;
+    @(cycle_done);
+  endtask
+
+  always @(negedge clk) begin
+    cycle_work(switch_next);
+    switch_next = 1'b0;
+    ->cycle_done;
+  end
+
+  function automatic void cycle_work(input bit do_switch);
     cycle++;
 
     // Outputs
@@ -517,6 +621,7 @@ module tb_drift #(
       trk_applied  = applied_next;
       applied_next = '0;
       model_applied(trk_applied, cycle);
+      model_inband_window(trk_applied, cycle);
     end
 
     if (serving) begin
@@ -620,6 +725,7 @@ module tb_drift #(
       end
     end
 
+    if (base_load && INBAND_TRACKING) model_clear_lane(int'(base_sel.rank), int'(base_sel.lane));
     if (commit && bus_held && !commit_data.win_only) begin
       automatic int rank = int'(commit_data.rank);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -654,7 +760,7 @@ module tb_drift #(
       end
     end
     check_osc(cycle);
-  endtask
+  endfunction
 
   task automatic run(input int cycles);
     repeat (cycles) step_cycle();
@@ -719,13 +825,16 @@ module tb_drift #(
     $display("[cycle %0d] inband_random", cycle);
     reset_all();
     cfg.inband_en = 1'b1;
-    beat_percent = 70;
+    beat_percent  = 70;
     early_percent = 40;
-    late_percent = 35;
+    late_percent  = 35;
+    next_window   = cycle + 10;
     for (int phase = 0; phase < 6; phase++) begin
-      cfg.el_thr  = 8'(phase == 0 ? 0 : 2 + $urandom_range(10));
-      cfg.el_hyst = 8'($urandom_range(6));
+      cfg.el_thr   = 8'(phase == 0 ? 0 : 2 + $urandom_range(10));
+      cfg.el_hyst  = 8'($urandom_range(6));
       held_percent = (phase % 2 == 1) ? 30 : 0;
+      window_gap   = (phase < 3) ? 2 + phase * 6 : 30;
+      drop_percent = (phase % 3) * 20;
       step_cycle(1'b1);  // clear the filters under the new limits
       for (int chunk = 0; chunk < 8; chunk++) begin
         run(200);
@@ -744,9 +853,11 @@ module tb_drift #(
       end
     end
     beat_percent = 0;
-    run(20);
-    $display("in-band random: %0d filter steps", inband_steps);
-    if (inband_steps < 100) fail("in-band random made too few steps to mean anything");
+    run(80);
+    $display("in-band random: %0d filter steps, %0d dropped steps asked again", inband_steps,
+             inband_retries);
+    if (inband_steps < 100 || inband_retries < 10)
+      fail("in-band random made too few steps to mean anything");
   endtask
 
   // Threshold 4, hysteresis 2 on pin 0 of lane 0, rank 0
@@ -759,6 +870,19 @@ module tb_drift #(
     end
   end
 
+  // Forced beats on pin 0 of lane 0, rank 0, then windows until the step is resolved
+  task automatic hysteresis_beats(input int count, input int kind);
+    for (int beat = 0; beat < count; beat++) begin
+      forced_beat = kind;
+      step_cycle();
+    end
+    forced_beat = 0;
+    window_gap  = 4;
+    next_window = cycle;
+    run(40);
+    window_gap = 0;
+  endtask
+
   task automatic case_hysteresis();
     int up_before;
     int down_before;
@@ -769,18 +893,29 @@ module tb_drift #(
     cfg.el_hyst = 8'd2;
     step_cycle(1'b1);
     run(4);
-    up_before = hyst_up;
+    up_before   = hyst_up;
     down_before = hyst_down;
-    // 4 early, 6 late, 6 early, 4 late
-    for (int beat = 0; beat < 20; beat++) begin
-      forced_beat = (beat < 4 || (beat >= 10 && beat < 16)) ? 1 : 2;
-      step_cycle();
-    end
-    forced_beat = 0;
-    run(20);
+    // 4 early, 6 late, 6 early, 4 late, each followed by the window of its step
+    hysteresis_beats(4, 1);
+    hysteresis_beats(6, 2);
+    hysteresis_beats(6, 1);
+    hysteresis_beats(4, 2);
     if (hyst_up - up_before != 2 || hyst_down - down_before != 1)
-      fail($sformatf("hysteresis: %0d up and %0d down steps, expected 2 and 1",
-                     hyst_up - up_before, hyst_down - down_before));
+      fail($sformatf(
+           "hysteresis: %0d up and %0d down steps, expected 2 and 1",
+           hyst_up - up_before,
+           hyst_down - down_before
+           ));
+    // Beats while the step is out are discarded: 4 early ask for a step up,
+    // 40 early that follow before its window ask for nothing more
+    cfg.el_hyst = 8'd0;
+    step_cycle(1'b1);
+    run(4);
+    up_before = hyst_up;
+    hysteresis_beats(44, 1);
+    if (hyst_up - up_before != 1)
+      fail($sformatf(
+           "%0d steps up from beats taken while a step was out, expected 1", hyst_up - up_before));
   endtask
 
   task automatic osc_set_hidden(input int value, input int spread);
@@ -806,6 +941,7 @@ module tb_drift #(
     rounds = 0;
     osc_steps = 0;
     baseline_moves = 0;
+    osc_parks = 0;
     reset_all();
     cfg.inband_en = inband;
     cfg.osc_en = 1'b1;
@@ -833,9 +969,11 @@ module tb_drift #(
     end
     drop_percent = 0;
     run(600);
-    $display("oscillator tracking (in-band %0d): %0d rounds, %0d steps, %0d baseline moves",
-             inband, rounds, osc_steps, baseline_moves);
-    if (osc_steps < 10 || baseline_moves < 10) fail("too few oscillator steps to mean anything");
+    $display(
+        "oscillator tracking (in-band %0d): %0d rounds, %0d steps, %0d baseline moves, %0d parked",
+        inband, rounds, osc_steps, baseline_moves, osc_parks);
+    if (osc_steps < 10 || baseline_moves < 10 || osc_parks < 2)
+      fail("too few oscillator steps to mean anything");
   endtask
 
   // A switch or low power in each phase of a round
@@ -935,8 +1073,8 @@ module tb_drift #(
 
   // MAIN
   initial begin
-    $display("thn_drift unit test: ranks %0d, per-bit %0d, in-band %0d", NUM_RANKS,
-             PER_BIT_DESKEW, INBAND_TRACKING);
+    $display("thn_drift unit test: ranks %0d, per-bit %0d, in-band %0d", NUM_RANKS, PER_BIT_DESKEW,
+             INBAND_TRACKING);
     if (INBAND_TRACKING) begin
       case_inband_random();
       case_hysteresis();
@@ -948,8 +1086,8 @@ module tb_drift #(
     case_remeasure();
     if (retrain_seen != retrain_expected + 1)
       fail($sformatf("%0d retrain events, expected %0d", retrain_seen, retrain_expected + 1));
-    $display("retrain events %0d, retrain starts %0d, windows %0d", retrain_seen,
-             retrain_starts, windows);
+    $display("retrain events %0d, retrain starts %0d, windows %0d", retrain_seen, retrain_starts,
+             windows);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
