@@ -1480,40 +1480,27 @@ without it one per lane and rank.
 * The sum is a signed value saturating at -511 and +511. After the beat
   is added, a sum at or above the up limit asks for one step up of the
   read code and a sum at or below minus the down limit asks for one step
-  down. The sum is then 0.
-* A filter counts no beats while its step is out. The step is out from
-  the beat that asked for it until the first update window that applies
-  or drops it, and the filter counts again from the beat of the cycle
-  after that window. Beats taken before the window were sampled at the
-  old code, and counting them would ask for the same step again.
-* When the window drops the step, the filter asks for it once more
-  without counting. The repeated step becomes pending no earlier than
-  cycle w+5 and no later than cycle w+4+2 x ``NUM_RANKS``, where w is the
-  window cycle. Since the drop asks for a re-measure, the repeated step
-  normally waits among the pending steps until the re-measure has ended.
-  If a window drops it again, the filter counts from the cycle after that
-  window.
+  down. The sum then restarts at 0 with the next beat.
 * The limit is the threshold (TRACK_CFG bits 23:16, where 0 acts as 1).
   A step against the filter's last step direction needs the threshold
   plus the hysteresis (TRACK_CFG bits 31:24). So after a step up, the
   down limit is threshold plus hysteresis and the up limit the
   threshold. A filter with no step yet uses the threshold both ways.
-* A set-point switch clears every filter (sum 0, no last direction, no
-  step out). A read commit that is not a re-measure clears the filters of
-  its rank and lanes, and a load of a lane's stored rows (a reload or a
-  restore) clears the filters of that rank and lane. A clear in cycle t
-  discards the beats up to cycle t and counts the beats from cycle t+1.
-  Disabling in-band tracking clears every filter.
+* A set-point switch clears every filter (sum 0, no last direction). A
+  read commit that is not a re-measure clears the filters of its rank and
+  lanes, and a load of a lane's stored rows (a reload or a restore)
+  clears the filters of that rank and lane. A clear in cycle t discards
+  the beats up to cycle t and counts the beats from cycle t+1. Disabling
+  in-band tracking clears every filter.
 * The step asked for by the beat of cycle t becomes pending no earlier
   than cycle t+7 and no later than cycle t+6+2 x ``NUM_RANKS``, unless a
   clear removes it.
 
 Example
-   Threshold 4, hysteresis 2, one pin, and a window after each step: four
-   early beats ask for one step up. Early beats that follow before its
-   window are not counted. After the window, six late beats reach -6, the
-   threshold plus the hysteresis, and ask for a step down. Since the last
-   step was down, the next step up needs six early beats.
+   Threshold 4, hysteresis 2, one pin: four early beats ask for one step
+   up. Then six late beats reach -6, the threshold plus the hysteresis,
+   and ask for a step down. Since the last step was down, the next step
+   up needs six early beats.
 
 Oscillator tracking
 ~~~~~~~~~~~~~~~~~~~
@@ -1583,16 +1570,16 @@ Owed steps
    therefore owes one step per whole threshold its count moved, and they
    are made one per window at most.
 
-   A step dropped at the guard band stays owed. The codes that an update
-   window found pending and dropped are asked for once more right after
-   that window. If a window drops them again, they are asked for again
-   only when the oscillator's next count arrives, and then once. A step
-   that cannot be applied is therefore tried once per round, and does not
-   raise a PHY update, a re-measure or a retrain event every batching age.
-   A switch forgets every count and every step in
-   flight, so the count of the next round decides again against the
-   baseline of the new set point. A commit that invalidates a baseline
-   also forgets the oscillator's count and step.
+   A step dropped at the guard band or discarded by a switch stays owed.
+   The codes that an update window found pending and dropped are asked
+   for once more right after that window. If a window drops them again,
+   they are asked for again only when the oscillator's next count
+   arrives, and then once. A step that cannot be applied is therefore
+   tried once per round, and does not raise a PHY update, a re-measure or
+   a retrain event every batching age. A switch forgets every count and
+   every step in flight, so the count of the next round decides again
+   against the baseline of the new set point. A commit that invalidates a
+   baseline also forgets the oscillator's count and step.
 
 Example
    Threshold 8, baseline 1000, a DQI count of 979 (d = -21): the channel's

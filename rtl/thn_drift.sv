@@ -293,14 +293,7 @@ module thn_drift
   // IN-BAND FILTERS
   pin_mask_t [NUM_RANKS-1:0] filter_up;
   pin_mask_t [NUM_RANKS-1:0] filter_down;
-  pin_mask_t [NUM_RANKS-1:0] rd_sent;
   logic                      filter_busy;
-
-  always_comb begin
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      rd_sent[rank] = sent[rank][KIND_RD];
-    end
-  end
 
   if (INBAND_TRACKING) begin : g_inband
     thn_drift_filter #(
@@ -314,8 +307,6 @@ module thn_drift
         .i_hyst      (i_cfg.el_hyst),
         .i_clear     (i_switch),
         .i_clear_lane(rd_clear_lane),
-        .i_sent      (rd_sent),
-        .i_applied   (i_trk_applied),
         .i_bus_held  (i_bus_held),
         .i_rd_valid  (i_rd_valid),
         .i_rd_capture(i_rd_capture),

@@ -17,10 +17,6 @@ module thn_drift_filter
     input logic                                i_clear,
     input logic [NUM_RANKS-1:0][NUM_LANES-1:0] i_clear_lane,
 
-    // Own steps on the step port, and the windows that resolve them
-    input pin_mask_t    [NUM_RANKS-1:0] i_sent,
-    input trk_applied_t                 i_applied,
-
     // Read beats
     input logic                                     i_bus_held,
     input logic  [NUM_LANES-1:0]                    i_rd_valid,
@@ -41,7 +37,6 @@ module thn_drift_filter
   localparam int COUNT_W = 4;
   localparam int ACC_W = 10;
   localparam int LIMIT_W = 9;
-  localparam int KIND_RD = 0;
 
   localparam logic signed [ACC_W-1:0] ACC_MAX = ACC_W'(511);
   localparam logic signed [ACC_W-1:0] ACC_MIN = -ACC_W'(511);
@@ -50,13 +45,6 @@ module thn_drift_filter
   localparam logic [1:0] DIR_NONE = 2'd0;
   localparam logic [1:0] DIR_UP = 2'd1;
   localparam logic [1:0] DIR_DOWN = 2'd2;
-
-  // Own step of a filter
-  localparam logic [2:0] STEP_NONE = 3'd0;  // counting beats
-  localparam logic [2:0] STEP_ASKED = 3'd1;  // fired, not yet on the step port
-  localparam logic [2:0] STEP_SENT = 3'd2;  // on the port last cycle
-  localparam logic [2:0] STEP_PENDING = 3'd3;  // pending in thn_apply
-  localparam logic [2:0] STEP_SETTLE = 3'd4;  // window passed, new codes not yet sampled
 
   // LIMITS
   logic        [LIMIT_W-1:0] limit_r;  // threshold, at least 1
@@ -164,48 +152,30 @@ module thn_drift_filter
 
   // ACCUMULATORS
   // The compare looks at the registered sum, so a crossing fires one cycle
-  // after the beat that made it. A filter then discards its beats until the
-  // window that applied or dropped its step has passed, because beats sampled
-  // at the old code would ask for the same step again and overshoot.
+  // after the beat that made it, and that cycle's beat starts the new sum.
   logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][ACC_W-1:0] acc_r;
   logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][ACC_W-1:0] acc_nxt;
-  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][1:0] dir_r;
-  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][1:0] dir_nxt;
-  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][2:0] step_r;
-  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][2:0] step_nxt;
-  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0] retry_r;  // the step is a dropped one asked again
-  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0] retry_nxt;
-  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0] fire_up;
-  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0] fire_down;
+  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][      1:0] dir_r;
+  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][      1:0] dir_nxt;
+  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0]            fire_up;
+  logic [NUM_RANKS-1:0][NUM_FILTERS-1:0]            fire_down;
 
   always_comb begin
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int filter = 0; filter < NUM_FILTERS; filter++) begin
         automatic lane_t lane = lane_t'(filter / FILTERS_PER_LANE);
-        automatic pin_t first_pin = pin_t'(PER_BIT_DESKEW ? filter : filter * PINS_PER_LANE);
         automatic logic clear = !i_enable || clear_d2_r[rank][lane];
         automatic logic hold = clear || clear_now[rank][lane] || clear_d1_r[rank][lane];
-        automatic logic counting = step_r[rank][filter] == STEP_NONE;
-        automatic logic resolved = step_r[rank][filter] == STEP_PENDING && i_applied.valid;
-        automatic logic moved = i_applied.up[rank][KIND_RD][first_pin];
-        automatic logic retry;
         automatic logic [LIMIT_W-1:0] up_limit;
         automatic logic signed [ACC_W-1:0] down_limit;
         automatic logic signed [ACC_W:0] sum;
         automatic logic signed [ACC_W-1:0] delta;
         automatic logic signed [ACC_W-1:0] acc = $signed(acc_r[rank][filter]);
 
-        if (dir_r[rank][filter] == DIR_DOWN) begin
-          moved = i_applied.down[rank][KIND_RD][first_pin];
-        end
-        retry = resolved && !moved && !retry_r[rank][filter] && !hold;
-
         up_limit = (dir_r[rank][filter] == DIR_DOWN) ? limit_hyst_r : limit_r;
         down_limit = (dir_r[rank][filter] == DIR_UP) ? neg_limit_hyst_r : neg_limit_r;
-        fire_up[rank][filter] = (counting && !hold && acc >= $signed({1'b0, up_limit})) ||
-            (retry && dir_r[rank][filter] == DIR_UP);
-        fire_down[rank][filter] = (counting && !hold && acc <= down_limit)
-            || (retry && dir_r[rank][filter] == DIR_DOWN);
+        fire_up[rank][filter] = !hold && acc >= $signed({1'b0, up_limit});
+        fire_down[rank][filter] = !hold && acc <= down_limit;
 
         delta = ACC_W'($signed(delta_r[rank][filter]));
         sum = (ACC_W + 1)'(acc) + (ACC_W + 1)'(delta);
@@ -215,42 +185,15 @@ module thn_drift_filter
           sum = (ACC_W + 1)'(ACC_MIN);
         end
 
-        // Step progress
-        step_nxt[rank][filter]  = step_r[rank][filter];
-        retry_nxt[rank][filter] = retry_r[rank][filter];
-        case (step_r[rank][filter])
-          STEP_ASKED: begin
-            if (i_sent[rank][first_pin]) begin
-              step_nxt[rank][filter] = STEP_SENT;
-            end
-          end
-          STEP_SENT: step_nxt[rank][filter] = STEP_PENDING;
-          STEP_PENDING: begin
-            if (resolved) begin
-              step_nxt[rank][filter] = STEP_SETTLE;
-            end
-          end
-          STEP_SETTLE: step_nxt[rank][filter] = STEP_NONE;
-          default: ;
-        endcase
-        if (fire_up[rank][filter] || fire_down[rank][filter]) begin
-          step_nxt[rank][filter]  = STEP_ASKED;
-          retry_nxt[rank][filter] = retry;
-        end
-
         dir_nxt[rank][filter] = dir_r[rank][filter];
         if (clear) begin
-          acc_nxt[rank][filter]   = '0;
-          dir_nxt[rank][filter]   = DIR_NONE;
-          step_nxt[rank][filter]  = STEP_NONE;
-          retry_nxt[rank][filter] = 1'b0;
+          acc_nxt[rank][filter] = '0;
+          dir_nxt[rank][filter] = DIR_NONE;
         end else if (fire_up[rank][filter] || fire_down[rank][filter]) begin
-          acc_nxt[rank][filter] = '0;
+          acc_nxt[rank][filter] = $unsigned(delta);
           dir_nxt[rank][filter] = fire_up[rank][filter] ? DIR_UP : DIR_DOWN;
-        end else if (counting) begin
-          acc_nxt[rank][filter] = $unsigned(ACC_W'(sum));
         end else begin
-          acc_nxt[rank][filter] = '0;
+          acc_nxt[rank][filter] = $unsigned(ACC_W'(sum));
         end
       end
     end
@@ -258,15 +201,11 @@ module thn_drift_filter
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_r   <= '0;
-      dir_r   <= '0;
-      step_r  <= '0;
-      retry_r <= '0;
+      acc_r <= '0;
+      dir_r <= '0;
     end else begin
-      acc_r   <= acc_nxt;
-      dir_r   <= dir_nxt;
-      step_r  <= step_nxt;
-      retry_r <= retry_nxt;
+      acc_r <= acc_nxt;
+      dir_r <= dir_nxt;
     end
   end
 
@@ -304,20 +243,15 @@ module thn_drift_filter
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fire_up & fire_down) == '0)
   else $error("thn_drift_filter: a filter fired both ways");
 
+  logic signed [ACC_W-1:0] first_delta;
+  assign first_delta = ACC_W'($signed(delta_r[0][0]));
+
   thn_drift_filter_fire_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fire_up[0][0] || fire_down[0][0] |=> acc_r[0][0] == '0 && step_r[0][0] != STEP_NONE)
+    fire_up[0][0] || fire_down[0][0] |=> acc_r[0][0] == $unsigned(
+      $past(first_delta)
+  ) || acc_r[0][0] == '0)
   else $error("thn_drift_filter: the sum was not restarted after a step");
-
-  thn_drift_filter_quiet_while_stepping :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    step_r[0][0] != STEP_NONE |-> acc_r[0][0] == '0)
-  else $error("thn_drift_filter: beats were counted while the filter's step was out");
-
-  thn_drift_filter_retry_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    step_r[0][0] == STEP_PENDING && (fire_up[0][0] || fire_down[0][0]) |-> !retry_r[0][0])
-  else $error("thn_drift_filter: a dropped step was asked for a third time");
 `endif
 
 endmodule

@@ -30,10 +30,8 @@ lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'remeasure_req'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_pm.sv" -match "*'i_cfg'*"
 
 // thn_drift reads only the tracking fields of the configuration and the rank, lanes and target
-// of a commit. Without in-band tracking the read beats, the filter clears and the steps sent
-// feed nothing.
+// of a commit. Without in-band tracking the read beats and the filter clears feed nothing.
 lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_commit_data'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_rd_*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'rd_clear_lane'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'rd_sent'*"

@@ -121,14 +121,10 @@ module tb_drift #(
     int beat;
   } event_t;
 
-  int     sum                [MAX_RANKS][NUM_PINS];
-  int     last_dir           [MAX_RANKS][NUM_PINS];  // 0 none, 1 up, 2 down
-  int     step_state         [MAX_RANKS][NUM_PINS];  // 0 counting, 1 asked, 2 sent
-  int     sent_cycle         [MAX_RANKS][NUM_PINS];
-  bit     retried            [MAX_RANKS][NUM_PINS];
-  event_t expected           [MAX_RANKS][NUM_PINS]                                 [$];
+  int     sum              [MAX_RANKS][NUM_PINS];
+  int     last_dir         [MAX_RANKS][NUM_PINS];  // 0 none, 1 up, 2 down
+  event_t expected         [MAX_RANKS][NUM_PINS]                          [$];
   int     inband_steps = 0;
-  int     inband_retries = 0;
 
   function automatic int filter_of(input int pin);
     return PER_BIT_DESKEW ? pin : (pin / PINS_PER_LANE) * PINS_PER_LANE;
@@ -136,10 +132,8 @@ module tb_drift #(
 
   function automatic void model_clear_lane(input int rank, input int lane);
     for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
-      sum[rank][pin]        = 0;
-      last_dir[rank][pin]   = 0;
-      step_state[rank][pin] = 0;
-      retried[rank][pin]    = 1'b0;
+      sum[rank][pin]      = 0;
+      last_dir[rank][pin] = 0;
       expected[rank][pin].delete();
     end
   endfunction
@@ -157,7 +151,6 @@ module tb_drift #(
         automatic int delta = 0;
         automatic int up_limit;
         automatic int down_limit;
-        if (step_state[rank][filter] != 0) continue;
         if (PER_BIT_DESKEW) begin
           delta = int'(rd_early[lane][slot]) - int'(rd_late[lane][slot]);
         end else begin
@@ -173,38 +166,9 @@ module tb_drift #(
           sum[rank][filter] = 0;
           last_dir[rank][filter] = up ? 1 : 2;
           inband_steps++;
-          model_fire(rank, filter, up, now, 1'b0);
-        end
-      end
-    end
-  endfunction
-
-  // A filter discards its beats from its step until the window that resolves it
-  function automatic void model_fire(input int rank, input int filter, input bit up, input int beat,
-                                     input bit retry);
-    step_state[rank][filter] = 1;
-    retried[rank][filter] = retry;
-    for (int pin = filter; pin < filter + (PER_BIT_DESKEW ? 1 : PINS_PER_LANE); pin++) begin
-      expected[rank][pin].push_back('{up: up, beat: beat});
-    end
-  endfunction
-
-  // A window resolves every step sent at least two cycles before its record.
-  // A dropped step is asked for once more, as if its beat came 3 cycles ago.
-  function automatic void model_inband_window(input trk_applied_t applied, input int now);
-    if (!INBAND_TRACKING || !cfg.inband_en) return;
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      for (int filter = 0; filter < NUM_PINS; filter++) begin
-        automatic bit up = last_dir[rank][filter] == 1;
-        automatic
-        bit
-        moved = up ? applied.up[rank][KIND_RD][filter] : applied.down[rank][KIND_RD][filter];
-        if (step_state[rank][filter] != 2 || sent_cycle[rank][filter] > now - 2) continue;
-        if (!moved && !retried[rank][filter]) begin
-          inband_retries++;
-          model_fire(rank, filter, up, now - 3, 1'b1);
-        end else begin
-          step_state[rank][filter] = 0;
+          for (int pin = filter; pin < filter + (PER_BIT_DESKEW ? 1 : PINS_PER_LANE); pin++) begin
+            expected[rank][pin].push_back('{up: up, beat: now});
+          end
         end
       end
     end
@@ -224,10 +188,6 @@ module tb_drift #(
       fail($sformatf("read step rank %0d pin %0d up %0d with no filter step due", rank, pin, up));
     end else if (last_up != up) begin
       fail($sformatf("read step rank %0d pin %0d in the wrong direction", rank, pin));
-    end
-    if (pin == filter_of(pin) && step_state[rank][pin] == 1) begin
-      step_state[rank][pin] = 2;
-      sent_cycle[rank][pin] = now;
     end
   endfunction
 
@@ -621,7 +581,6 @@ module tb_drift #(
       trk_applied  = applied_next;
       applied_next = '0;
       model_applied(trk_applied, cycle);
-      model_inband_window(trk_applied, cycle);
     end
 
     if (serving) begin
@@ -854,10 +813,8 @@ module tb_drift #(
     end
     beat_percent = 0;
     run(80);
-    $display("in-band random: %0d filter steps, %0d dropped steps asked again", inband_steps,
-             inband_retries);
-    if (inband_steps < 100 || inband_retries < 10)
-      fail("in-band random made too few steps to mean anything");
+    $display("in-band random: %0d filter steps", inband_steps);
+    if (inband_steps < 100) fail("in-band random made too few steps to mean anything");
   endtask
 
   // Threshold 4, hysteresis 2 on pin 0 of lane 0, rank 0
@@ -869,19 +826,6 @@ module tb_drift #(
       if (trk_down[0]) hyst_down++;
     end
   end
-
-  // Forced beats on pin 0 of lane 0, rank 0, then windows until the step is resolved
-  task automatic hysteresis_beats(input int count, input int kind);
-    for (int beat = 0; beat < count; beat++) begin
-      forced_beat = kind;
-      step_cycle();
-    end
-    forced_beat = 0;
-    window_gap  = 4;
-    next_window = cycle;
-    run(40);
-    window_gap = 0;
-  endtask
 
   task automatic case_hysteresis();
     int up_before;
@@ -895,27 +839,19 @@ module tb_drift #(
     run(4);
     up_before   = hyst_up;
     down_before = hyst_down;
-    // 4 early, 6 late, 6 early, 4 late, each followed by the window of its step
-    hysteresis_beats(4, 1);
-    hysteresis_beats(6, 2);
-    hysteresis_beats(6, 1);
-    hysteresis_beats(4, 2);
+    // 4 early, 6 late, 6 early, 4 late
+    for (int beat = 0; beat < 20; beat++) begin
+      forced_beat = (beat < 4 || (beat >= 10 && beat < 16)) ? 1 : 2;
+      step_cycle();
+    end
+    forced_beat = 0;
+    run(20);
     if (hyst_up - up_before != 2 || hyst_down - down_before != 1)
       fail($sformatf(
            "hysteresis: %0d up and %0d down steps, expected 2 and 1",
            hyst_up - up_before,
            hyst_down - down_before
            ));
-    // Beats while the step is out are discarded: 4 early ask for a step up,
-    // 40 early that follow before its window ask for nothing more
-    cfg.el_hyst = 8'd0;
-    step_cycle(1'b1);
-    run(4);
-    up_before = hyst_up;
-    hysteresis_beats(44, 1);
-    if (hyst_up - up_before != 1)
-      fail($sformatf(
-           "%0d steps up from beats taken while a step was out, expected 1", hyst_up - up_before));
   endtask
 
   task automatic osc_set_hidden(input int value, input int spread);
@@ -976,6 +912,11 @@ module tb_drift #(
       fail("too few oscillator steps to mean anything");
   endtask
 
+  task automatic wait_phase(input int phase);
+    for (int waited = 0; waited < 2000 && round_phase != phase; waited++) step_cycle();
+    if (round_phase != phase) fail($sformatf("round phase %0d not reached", phase));
+  endtask
+
   // A switch or low power in each phase of a round
   task automatic case_cancel();
     $display("[cycle %0d] cancel", cycle);
@@ -986,21 +927,22 @@ module tb_drift #(
     osc_set_hidden(1000, 0);
     wait_rounds(1, 1000);
     // Switch while the oscillators run
-    while (round_phase != 2) step_cycle();
+    wait_phase(2);
     run(10);
     step_cycle(1'b1);
     if (round_phase != 0) fail("round not ended by a switch during its run time");
     run(50);
     // Low power while the start sub-sequence runs: the read never follows
-    while (round_phase != 1) step_cycle();
+    wait_phase(1);
     lp_request = 1'b1;
     run(30);
     lp_request = 1'b0;
     if (round_phase == 2 || round_phase == 3) fail("round went on after low power");
     // Low power in the middle of the read: its bytes are ignored
     osc_set_hidden(1200, 0);
-    while (round_phase != 3) step_cycle();
-    while (!mrr_valid) step_cycle();
+    wait_phase(3);
+    for (int waited = 0; waited < 1000 && !mrr_valid; waited++) step_cycle();
+    if (!mrr_valid) fail("no count byte in the read sub-sequence");
     run(6);
     lp_request = 1'b1;
     run(10);
