@@ -192,6 +192,14 @@ Second review
        with PSLVERR and no effect until configuration, lock and live state
        are all restored.
      - ``regs_unit``, ``fsp_unit``, ``top_fsp_collapse``
+   * - DR-19
+     - An oscillator step dropped at the guard band was asked for again
+       after every window, so a code held at the band raised a PHY update
+       and a re-measure or retrain event every batching age.
+     - medium
+     - Dropped codes are asked for once more, and after a second drop
+       only when the oscillator's next count arrives.
+     - ``drift_unit`` (parked steps), ``top_track_remeasure_min``
 
 Handshake model
 ---------------
