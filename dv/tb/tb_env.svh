@@ -301,7 +301,10 @@ class tb_env;
     tbl_entry_t entry = table_.entries[index];
     int bursts = (entry.bursts == 0) ? 1 : entry.bursts;
     int key = index * MAX_RANKS + r;
-    int points = step_points.exists(key) ? step_points[key] : -1;
+    // The counts are kept for the level steps only, so a read eye placed
+    // later at the same entry must not pick up a stale one.
+    bit counted = entry.kind inside {STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT};
+    int points = (counted && step_points.exists(key)) ? step_points[key] : -1;
     frame_item_t reads[$];
     plan_entry_frames(index, reads, r);
     foreach (reads[i]) begin
