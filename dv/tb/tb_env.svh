@@ -217,6 +217,10 @@ class tb_env;
     vif.rst_n = 1'b0;
     ctrl.core_reset();
     ref_.core_reset();
+    // RDC_CFG and the profiles are back at their reset values
+    rdc_pattern = 16'h5A3C;
+    rdc_invert  = '0;
+    foreach (profiles[p]) profiles[p] = default_profile();
     repeat (cycles) @(negedge vif.clk);
     vif.rst_n = 1'b1;
     sb.core_reset();
