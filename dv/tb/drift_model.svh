@@ -214,6 +214,7 @@ class eye_bank;
   int vref_slope[NUM_FSP][MAX_RANKS][NUM_LANES];
   int wr_center[NUM_FSP][MAX_RANKS][NUM_PINS];
   int wr_half_width[NUM_FSP][MAX_RANKS][NUM_PINS];
+  bit write_trained[NUM_FSP][MAX_RANKS][NUM_LANES];
   int unsigned loads;
 
   function new(phy_model phy);
@@ -230,6 +231,7 @@ class eye_bank;
     vref_slope[fsp] = phy.vref_slope;
     wr_center[fsp] = phy.wr_center;
     wr_half_width[fsp] = phy.wr_half_width;
+    write_trained[fsp] = phy.write_trained;
   endfunction
 
   // Returns the trained lanes of the set point, none when it has no eyes
@@ -246,6 +248,7 @@ class eye_bank;
     phy.vref_slope = vref_slope[fsp];
     phy.wr_center = wr_center[fsp];
     phy.wr_half_width = wr_half_width[fsp];
+    phy.write_trained = write_trained[fsp];
   endfunction
 endclass
 

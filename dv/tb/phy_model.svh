@@ -58,6 +58,7 @@ class phy_model;
   int wr_hole_high[MAX_RANKS][NUM_PINS];
   longint wr_hole_first[MAX_RANKS][NUM_PINS][int];
   bit write_check;  // writes outside the eye are stored corrupted
+  bit write_trained[MAX_RANKS][NUM_LANES];  // write code trained on the present write eye
 
   // HIDDEN CA, WCK, GATE AND LATENCY
   int ca_center[MAX_RANKS][NUM_CHANNELS];
@@ -174,7 +175,14 @@ class phy_model;
       end
     end
     foreach (wr_hole_first[rank, pin]) wr_hole_first[rank][pin].delete();
+    foreach (write_trained[rank, lane]) write_trained[rank][lane] = 1'b0;
     write_check = 1'b1;
+  endfunction
+
+  // Controller writes need a trained write code on both lanes of the
+  // channel once the write eyes are hidden
+  function bit writable(int rank, int channel);
+    return !write_check || (write_trained[rank][2*channel] && write_trained[rank][2*channel+1]);
   endfunction
 
   function void set_write_hole(int rank, int pin, hole_e mode, int low, int high);

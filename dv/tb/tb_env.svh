@@ -221,6 +221,7 @@ class tb_env;
     rdc_pattern = 16'h5A3C;
     rdc_invert  = '0;
     foreach (profiles[p]) profiles[p] = default_profile();
+    foreach (phy.write_trained[r, lane]) phy.write_trained[r][lane] = 1'b0;
     repeat (cycles) @(negedge vif.clk);
     vif.rst_n = 1'b1;
     sb.core_reset();

@@ -339,6 +339,7 @@ class tb_train_tests extends tb_tests;
           env.ref_.live_wr_code[r][index] = code;
         end
         env.ref_.live_wvref[r][lane] = vref;
+        env.phy.write_trained[r][lane] = 1'b1;
       end
 
       // lanes outside the mask keep their DRAM write Vref
@@ -741,7 +742,7 @@ class tb_train_tests extends tb_tests;
         int bank = rand_range(0, 7);
         int column = rand_range(0, 63);
         if (env.ctrl.trained[r][2*channel] && env.ctrl.trained[r][2*channel+1]
-            && !env.dram[r].in_training(
+            && env.phy.writable(r, channel) && !env.dram[r].in_training(
                 channel
             )) begin
           env.live_write(r, channel, bank, column);
