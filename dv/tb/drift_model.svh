@@ -206,6 +206,7 @@ endclass
 // controller model loads a set point's eyes when it is granted a switch.
 class eye_bank;
   phy_model phy;
+  ref_model ref_;  // follows the rows of each set point
   bit saved[NUM_FSP];
   bit trained[NUM_FSP][MAX_RANKS][NUM_LANES];
   int center[NUM_FSP][MAX_RANKS][NUM_PINS];
@@ -217,8 +218,9 @@ class eye_bank;
   bit write_trained[NUM_FSP][MAX_RANKS][NUM_LANES];
   int unsigned loads;
 
-  function new(phy_model phy);
-    this.phy = phy;
+  function new(phy_model phy, ref_model ref_);
+    this.phy  = phy;
+    this.ref_ = ref_;
     foreach (saved[f]) saved[f] = 1'b0;
   endfunction
 
@@ -232,11 +234,13 @@ class eye_bank;
     wr_center[fsp] = phy.wr_center;
     wr_half_width[fsp] = phy.wr_half_width;
     write_trained[fsp] = phy.write_trained;
+    ref_.save_fsp(fsp);
   endfunction
 
   // Returns the trained lanes of the set point, none when it has no eyes
   function void load(int fsp, ref bit lanes_trained[MAX_RANKS][NUM_LANES]);
     loads++;
+    ref_.switch_fsp(fsp);
     if (!saved[fsp]) begin
       foreach (lanes_trained[r, l]) lanes_trained[r][l] = 1'b0;
       return;

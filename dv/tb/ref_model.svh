@@ -140,6 +140,7 @@ class ref_model;
   endfunction
 
   function void core_reset();
+    stored = 1'b0;
     foreach (live_code[r, p]) live_code[r][p] = 0;
     foreach (live_vref[r, l]) live_vref[r][l] = 64;
     foreach (live_wr_code[r, p]) live_wr_code[r][p] = 0;
@@ -315,13 +316,16 @@ class ref_model;
       if (!profile_legal(profile)) begin
         result.cause = CAUSE_PROFILE;
         result.failed_rank = r;
+        reload();
         return result;
       end
       if (!search_rank(r)) begin
         result.failed_rank = r;
+        reload();
         return result;
       end
       result.committed[r] = 1'b1;
+      stored = 1'b0;
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         if (!lane_on[pin/PINS_PER_LANE]) continue;
         if (write_mode) live_wr_code[r][pin] = result.code[r][pin];
@@ -563,8 +567,10 @@ class ref_model;
   int saved_lat[MAX_RANKS][NUM_LANES];
   int saved_wr_code[MAX_RANKS][NUM_PINS];
   int saved_wvref[MAX_RANKS][NUM_LANES];
+  bit saved_stored;
 
   function void save_live();
+    saved_stored = stored;
     saved_code = live_code;
     saved_vref = live_vref;
     saved_ca = live_ca;
@@ -576,6 +582,7 @@ class ref_model;
   endfunction
 
   function void restore_live();
+    stored = saved_stored;
     live_code = saved_code;
     live_vref = saved_vref;
     live_ca = saved_ca;
@@ -584,6 +591,61 @@ class ref_model;
     live_lat = saved_lat;
     live_wr_code = saved_wr_code;
     live_wvref = saved_wvref;
+  endfunction
+
+  // SET POINTS
+  // Rows of each set point as a SAVE wrote them. Tracking is not followed,
+  // so the rows only hold while it is off.
+  int live_fsp;
+  bit fsp_valid[NUM_FSP];
+  bit stored;  // the live set equals the rows of the live set point
+  int fsp_code[NUM_FSP][MAX_RANKS][NUM_PINS];
+  int fsp_vref[NUM_FSP][MAX_RANKS][NUM_LANES];
+  int fsp_ca[NUM_FSP][MAX_RANKS][NUM_CHANNELS];
+  int fsp_wck[NUM_FSP][MAX_RANKS][NUM_LANES];
+  int fsp_gate[NUM_FSP][MAX_RANKS][NUM_LANES];
+  int fsp_lat[NUM_FSP][MAX_RANKS][NUM_LANES];
+  int fsp_wr_code[NUM_FSP][MAX_RANKS][NUM_PINS];
+  int fsp_wvref[NUM_FSP][MAX_RANKS][NUM_LANES];
+
+  function void save_fsp(int fsp);
+    live_fsp = fsp;
+    fsp_valid[fsp] = 1'b1;
+    stored = 1'b1;
+    fsp_code[fsp] = live_code;
+    fsp_vref[fsp] = live_vref;
+    fsp_ca[fsp] = live_ca;
+    fsp_wck[fsp] = live_wck;
+    fsp_gate[fsp] = live_gate;
+    fsp_lat[fsp] = live_lat;
+    fsp_wr_code[fsp] = live_wr_code;
+    fsp_wvref[fsp] = live_wvref;
+  endfunction
+
+  // A switch to a trained set point loads its rows into the live set. A
+  // switch to an untrained one keeps the live set, which is then not stored.
+  function void switch_fsp(int fsp);
+    live_fsp = fsp;
+    if (fsp_valid[fsp]) load_fsp(fsp);
+    else stored = 1'b0;
+  endfunction
+
+  // A search step that fails or is aborted reloads the live set point when
+  // a commit has changed the live set since its rows were loaded or saved
+  function void reload();
+    if (fsp_valid[live_fsp] && !stored) load_fsp(live_fsp);
+  endfunction
+
+  function void load_fsp(int fsp);
+    stored = 1'b1;
+    live_code = fsp_code[fsp];
+    live_vref = fsp_vref[fsp];
+    live_ca = fsp_ca[fsp];
+    live_wck = fsp_wck[fsp];
+    live_gate = fsp_gate[fsp];
+    live_lat = fsp_lat[fsp];
+    live_wr_code = fsp_wr_code[fsp];
+    live_wvref = fsp_wvref[fsp];
   endfunction
 
   // CA, WCK, GATE AND READ-LATENCY STEPS
@@ -641,6 +703,7 @@ class ref_model;
       if (!level_profile_legal(kind, profile)) begin
         result.cause = CAUSE_PROFILE;
         result.failed_rank = r;
+        reload();
         return result;
       end
 
@@ -666,6 +729,7 @@ class ref_model;
           result.cause = CAUSE_NO_WINDOW;
           result.error_pin = lane * PINS_PER_LANE;
           result.failed_rank = r;
+          reload();
           return result;
         end
       end
@@ -698,10 +762,12 @@ class ref_model;
           result.cause = CAUSE_NO_WINDOW;
           result.error_pin = lane * PINS_PER_LANE;
           result.failed_rank = r;
+          reload();
           return result;
         end
       end
       result.committed[r] = 1'b1;
+      stored = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (!lane_mask[lane]) continue;
         case (kind)
@@ -760,6 +826,7 @@ class ref_model;
       if (!level_profile_legal(STEP_CA_TRAIN, profile)) begin
         result.cause = CAUSE_PROFILE;
         result.failed_rank = r;
+        reload();
         return result;
       end
 
@@ -788,6 +855,7 @@ class ref_model;
           result.cause = CAUSE_NO_WINDOW;
           result.error_pin = 18 * c;
           result.failed_rank = r;
+          reload();
           return result;
         end
       end
@@ -834,10 +902,12 @@ class ref_model;
           result.cause = CAUSE_NO_WINDOW;
           result.error_pin = 18 * c;
           result.failed_rank = r;
+          reload();
           return result;
         end
       end
       result.committed[r] = 1'b1;
+      stored = 1'b0;
       for (int c = 0; c < NUM_CHANNELS; c++) if (addressed[c]) live_ca[r][c] = result.code[r][c];
     end
     result.passed = 1'b1;

@@ -68,7 +68,7 @@ class tb_env;
   function void attach_drift();
     drift = new(build, phy, dram);
     monitor = new(vif, build, sb, table_, ref_, drift);
-    eyes = new(phy);
+    eyes = new(phy, ref_);
     phy.edges = drift;
     foreach (dram[r]) dram[r].oscillators = drift;
     ctrl.eyes = eyes;

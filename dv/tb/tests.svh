@@ -660,6 +660,7 @@ class tb_tests;
     none.cause  = by_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW;
     foreach (none.ran_rank[r]) none.ran_rank[r] = 1'b1;
     none.failed_rank = 0;
+    env.ref_.reload();
     plan_read_eye(none, 1'b1, flow_start);
     env.start_sequence(flow_start);
     while (env.sb.read_frames_in_step < trigger && !env.vif.intr[INTR_SEQ_DONE]) env.wait_cycles(1);
@@ -678,9 +679,11 @@ class tb_tests;
         ));
     env.apb.read_ok(REG_STATUS, value);
     tb_log::check(value[2], "STATUS.aborted not set");
-    check_ports_committed("after the abort");
+    // A switch to a trained set point loads its rows once the bus is free
+    if (!by_switch) check_ports_committed("after the abort");
     if (by_switch) begin
       env.wait_cycles(200);
+      check_ports_committed("after the abort and its switch");
       tb_log::check(env.ctrl.live_fsp != old_fsp, "set-point switch not acknowledged");
       tb_log::check(
           env.sb.ctrlupd_ack_cycle > env.sb.trn_req_fall_cycle
