@@ -874,6 +874,19 @@ class tb_train_tests extends tb_tests;
           0, 2
       ))
         0: begin
+          // A core reset while a collapse-depth request is acknowledged is a
+          // power collapse, which sequence 8 covers. Low power is let go
+          // first, so this reset restores nothing.
+          tb_log::info($sformatf(
+                       "stress round %0d: core reset, i_lp_req %0b o_lp_ack %0b i_lp_wakeup %0d",
+                       round,
+                       env.vif.lp_req,
+                       env.vif.lp_ack,
+                       env.vif.lp_wakeup
+                       ));
+          env.ctrl.lp_interval = 0;
+          env.ctrl.lp_timer = -1;
+          while (env.vif.lp_req || env.vif.lp_ack) env.wait_cycles(1);
           env.core_reset(rand_range(12, 60));
           env.wait_cycles(40);
           check_reset_values("stress core reset");
