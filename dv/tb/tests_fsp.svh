@@ -153,13 +153,25 @@ class fsp_tests extends track_tests;
   task collapse(bit stop_clock, int reset_cycles, output bit acked);
     longint limit;
     logic [31:0] value;
+    // A random low-power period of the controller may be running, and its
+    // depth may be below the collapse threshold, so it ends first.
+    env.ctrl.lp_interval = 0;
+    env.ctrl.lp_timer = -1;
+    if (env.vif.lp_req)
+      tb_log::info($sformatf(
+                   "collapse: waiting for a low-power period of depth %0d (o_lp_ack %0b)",
+                   env.vif.lp_wakeup,
+                   env.vif.lp_ack
+                   ));
+    while (env.vif.lp_req || env.vif.lp_ack) env.wait_cycles(1);
     env.ctrl.lp_hold_manual = 1'b1;
     env.apb.read_ok(REG_LP_CFG, value);
     env.ctrl.force_wakeup = rand_range(value[3:0], 15);
     env.ctrl.force_lp = 1'b1;
     while (!env.vif.lp_req) env.wait_cycles(1);
     tb_log::info($sformatf(
-                 "collapse request: o_trn_req %0b o_phyupd_req %0b i_phyupd_ack %0b i_ctrlupd_req %0b",
+                 "collapse request: i_lp_wakeup %0d, o_trn_req %0b o_phyupd_req %0b i_phyupd_ack %0b i_ctrlupd_req %0b",
+                 env.vif.lp_wakeup,
                  env.vif.trn_req,
                  env.vif.phyupd_req,
                  env.vif.phyupd_ack,
