@@ -140,7 +140,7 @@ class ref_model;
   endfunction
 
   function void core_reset();
-    stored = 1'b0;
+    changed = 1'b0;
     foreach (live_code[r, p]) live_code[r][p] = 0;
     foreach (live_vref[r, l]) live_vref[r][l] = 64;
     foreach (live_wr_code[r, p]) live_wr_code[r][p] = 0;
@@ -325,7 +325,7 @@ class ref_model;
         return result;
       end
       result.committed[r] = 1'b1;
-      stored = 1'b0;
+      changed = 1'b1;
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         if (!lane_on[pin/PINS_PER_LANE]) continue;
         if (write_mode) live_wr_code[r][pin] = result.code[r][pin];
@@ -567,10 +567,10 @@ class ref_model;
   int saved_lat[MAX_RANKS][NUM_LANES];
   int saved_wr_code[MAX_RANKS][NUM_PINS];
   int saved_wvref[MAX_RANKS][NUM_LANES];
-  bit saved_stored;
+  bit saved_changed;
 
   function void save_live();
-    saved_stored = stored;
+    saved_changed = changed;
     saved_code = live_code;
     saved_vref = live_vref;
     saved_ca = live_ca;
@@ -582,7 +582,7 @@ class ref_model;
   endfunction
 
   function void restore_live();
-    stored = saved_stored;
+    changed = saved_changed;
     live_code = saved_code;
     live_vref = saved_vref;
     live_ca = saved_ca;
@@ -598,7 +598,7 @@ class ref_model;
   // so the rows only hold while it is off.
   int live_fsp;
   bit fsp_valid[NUM_FSP];
-  bit stored;  // the live set equals the rows of the live set point
+  bit changed;  // a commit changed the live set since its rows were loaded or saved
   int fsp_code[NUM_FSP][MAX_RANKS][NUM_PINS];
   int fsp_vref[NUM_FSP][MAX_RANKS][NUM_LANES];
   int fsp_ca[NUM_FSP][MAX_RANKS][NUM_CHANNELS];
@@ -611,7 +611,7 @@ class ref_model;
   function void save_fsp(int fsp);
     live_fsp = fsp;
     fsp_valid[fsp] = 1'b1;
-    stored = 1'b1;
+    changed = 1'b0;
     fsp_code[fsp] = live_code;
     fsp_vref[fsp] = live_vref;
     fsp_ca[fsp] = live_ca;
@@ -622,22 +622,21 @@ class ref_model;
     fsp_wvref[fsp] = live_wvref;
   endfunction
 
-  // A switch to a trained set point loads its rows into the live set. A
-  // switch to an untrained one keeps the live set, which is then not stored.
+  // A switch to a trained set point loads its rows into the live set, and
+  // a switch to an untrained one keeps the live set
   function void switch_fsp(int fsp);
     live_fsp = fsp;
     if (fsp_valid[fsp]) load_fsp(fsp);
-    else stored = 1'b0;
   endfunction
 
   // A search step that fails or is aborted reloads the live set point when
   // a commit has changed the live set since its rows were loaded or saved
   function void reload();
-    if (fsp_valid[live_fsp] && !stored) load_fsp(live_fsp);
+    if (fsp_valid[live_fsp] && changed) load_fsp(live_fsp);
   endfunction
 
   function void load_fsp(int fsp);
-    stored = 1'b1;
+    changed = 1'b0;
     live_code = fsp_code[fsp];
     live_vref = fsp_vref[fsp];
     live_ca = fsp_ca[fsp];
@@ -767,7 +766,7 @@ class ref_model;
         end
       end
       result.committed[r] = 1'b1;
-      stored = 1'b0;
+      changed = 1'b1;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (!lane_mask[lane]) continue;
         case (kind)
@@ -907,7 +906,7 @@ class ref_model;
         end
       end
       result.committed[r] = 1'b1;
-      stored = 1'b0;
+      changed = 1'b1;
       for (int c = 0; c < NUM_CHANNELS; c++) if (addressed[c]) live_ca[r][c] = result.code[r][c];
     end
     result.passed = 1'b1;

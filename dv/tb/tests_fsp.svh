@@ -188,6 +188,7 @@ class fsp_tests extends track_tests;
     env.wait_cycles(rand_range(5, 50));
     env.monitor.restoring = 1'b1;
     env.vif.rst_n = 1'b0;
+    env.ref_.changed = 1'b0;
     env.wait_cycles(reset_cycles);
   endtask
 
