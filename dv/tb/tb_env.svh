@@ -68,7 +68,7 @@ class tb_env;
   function void attach_drift();
     drift = new(build, phy, dram);
     monitor = new(vif, build, sb, table_, ref_, drift);
-    eyes = new(phy);
+    eyes = new(phy, ref_);
     phy.edges = drift;
     foreach (dram[r]) dram[r].oscillators = drift;
     ctrl.eyes = eyes;
@@ -217,6 +217,11 @@ class tb_env;
     vif.rst_n = 1'b0;
     ctrl.core_reset();
     ref_.core_reset();
+    // RDC_CFG and the profiles are back at their reset values
+    rdc_pattern = 16'h5A3C;
+    rdc_invert  = '0;
+    foreach (profiles[p]) profiles[p] = default_profile();
+    foreach (phy.write_trained[r, lane]) phy.write_trained[r][lane] = 1'b0;
     repeat (cycles) @(negedge vif.clk);
     vif.rst_n = 1'b1;
     sb.core_reset();
@@ -301,7 +306,10 @@ class tb_env;
     tbl_entry_t entry = table_.entries[index];
     int bursts = (entry.bursts == 0) ? 1 : entry.bursts;
     int key = index * MAX_RANKS + r;
-    int points = step_points.exists(key) ? step_points[key] : -1;
+    // The counts are kept for the level steps only, so a read eye placed
+    // later at the same entry must not pick up a stale one.
+    bit counted = entry.kind inside {STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT};
+    int points = (counted && step_points.exists(key)) ? step_points[key] : -1;
     frame_item_t reads[$];
     plan_entry_frames(index, reads, r);
     foreach (reads[i]) begin

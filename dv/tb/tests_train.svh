@@ -339,6 +339,7 @@ class tb_train_tests extends tb_tests;
           env.ref_.live_wr_code[r][index] = code;
         end
         env.ref_.live_wvref[r][lane] = vref;
+        env.phy.write_trained[r][lane] = 1'b1;
       end
 
       // lanes outside the mask keep their DRAM write Vref
@@ -605,6 +606,7 @@ class tb_train_tests extends tb_tests;
     env.ref_.save_live();
     predict(kind, all_ranks, all_lanes, index, outcome);
     env.ref_.restore_live();
+    env.ref_.reload();
     frames = (kind == STEP_WR_EYE) ? 200 : env.step_points[index*MAX_RANKS] * bursts;
     trigger = rand_range(2, max_int(3, frames - 2));
     outcome.passed = 1'b0;
@@ -640,9 +642,10 @@ class tb_train_tests extends tb_tests;
                   ));
     env.apb.read_ok(REG_STATUS, value);
     tb_log::check(value[2], "STATUS.aborted not set");
-    check_all_ports($sformatf("after the abort of kind %0d", kind));
+    if (!by_switch) check_all_ports($sformatf("after the abort of kind %0d", kind));
     if (by_switch) begin
       env.wait_cycles(200);
+      check_all_ports($sformatf("after the abort of kind %0d and its switch", kind));
       env.apb.read_ok(REG_FSP_STATUS, value);
       tb_log::info($sformatf("after the switch: FSP_STATUS 0x%08h", value));
       tb_log::check(env.ctrl.live_fsp != old_fsp, "set-point switch not acknowledged");
@@ -741,7 +744,7 @@ class tb_train_tests extends tb_tests;
         int bank = rand_range(0, 7);
         int column = rand_range(0, 63);
         if (env.ctrl.trained[r][2*channel] && env.ctrl.trained[r][2*channel+1]
-            && !env.dram[r].in_training(
+            && env.phy.writable(r, channel) && !env.dram[r].in_training(
                 channel
             )) begin
           env.live_write(r, channel, bank, column);
@@ -871,6 +874,19 @@ class tb_train_tests extends tb_tests;
           0, 2
       ))
         0: begin
+          // A core reset while a collapse-depth request is acknowledged is a
+          // power collapse, which sequence 8 covers. Low power is let go
+          // first, so this reset restores nothing.
+          tb_log::info($sformatf(
+                       "stress round %0d: core reset, i_lp_req %0b o_lp_ack %0b i_lp_wakeup %0d",
+                       round,
+                       env.vif.lp_req,
+                       env.vif.lp_ack,
+                       env.vif.lp_wakeup
+                       ));
+          env.ctrl.lp_interval = 0;
+          env.ctrl.lp_timer = -1;
+          while (env.vif.lp_req || env.vif.lp_ack) env.wait_cycles(1);
           env.core_reset(rand_range(12, 60));
           env.wait_cycles(40);
           check_reset_values("stress core reset");
