@@ -1,7 +1,8 @@
 BUILD_DIR ?= build
 BUILD_ROOT ?= /tmp/thn_flow
 THN_BUILD ?= default
-export THN_BUILD
+THN_UNIT ?= thn_top
+export THN_BUILD THN_UNIT
 JOBS ?= $(shell nproc)
 TESTS ?=
 BUILDS := rtl/thn.f rtl/thn_min.f
@@ -54,7 +55,7 @@ mutant-proofs:
 synth pnr: $(FLOW_HOME)/Makefile
 	mkdir -p $(BUILD_ROOT)
 	$(ORFS) $(if $(filter synth,$@),synth,all)
-	$(if $(filter synth,$@),THN_NETLIST=$(BUILD_ROOT)/results/asap7/thn_$(THN_BUILD)/base/1_2_yosys.v \
+	$(if $(filter synth,$@),THN_NETLIST=$(BUILD_ROOT)/results/asap7/$(THN_UNIT)_$(THN_BUILD)/base/1_2_yosys.v \
 	  THN_SDC=$(CURDIR)/syn/constraint.sdc sta -no_splash -exit syn/sta_synth.tcl \
 	  | tee $(BUILD_ROOT)/sta_synth.txt | grep -A3 -E "^(worst slack|tns)")
 

@@ -1,14 +1,19 @@
 THN_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
 THN_BUILD ?= default
+THN_UNIT ?= thn_top
 
+# PARTITION
+# The whole block is synthesized and timed as thn_top. Layout takes one
+# partition at a time (THN_UNIT), with these constraints and settings.
 export PLATFORM = asap7
-export DESIGN_NAME = thn_top
-export DESIGN_NICKNAME = thn_$(THN_BUILD)
+export DESIGN_NAME = $(THN_UNIT)
+export DESIGN_NICKNAME = $(THN_UNIT)_$(THN_BUILD)
 
 export VERILOG_FILES = $(addprefix $(THN_ROOT)/,$(shell grep '\.sv$$' $(THN_ROOT)/rtl/thn.f))
 export VERILOG_DEFINES = -D THN_ASAP7
 export SDC_FILE = $(THN_ROOT)/syn/constraint.sdc
 
+# A unit takes only the parameters it declares, and slang ignores the others.
 ifeq ($(THN_BUILD),min)
 export VERILOG_TOP_PARAMS = NUM_RANKS 1 PER_BIT_DESKEW 0 INBAND_TRACKING 0
 endif
@@ -17,6 +22,10 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+
+# Modules above the platform's keep size stay separate, so the synthesis
+# report gives cells and area per unit.
+export SYNTH_HIERARCHICAL ?= 1
 
 # MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \

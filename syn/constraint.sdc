@@ -1,16 +1,28 @@
-current_design thn_top
-
 # CLOCKS
-# ASAP7 timing is in picoseconds.
-create_clock -name core_clk -period 1739 [get_ports i_clk]
-create_clock -name apb_clk -period 5000 [get_ports i_pclk]
+# ASAP7 timing is in picoseconds. The same constraints serve thn_top and every
+# unit laid out on its own, so each clock is created only where its port exists.
+set core_clock_port [get_ports -quiet i_clk]
+set apb_clock_port [get_ports -quiet i_pclk]
+set clocks {}
+if {[llength $core_clock_port] > 0} {
+  create_clock -name core_clk -period 1739 $core_clock_port
+  lappend clocks core_clk
+}
+if {[llength $apb_clock_port] > 0} {
+  create_clock -name apb_clk -period 5000 $apb_clock_port
+  lappend clocks apb_clk
+}
 
 # The APB bridge moves one access at a time through thn_sync request and
 # acknowledge flops, and holds address and data stable while they cross, so
 # no path between the two clocks is timed.
-set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
+if {[llength $clocks] == 2} {
+  set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
+}
 
 # PORT GROUPS
+# A unit with one clock times every port on it. Where both clocks exist, the
+# APB4 ports belong to the APB clock and all others to the core clock.
 set apb_port_names {
   i_presetn i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot
   o_pready o_prdata o_pslverr
@@ -30,19 +42,27 @@ proc thn_split_ports {ports names} {
   return [list $matched $others]
 }
 
-lassign [thn_split_ports [all_inputs -no_clocks] $apb_port_names] apb_inputs core_inputs
-lassign [thn_split_ports [all_outputs] $apb_port_names] apb_outputs core_outputs
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+if {$clocks == {apb_clk}} {
+  set port_groups [list apb_clk $inputs $outputs]
+} elseif {$clocks == {core_clk}} {
+  set port_groups [list core_clk $inputs $outputs]
+} else {
+  lassign [thn_split_ports $inputs $apb_port_names] apb_inputs core_inputs
+  lassign [thn_split_ports $outputs $apb_port_names] apb_outputs core_outputs
+  set port_groups [list core_clk $core_inputs $core_outputs \
+                       apb_clk $apb_inputs $apb_outputs]
+}
 
 # PORT DELAYS
 # Every port gets a fifth of its period as the maximum external delay. The
 # minimum input delay stands for the shortest path in the neighbouring block
 # and the minimum output delay for its hold requirement.
-foreach {clock inputs outputs} [list \
-    core_clk $core_inputs $core_outputs \
-    apb_clk $apb_inputs $apb_outputs] {
+foreach {clock group_inputs group_outputs} $port_groups {
   set period [get_property [get_clocks $clock] period]
-  set_input_delay -max [expr {0.20 * $period}] -clock $clock $inputs
-  set_input_delay -min [expr {0.05 * $period}] -clock $clock $inputs
-  set_output_delay -max [expr {0.20 * $period}] -clock $clock $outputs
-  set_output_delay -min [expr {-0.02 * $period}] -clock $clock $outputs
+  set_input_delay -max [expr {0.20 * $period}] -clock $clock $group_inputs
+  set_input_delay -min [expr {0.05 * $period}] -clock $clock $group_inputs
+  set_output_delay -max [expr {0.20 * $period}] -clock $clock $group_outputs
+  set_output_delay -min [expr {-0.02 * $period}] -clock $clock $group_outputs
 }
