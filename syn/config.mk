@@ -23,9 +23,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Modules above the platform's keep size stay separate, so the synthesis
-# report gives cells and area per unit.
-export SYNTH_HIERARCHICAL ?= 1
+# The top keeps every module above the platform's keep size, so its report
+# gives cells and area per unit. A partition is synthesized flat, as it is
+# laid out, because a kept module is mapped without the load of the nets it
+# drives beyond its ports.
+export SYNTH_HIERARCHICAL ?= $(if $(filter thn_top,$(THN_UNIT)),1,0)
 
 # MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
