@@ -13,9 +13,7 @@ if {[llength $apb_clock_port] > 0} {
   lappend clocks apb_clk
 }
 
-# The APB bridge moves one access at a time through thn_sync request and
-# acknowledge flops, and holds address and data stable while they cross, so
-# no path between the two clocks is timed.
+# No path between the clocks is timed, because the APB bridge holds its data across a four-phase thn_sync handshake.
 if {[llength $clocks] == 2} {
   set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
 }

@@ -10,9 +10,7 @@ read_verilog $::env(THN_NETLIST)
 link_design $::env(THN_UNIT)
 read_sdc $::env(THN_SDC)
 
-# Only data paths are timed here. Each reset net still drives every flop of
-# its domain without buffers, which placement adds, so paths from the reset
-# ports and synchronizers are left out of this report and timed after layout.
+# Reset paths are timed only after layout, because the reset nets have no buffers before placement.
 set reset_sources [get_ports -quiet {i_rst_n i_aon_rst_n i_presetn}]
 foreach cell [get_cells -quiet -hierarchical *stage_r*] {
   if {[string match *rst_sync* [get_full_name $cell]]} {
