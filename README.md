@@ -66,7 +66,7 @@ header for software is `sw/thn_regs.h`.
 | `make model` | the Murphi handshake models (needs the `rumur` package, outside CI) |
 | `make formal` | the SymbiYosys proofs of `thn_apply` |
 | `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against its unit test |
-| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI) |
+| `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI), on `thn_top` or on the partition named by `THN_UNIT` |
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools
 and runs `make lint`, `make elab`, `make test` and `make mutants`. The eqy
@@ -85,8 +85,82 @@ are not rerun in CI.
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | `make model` |
 | Planted test bugs | 29 rows: 24 killed, 3 proved equivalent by eqy, 2 waived with reasons | `make mutants`, `make mutant-proofs` |
-| Synthesis, default build | 186,463 cells, 26,375 um2 | `make synth` |
-| Setup slack before placement, slow corner, ideal clocks, no wire load | +609.5 ps at 575 MHz, no failing path | `make synth` |
+| Synthesis, default build | 497,645 cells, 67,492 um2 | `make synth` |
+| Synthesis, minimal build | 328,922 cells, 45,738 um2 | `make synth THN_BUILD=min` |
+| Setup slack before placement, largest partition (`thn_eye`, flat) | +795.7 ps at 575 MHz, no failing path | `make synth THN_UNIT=thn_eye` |
+
+## Synthesis and layout partition
+
+Synthesis runs the OpenROAD flow on ASAP7 with the SRAM macros in place.
+The top is synthesized with every module above the platform's keep size
+left in place, so the report gives cells and area per unit. Setup slack is
+taken at the slow corner before placement, with ideal clocks and no wire
+load, on data paths only (the reset nets are not yet buffered).
+
+| Unit | Default cells | Default um2 | Minimal cells | Minimal um2 |
+|---|---:|---:|---:|---:|
+| `thn_apply` | 164,859 | 21,134 | 69,015 | 8,604 |
+| `thn_eye` | 126,384 | 16,829 | 100,737 | 13,239 |
+| `thn_drift` | 59,641 | 7,266 | 10,844 | 1,421 |
+| `thn_patgen` | 54,331 | 6,967 | 55,910 | 7,151 |
+| `thn_cmp` | 27,143 | 3,923 | 27,143 | 3,923 |
+| `thn_regs` (core half) | 15,363 | 1,997 | 15,466 | 2,012 |
+| `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,463 | 4,350 | 13,126 | 4,326 |
+| `thn_lvl` | 13,283 | 1,549 | 13,201 | 1,543 |
+| `thn_gate` | 13,079 | 1,549 | 13,180 | 1,565 |
+| `thn_seq` submodules (with two 128x64 SRAMs, 688 um2) | 6,082 | 1,472 | 5,919 | 1,454 |
+| top level with `thn_pm`, `thn_seq`, `thn_regs_apb` | 4,017 | 456 | 4,381 | 501 |
+| Total | 497,645 | 67,492 | 328,922 | 45,738 |
+
+| Netlist | Worst setup slack, core clock | Worst setup slack, APB clock | Measured by |
+|---|---|---|---|
+| `thn_top`, default, units kept | -973.5 ps | +3,796.5 ps | `make synth` |
+| `thn_top`, minimal, units kept | -1,154.3 ps | +3,764.4 ps | `make synth THN_BUILD=min` |
+| `thn_eye` partition, flat | +795.7 ps (+934.8 ps register to register) | no APB clock | `make synth THN_UNIT=thn_eye` |
+| `thn_cmp` partition, flat | +1,030.2 ps (+1,145.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_cmp` |
+
+Every endpoint of the top under 150 ps of slack lies in `thn_eye`, on a
+path through a net that leaves `thn_eye_ctrl` and fans out to the 72
+`thn_eye_pin` instances (216 to 578 loads) from a single gate. A
+kept module is mapped without the load beyond its ports, so these nets have
+no buffers in that netlist. The same logic synthesized flat as the `thn_eye`
+partition is buffered and meets timing with 934.8 ps to spare on 12 logic
+levels, so the top's negative figure comes from the netlist and not from
+the logic depth. The partition figures are the ones to sign off before
+placement. Paths that grow after placement keep at least 300 ps of margin
+here: the trial-code broadcast (+1,319.4 ps), the code output registers
+(+1,293.2 ps) and the sequence-table SRAM outputs (+1,452.7 ps) on the
+default top, and the 1,152-bit compare (+1,166.8 ps) in the `thn_cmp`
+partition.
+
+Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`, in
+the default build. `THN_UNIT` names the module (for example
+`make pnr THN_UNIT=thn_cmp BUILD_ROOT=...`). The constraints create the core
+clock on `i_clk` and the APB clock on `i_pclk` wherever the port exists, and
+give every port minimum and maximum delays on its clock. We chose units over
+reduced sizes because the minimal build leaves `thn_eye` and `thn_patgen`
+almost unchanged (their lane and pin counts are package constants), so a
+reduced-size block is still far past 40,000 cells. A unit under 40,000
+cells is laid out whole, and a larger unit by its submodules:
+
+| Partition | Cells, default build |
+|---|---:|
+| `thn_cmp` | 27,143 |
+| `thn_regs` | 15,363 and the APB half |
+| `thn_fsp` | 13,463 |
+| `thn_lvl`, `thn_gate` | 13,283 and 13,079 |
+| `thn_seq`, `thn_pm` | under 8,000 each |
+| `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | 37,813, 16,249 and 4,860 |
+| `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_eye_pin` | 19,868, 17,613, 4,291 and about 1,030 |
+| `thn_apply_res`, `thn_apply_row`, `thn_apply_ovr` | 14,696, 14,171 and 1,807 |
+
+`thn_apply_store` (125,770 cells, 46,596 in the minimal build) and
+`thn_patgen` (54,331) are single modules past 40,000 cells in both builds.
+They must be split in RTL before `make pnr` can take them. The logic of
+`thn_eye`, `thn_apply` and `thn_drift` outside their submodules (10,453,
+8,415 and 719 cells) and the nets between the submodules are not in any
+partition yet. They need the parent laid out with its submodules as
+macros.
 
 ## Known issues
 
@@ -119,8 +193,8 @@ Failing tests:
   only by `apply_unit`, the formal proof and the handshake model.
 
 Other limits:
-- `make pnr` has not been run. The default build synthesizes to about
-  186,000 cells, past the 40,000-cell limit for a whole-block layout, so
-  layout must run at reduced size or unit by unit, and that configuration
-  does not exist yet. Timing is known only before placement.
+- `make pnr` has not been run, so timing is known only before placement.
+  `thn_apply_store` and `thn_patgen` have no partition under 40,000 cells
+  yet, and the nets that join the submodules of `thn_eye`, `thn_drift` and
+  `thn_apply` are timed only in a flat synthesis of the whole unit.
 - Coverage collection and the coverage target are not in CI yet.
