@@ -112,11 +112,17 @@ load, on data paths only (the reset nets are not yet buffered).
 | top level with `thn_pm`, `thn_seq`, `thn_regs_apb` | 4,017 | 456 | 4,381 | 501 |
 | Total | 497,645 | 67,492 | 328,922 | 45,738 |
 
+Kept modules also stop constants and unused outputs at their ports, so the
+counts above are upper bounds. Synthesized flat, `thn_eye` has 111,527
+cells (15,496 um2) in the default build and 61,054 cells (8,626 um2) in the
+minimal build, and `thn_cmp` has 27,072 cells (3,923 um2).
+
 | Netlist | Worst setup slack, core clock | Worst setup slack, APB clock | Measured by |
 |---|---|---|---|
 | `thn_top`, default, units kept | -973.5 ps | +3,796.5 ps | `make synth` |
 | `thn_top`, minimal, units kept | -1,154.3 ps | +3,764.4 ps | `make synth THN_BUILD=min` |
 | `thn_eye` partition, flat | +795.7 ps (+934.8 ps register to register) | no APB clock | `make synth THN_UNIT=thn_eye` |
+| `thn_eye` partition, minimal, flat | +855.2 ps | no APB clock | `make synth THN_UNIT=thn_eye THN_BUILD=min` |
 | `thn_cmp` partition, flat | +1,030.2 ps (+1,145.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_cmp` |
 
 Every endpoint of the top under 150 ps of slack lies in `thn_eye`, on a
