@@ -144,9 +144,9 @@ the default build. `THN_UNIT` names the module (for example
 `make pnr THN_UNIT=thn_cmp BUILD_ROOT=...`). The constraints create the core
 clock on `i_clk` and the APB clock on `i_pclk` wherever the port exists, and
 give every port minimum and maximum delays on its clock. We chose units over
-reduced sizes because the minimal build leaves `thn_eye` and `thn_patgen`
-almost unchanged (their lane and pin counts are package constants), so a
-reduced-size block is still far past 40,000 cells. A unit under 40,000
+reduced sizes because the minimal build still leaves `thn_eye` (61,054
+cells flat) and `thn_patgen` (55,910) past 40,000 cells, since their lane
+and pin counts are package constants. A unit under 40,000
 cells is laid out whole, and a larger unit by its submodules:
 
 | Partition | Cells, default build |
