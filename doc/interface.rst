@@ -695,12 +695,17 @@ Operand deposit
    10, 11 the values 1, 0, 1, 1, 0, 1.
 
 Mode-register reads
-   The result of an MRR comes back as a read beat of the channel. It is
-   taken from the lowest lane set in the lane mask (lane L): bit n of the
-   value is UI 0 of DQ n of lane L. The beat on the other lane of the
-   channel is ignored. One value is captured per rank, in rank order. A
-   value that has not arrived ``read timeout`` cycles after its frame is
-   the step error MRR_TIMEOUT.
+   The DRAM answers every MRR frame with one read beat on each lane of
+   the addressed channels, and each lane returns its beats in command
+   order at its own latency. The value is taken from the lowest lane set
+   in the lane mask (lane L): bit n of the value is UI 0 of DQ n of lane
+   L. It is the beat of lane L that answers this frame, so the beats lane
+   L still owes to earlier MRR frames of the block are passed over first.
+   The beats on the other lanes are counted but not captured. One value
+   is captured per rank, in rank order. A value that has not arrived
+   ``read timeout`` cycles after its frame is the step error MRR_TIMEOUT.
+   A beat still owed ``read timeout`` cycles after the last MRR frame is
+   no longer expected.
    The value carries its lane L and rank. A value with destination 1 or 2
    is an oscillator count byte for tracking (see Oscillator tracking): L
    even is the DQI oscillator of channel L/2, L odd its DQO oscillator.

@@ -142,6 +142,7 @@ module thn_seq
   pin_t                        err_pin;
   logic                        aborted;
   logic                        pulse_busy;
+  logic                        mrr_owed;
 
   thn_seq_ctrl #(
       .NUM_RANKS(NUM_RANKS)
@@ -201,6 +202,7 @@ module thn_seq
       .o_mrr_dst       (o_mrr_dst),
       .o_mrr_lane      (o_mrr_lane),
       .o_mrr_rank      (o_mrr_rank),
+      .o_mrr_owed      (mrr_owed),
       .o_passed        (passed),
       .o_err_cause     (err_cause),
       .o_err_entry     (err_entry),
@@ -318,7 +320,7 @@ module thn_seq
   assign o_search_active = search_active || o_step_abort || o_point_start || o_rd_issue_valid
                         || line_busy;
 
-  assign o_busy = active || tbl_pending || o_tbl_ack || pulse_busy || o_point_start
+  assign o_busy = active || mrr_owed || tbl_pending || o_tbl_ack || pulse_busy || o_point_start
                || o_rd_issue_valid || line_busy || o_ca_valid != '0;
 
   always_comb begin

@@ -71,6 +71,7 @@ module thn_seq_ctrl
     output logic       [          1:0]      o_mrr_dst,
     output lane_t                           o_mrr_lane,
     output rank_t                           o_mrr_rank,
+    output logic                            o_mrr_owed,
 
     // Status
     output logic     [DEP_W-1:0] o_passed,
@@ -99,6 +100,8 @@ module thn_seq_ctrl
   localparam logic [STATE_W-1:0] ST_RELEASE = 4'd13;
 
   localparam int COUNT_W = 16;
+  localparam int OWED_W = 3;
+  localparam logic [OWED_W-1:0] OWED_MAX = '1;
   localparam logic [1:0] DRAIN_MIN = 2'd2;
   localparam tbl_idx_t LAST_ENTRY = tbl_idx_t'(TBL_DEPTH - 1);
   localparam logic [MAX_RANKS-1:0] RANKS_BUILT = MAX_RANKS'((1 << NUM_RANKS) - 1);
@@ -255,7 +258,7 @@ module thn_seq_ctrl
   assign begin_retrain = retrain_take || (resume_take && retrain_r);
   assign abort_in = (i_abort || i_switch_abort) && state_r != ST_IDLE && state_r != ST_RELEASE;
   assign stray = i_stray_read && trn_req_r && i_trn_gnt;
-  assign mrr_beat = i_rd_valid[mrr_lane_r] && !i_rd_capture[mrr_lane_r];
+  assign mrr_beat = own_beat[mrr_lane_r];
   assign stop_now = in_exit_r ? exit_fail_r : halt_r;
   assign entry_now = (in_exit_r || vset_r) ? search_entry_r : pc_r;
   assign search_stop = state_r == ST_SEARCH && (halt_r || stray);
@@ -265,6 +268,62 @@ module thn_seq_ctrl
   always_comb begin
     for (int dep = 0; dep < DEP_W; dep++) begin
       step_dep[dep] = step_r.kind == 4'(unsigned'(int'(STEP_CA_TRAIN) + dep));
+    end
+  end
+
+  // MRR BEATS OWED
+  // The DRAM answers an MRR on both lanes of every addressed channel, each
+  // lane at its own latency. Every such beat is counted per lane, so the
+  // capture of a frame skips the beats still owed to earlier frames on its
+  // lane. Owed beats expire with the timeout of the last MRR frame.
+  logic       [NUM_LANES-1:0][OWED_W-1:0] owed_r;
+  logic       [NUM_LANES-1:0][OWED_W-1:0] owed_nxt;
+  logic       [NUM_LANES-1:0][OWED_W-1:0] owed_left;  // after this cycle's beats
+  logic       [  COUNT_W-1:0]             owed_timer_r;
+  logic       [  COUNT_W-1:0]             owed_timer_nxt;
+  logic       [   OWED_W-1:0]             skip_r;  // owed beats ahead of the awaited one
+  logic       [   OWED_W-1:0]             skip_nxt;
+  lane_mask_t                             own_beat;
+  lane_mask_t                             mrr_lanes;
+  logic                                   mrr_issue;
+  logic                                   owed_full;
+
+  always_comb begin
+    owed_full = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      mrr_lanes[lane] = chans_r[lane/2];
+      own_beat[lane]  = i_rd_valid[lane] && !i_rd_capture[lane] && owed_r[lane] != '0;
+      owed_left[lane] = owed_r[lane] - OWED_W'(own_beat[lane]);
+      if (mrr_lanes[lane] && owed_r[lane] == OWED_MAX) begin
+        owed_full = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    owed_timer_nxt = owed_timer_r;
+    owed_nxt       = owed_left;
+    if (mrr_issue) begin
+      owed_timer_nxt = i_cfg.rd_timeout;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        owed_nxt[lane] = owed_left[lane] + OWED_W'(mrr_lanes[lane]);
+      end
+    end else if (owed_timer_r != '0) begin
+      owed_timer_nxt = owed_timer_r - 1'b1;
+    end else begin
+      owed_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r       <= '0;
+      owed_timer_r <= '0;
+      skip_r       <= '0;
+    end else begin
+      owed_r       <= owed_nxt;
+      owed_timer_r <= owed_timer_nxt;
+      skip_r       <= skip_nxt;
     end
   end
 
@@ -287,6 +346,7 @@ module thn_seq_ctrl
     chans_nxt         = chans_r;
     mrr_lane_nxt      = mrr_lane_r;
     captured_nxt      = captured_r;
+    skip_nxt          = skip_r;
     wait_cnt_nxt      = wait_cnt_r;
     timer_nxt         = timer_r;
     drain_min_nxt     = drain_min_r;
@@ -310,6 +370,7 @@ module thn_seq_ctrl
     vref_done_nxt     = 1'b0;
     mrr_valid_nxt     = 1'b0;
     issue_cmd         = 1'b0;
+    mrr_issue         = 1'b0;
 
     entry_end         = 1'b0;
     leave             = 1'b0;
@@ -522,11 +583,13 @@ module thn_seq_ctrl
       ST_FRAME: begin
         if (halt_r && !in_exit_r) begin
           leave = 1'b1;
-        end else if (i_trn_gnt) begin
+        end else if (i_trn_gnt && !(i_entry.kind == STEP_MRR && owed_full)) begin
           issue_cmd    = 1'b1;
+          mrr_issue    = i_entry.kind == STEP_MRR;
           wait_cnt_nxt = i_entry.wait_cyc;
           timer_nxt    = i_cfg.rd_timeout;
           captured_nxt = i_entry.kind != STEP_MRR;
+          skip_nxt     = owed_left[mrr_lane_r];
           state_nxt    = ST_GAP;
         end
       end
@@ -536,7 +599,7 @@ module thn_seq_ctrl
           wait_cnt_nxt = wait_cnt_r - 1'b1;
         end
         if (!captured_r) begin
-          if (mrr_beat) begin
+          if (mrr_beat && skip_r == '0) begin
             mrr_valid_nxt = 1'b1;
             captured_nxt  = 1'b1;
           end else if (timer_r == '0) begin
@@ -545,6 +608,9 @@ module thn_seq_ctrl
             captured_nxt = 1'b1;
           end else begin
             timer_nxt = timer_r - 1'b1;
+            if (mrr_beat) begin
+              skip_nxt = skip_r - 1'b1;
+            end
           end
         end else if (wait_cnt_r == '0) begin
           if (ranks_left_r != '0 && !stop_now) begin
@@ -828,6 +894,7 @@ module thn_seq_ctrl
   assign o_mrr_dst = mrr_dst_r;
   assign o_mrr_lane = mrr_from_lane_r;
   assign o_mrr_rank = mrr_from_rank_r;
+  assign o_mrr_owed = owed_r != '0;
   assign o_passed = passed_r;
   assign o_err_cause = err_cause_r;
   assign o_err_entry = err_entry_r;
@@ -880,6 +947,28 @@ module thn_seq_ctrl
 
   thn_seq_ctrl_mrr_when_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrr_valid |-> mrr_wait_q);
+
+  logic owed_overflow;
+
+  always_comb begin
+    owed_overflow = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (mrr_issue && mrr_lanes[lane] && owed_left[lane] == OWED_MAX) begin
+        owed_overflow = 1'b1;
+      end
+    end
+  end
+
+  thn_seq_ctrl_owed_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !owed_overflow);
+
+  thn_seq_ctrl_awaited_beat_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_GAP && !captured_r) |-> skip_r < owed_r[mrr_lane_r]);
+
+  thn_seq_ctrl_capture_own_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mrr_valid_nxt |-> own_beat[mrr_lane_r] && skip_r == '0);
 
   thn_seq_ctrl_save_done_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_save_done |-> save_req_r);

@@ -92,6 +92,8 @@ package seq_ref_pkg;
     // Knobs, consumed in order
     eye_plan_t eye_plans[$];
     int mrr_latency[$];
+    bit lane_latencies;  // every MRR beat takes the fixed latency of its lane
+    int lane_latency[NUM_LANES];
     int abort_after_cmd;  // 1-based count of command frames, 0 for none
     int abort_after_save;  // 1-based count of saves, 0 for none
     bit abort_switch;
@@ -165,7 +167,9 @@ package seq_ref_pkg;
             deposit(entry.frame, entry.aux, operand);
       end
       cmd.mrr_latency = 0;
-      if (cmd.mrr) begin
+      if (cmd.mrr && lane_latencies) begin
+        cmd.mrr_latency = lane_latency[cmd.mrr_lane];
+      end else if (cmd.mrr) begin
         cmd.mrr_latency = (mrr_latency.size() != 0) ? mrr_latency.pop_front()
                         : 2 + ($urandom % ((rd_timeout < 20) ? rd_timeout - 1 : 18));
       end

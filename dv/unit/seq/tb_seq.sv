@@ -735,11 +735,12 @@ module tb_seq
     end
     check_cs(cmd.chans, cmd.rank, cmd.cs);
     if (cmd.mrr && cmd.mrr_latency != MRR_DROP) begin
-      // Both lanes of every addressed channel answer in the same cycle.
+      // Both lanes of every addressed channel answer, in the same cycle
+      // unless each lane has its own latency.
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (cmd.chans[lane/2]) begin
           beat_t beat;
-          beat.at      = at + cmd.mrr_latency;
+          beat.at      = at + (model.lane_latencies ? model.lane_latency[lane] : cmd.mrr_latency);
           beat.data    = 8'($urandom);
           beat.capture = 1'b0;
           beat.is_read = 1'b0;
@@ -764,7 +765,10 @@ module tb_seq
         void'(add_beat(cmd.mrr_lane, decoy));
         decoy.at      = at + 1;
         decoy.capture = 1'b0;
-        void'(add_beat((cmd.mrr_lane + 1 + $urandom_range(0, 6)) % NUM_LANES, decoy));
+        // With lane latencies the other lanes still owe beats to this frame.
+        if (!model.lane_latencies) begin
+          void'(add_beat((cmd.mrr_lane + 1 + $urandom_range(0, 6)) % NUM_LANES, decoy));
+        end
       end
     end
     if (cmd.abort_here) begin
@@ -1308,6 +1312,34 @@ module tb_seq
     run("mrr one cycle late", RUN_START, base);
     model.mrr_latency.push_back(MRR_DROP);
     run("mrr never answered", RUN_START, base);
+
+    // MRR beats of both lanes of a channel at different latencies. A lane
+    // with the longer latency still owes beats to earlier frames when the
+    // next entry captures from it.
+    for (int trial = 0; trial < 4; trial++) begin
+      base = 80;
+      model.lane_latencies = 1'b1;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        bit slow;
+        slow = (lane % 2 == 1) ^ (trial % 2 == 1);
+        model.lane_latency[lane] = slow ? $urandom_range(RD_TIMEOUT - 16, RD_TIMEOUT) :
+            $urandom_range(2, 6);
+      end
+      for (int step = 0; step < 8; step++) begin
+        entry = make(STEP_MRR, 2'b11, lane_mask_t'(1 << step), $urandom_range(0, 2));
+        if (trial >= 2 && step % 3 == 2) entry.lane_mask = entry.lane_mask | 8'hF0;
+        put(base + step, entry);
+      end
+      if (trial == 3) begin
+        // Frames that capture from the fast lane pile up beats on the slow one.
+        for (int step = 8; step < 14; step++) put(base + step, make(STEP_MRR, 2'b11, 8'h02, 0));
+        put(base + 14, make(STEP_END, 2'b00, 8'h00, 0));
+      end else begin
+        put(base + 8, make(STEP_END, 2'b00, 8'h00, 0));
+      end
+      run($sformatf("mrr lane latencies %0d", trial), RUN_START, base);
+    end
+    model.lane_latencies = 1'b0;
 
     // Read eye: two search entries, the second depending on the first
     put_exit(0);
