@@ -702,10 +702,22 @@ Mode-register reads
    L. It is the beat of lane L that answers this frame, so the beats lane
    L still owes to earlier MRR frames of the block are passed over first.
    The beats on the other lanes are counted but not captured. One value
-   is captured per rank, in rank order. A value that has not arrived
-   ``read timeout`` cycles after its frame is the step error MRR_TIMEOUT.
-   A beat still owed ``read timeout`` cycles after the last MRR frame is
-   no longer expected.
+   is captured per rank, in rank order, and the values are delivered in
+   frame order.
+
+   The block sends the next frame without waiting for the value of an
+   MRR. Before a search step, a SAVE entry or an END, and before it
+   releases the bus, it waits until every value is in and every lane has
+   returned the beats it owes. A value that has not arrived ``read
+   timeout`` cycles after its frame is the step error MRR_TIMEOUT, and
+   ERR_INFO names the entry of that frame. Frames of the same entry and
+   of later CMD and MRR entries can have left by then. Their values are
+   dropped and no further frame follows. A beat still owed ``read
+   timeout`` cycles after the last MRR frame is no longer expected.
+   Beats are matched by their count on each lane, so a frame that the
+   DRAM never answers, while it answers later ones, shifts the values
+   after it on that lane by one until a value is late.
+
    The value carries its lane L and rank. A value with destination 1 or 2
    is an oscillator count byte for tracking (see Oscillator tracking): L
    even is the DQI oscillator of channel L/2, L odd its DQO oscillator.
@@ -1712,7 +1724,10 @@ Clock gating
    on a clock opened only while it has work, shown on ``o_clk_en`` (see
    Status). Bit 4 is high while a CA-training or WCK-leveling step runs and
    bit 5 while a gate or read-latency step runs, each also in the cycle
-   after. ``i_scan_mode`` opens every gate.
+   after. The sequencer's gate also closes while the sequencer waits only
+   for ``i_trn_gnt`` to rise after ``o_trn_req``, or to fall after it,
+   and the change of ``i_trn_gnt`` opens it again. ``i_scan_mode`` opens
+   every gate.
 
 Aborts and errors
 -----------------

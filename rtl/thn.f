@@ -11,6 +11,8 @@ rtl/thn_seq_table.sv
 rtl/thn_seq_ca.sv
 rtl/thn_seq_issue.sv
 rtl/thn_seq_point.sv
+rtl/thn_seq_mrr.sv
+rtl/thn_seq_stop.sv
 rtl/thn_seq_ctrl.sv
 rtl/thn_seq.sv
 rtl/thn_patgen.sv

@@ -336,6 +336,21 @@ package thn_pkg;
     logic       busy;
   } seq_status_t;
 
+  // MRR values in flight, in frame order
+  localparam int MRR_DEPTH = 8;
+  localparam int MRR_BEAT_W = 4;  // beats owed per lane, up to 15
+
+  typedef struct packed {
+    lane_t                 lane;
+    rank_t                 rank;
+    logic [1:0]            dst;
+    tbl_idx_t              entry;
+    logic [MRR_BEAT_W-1:0] beat;      // number of the frame's beat on its lane
+    logic [15:0]           deadline;
+    logic                  got;
+    logic [7:0]            data;
+  } mrr_value_t;
+
   // INTERRUPTS
   localparam int INTR_SEQ_DONE = 0;
   localparam int INTR_SEQ_ERROR = 1;

@@ -104,6 +104,7 @@ module thn_seq
   logic       fetch;
   logic       load;
   tbl_idx_t   pc;
+  tbl_idx_t   fetch_idx;
   tbl_entry_t entry;
   logic       tbl_pending;
 
@@ -120,7 +121,7 @@ module thn_seq
       .o_tbl_pending(tbl_pending),
       .i_busy       (active),
       .i_fetch      (fetch),
-      .i_fetch_idx  (pc),
+      .i_fetch_idx  (fetch_idx),
       .i_load       (load),
       .o_entry      (entry)
   );
@@ -142,7 +143,24 @@ module thn_seq
   pin_t                        err_pin;
   logic                        aborted;
   logic                        pulse_busy;
-  logic                        mrr_owed;
+  logic                        run_begin;
+  logic                        run_clear;
+  logic                        stop_err;
+  logic     [             3:0] stop_cause;
+  pin_t                        stop_pin;
+  logic                        stop_abort;
+  logic                        in_exit;
+  logic                        sub_mode;
+  logic                        halt;
+  logic                        exit_fail;
+  logic                        parked;  // waiting only for the grant to rise or fall
+  logic                        mrr_issue;
+  lane_t                       mrr_lane;
+  tbl_idx_t                    entry_now;
+  logic                        mrr_full;
+  logic                        mrr_idle;
+  logic                        mrr_timeout;
+  tbl_idx_t                    mrr_timeout_entry;
 
   thn_seq_ctrl #(
       .NUM_RANKS(NUM_RANKS)
@@ -165,6 +183,7 @@ module thn_seq
       .o_active        (active),
       .o_fetch         (fetch),
       .o_load          (load),
+      .o_fetch_idx     (fetch_idx),
       .o_pc            (pc),
       .i_entry         (entry),
       .o_trn_req       (o_trn_req),
@@ -194,21 +213,85 @@ module thn_seq
       .o_reload_req    (o_reload_req),
       .i_reload_done   (i_reload_done),
       .i_fsp_live_valid(i_fsp_live_valid),
-      .i_rd_valid      (i_rd_valid),
-      .i_rd_capture    (i_rd_capture),
-      .i_rd_ui0        (i_rd_ui0),
-      .o_mrr_valid     (o_mrr_valid),
-      .o_mrr_data      (o_mrr_data),
-      .o_mrr_dst       (o_mrr_dst),
-      .o_mrr_lane      (o_mrr_lane),
-      .o_mrr_rank      (o_mrr_rank),
-      .o_mrr_owed      (mrr_owed),
+      .o_mrr_issue     (mrr_issue),
+      .o_mrr_lane      (mrr_lane),
+      .o_entry_now     (entry_now),
+      .i_mrr_full      (mrr_full),
+      .i_mrr_idle      (mrr_idle),
+      .i_mrr_timeout   (mrr_timeout),
+      .o_begin         (run_begin),
+      .o_clear         (run_clear),
+      .o_err           (stop_err),
+      .o_cause         (stop_cause),
+      .o_pin           (stop_pin),
+      .o_abort         (stop_abort),
+      .o_in_exit       (in_exit),
+      .o_sub_mode      (sub_mode),
+      .i_halt          (halt),
+      .i_exit_fail     (exit_fail),
+      .i_aborted       (aborted),
       .o_passed        (passed),
-      .o_err_cause     (err_cause),
-      .o_err_entry     (err_entry),
-      .o_err_pin       (err_pin),
-      .o_aborted       (aborted),
-      .o_pulse_busy    (pulse_busy)
+      .o_pulse_busy    (pulse_busy),
+      .o_parked        (parked)
+  );
+
+  // STOP REASONS
+  thn_seq_stop u_stop (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_begin       (run_begin),
+      .i_clear       (run_clear),
+      .i_err         (stop_err),
+      .i_cause       (stop_cause),
+      .i_pin         (stop_pin),
+      .i_entry       (entry_now),
+      .i_abort       (stop_abort),
+      .i_switch_abort(i_switch_abort),
+      .i_mrr_timeout (mrr_timeout),
+      .i_mrr_entry   (mrr_timeout_entry),
+      .i_in_exit     (in_exit),
+      .i_sub_mode    (sub_mode),
+      .o_halt        (halt),
+      .o_exit_fail   (exit_fail),
+      .o_err_cause   (err_cause),
+      .o_err_entry   (err_entry),
+      .o_err_pin     (err_pin),
+      .o_aborted     (aborted)
+  );
+
+  // LANES OF THE ADDRESSED CHANNELS
+  lane_mask_t issue_lanes;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      issue_lanes[2*channel]   = chans[channel];
+      issue_lanes[2*channel+1] = chans[channel];
+    end
+  end
+
+  // MODE-REGISTER READS
+  thn_seq_mrr u_mrr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rd_timeout   (i_cfg.rd_timeout),
+      .i_issue        (mrr_issue),
+      .i_lanes        (issue_lanes),
+      .i_lane         (mrr_lane),
+      .i_rank         (rank),
+      .i_dst          (entry.mrr_dst),
+      .i_err_entry    (entry_now),
+      .o_full         (mrr_full),
+      .o_idle         (mrr_idle),
+      .o_timeout      (mrr_timeout),
+      .o_timeout_entry(mrr_timeout_entry),
+      .i_rd_valid     (i_rd_valid),
+      .i_rd_capture   (i_rd_capture),
+      .i_rd_ui0       (i_rd_ui0),
+      .o_mrr_valid    (o_mrr_valid),
+      .o_mrr_data     (o_mrr_data),
+      .o_mrr_dst      (o_mrr_dst),
+      .o_mrr_lane     (o_mrr_lane),
+      .o_mrr_rank     (o_mrr_rank)
   );
 
   // POINT LOOP
@@ -247,15 +330,6 @@ module thn_seq
   );
 
   // ISSUE AND DELAY LINE
-  lane_mask_t issue_lanes;
-
-  always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      issue_lanes[2*channel]   = chans[channel];
-      issue_lanes[2*channel+1] = chans[channel];
-    end
-  end
-
   thn_seq_issue u_issue (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -320,7 +394,9 @@ module thn_seq
   assign o_search_active = search_active || o_step_abort || o_point_start || o_rd_issue_valid
                         || line_busy;
 
-  assign o_busy = active || mrr_owed || tbl_pending || o_tbl_ack || pulse_busy || o_point_start
+  // The clock stops while the sequencer waits only for the grant. The grant
+  // itself reopens it, through o_busy.
+  assign o_busy = (active && !parked) || !mrr_idle || tbl_pending || o_tbl_ack || pulse_busy || o_point_start
                || o_rd_issue_valid || line_busy || o_ca_valid != '0;
 
   always_comb begin
@@ -356,11 +432,14 @@ module thn_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_req |-> point_idle);
 
   thn_seq_busy_covered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_status.busy |-> o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_status.busy |-> o_busy || parked);
 
   thn_seq_search_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_step_start || o_step_abort || o_point_start) |-> o_search_active && o_busy);
+
+  thn_seq_parked_on_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) parked |-> o_trn_req != i_trn_gnt);
 
   thn_seq_save_reload_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_save_req && o_reload_req));

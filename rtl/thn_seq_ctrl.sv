@@ -26,6 +26,7 @@ module thn_seq_ctrl
     output logic       o_active,
     output logic       o_fetch,
     output logic       o_load,
+    output tbl_idx_t   o_fetch_idx,
     output tbl_idx_t   o_pc,
     input  tbl_entry_t i_entry,
 
@@ -63,23 +64,30 @@ module thn_seq_ctrl
     input  logic i_fsp_live_valid,
 
     // Mode-register reads
-    input  lane_mask_t                      i_rd_valid,
-    input  lane_mask_t                      i_rd_capture,
-    input  logic       [NUM_LANES-1:0][7:0] i_rd_ui0,
-    output logic                            o_mrr_valid,
-    output logic       [          7:0]      o_mrr_data,
-    output logic       [          1:0]      o_mrr_dst,
-    output lane_t                           o_mrr_lane,
-    output rank_t                           o_mrr_rank,
-    output logic                            o_mrr_owed,
+    output logic     o_mrr_issue,
+    output lane_t    o_mrr_lane,
+    output tbl_idx_t o_entry_now,
+    input  logic     i_mrr_full,
+    input  logic     i_mrr_idle,
+    input  logic     i_mrr_timeout,
+
+    // Stop reasons
+    output logic       o_begin,
+    output logic       o_clear,
+    output logic       o_err,
+    output logic [3:0] o_cause,
+    output pin_t       o_pin,
+    output logic       o_abort,
+    output logic       o_in_exit,
+    output logic       o_sub_mode,
+    input  logic       i_halt,
+    input  logic       i_exit_fail,
+    input  logic       i_aborted,
 
     // Status
-    output logic     [DEP_W-1:0] o_passed,
-    output logic     [      3:0] o_err_cause,
-    output tbl_idx_t             o_err_entry,
-    output pin_t                 o_err_pin,
-    output logic                 o_aborted,
-    output logic                 o_pulse_busy
+    output logic [DEP_W-1:0] o_passed,
+    output logic             o_pulse_busy,
+    output logic             o_parked
 );
 
   // STATES
@@ -92,7 +100,7 @@ module thn_seq_ctrl
   localparam logic [STATE_W-1:0] ST_DECODE = 4'd5;
   localparam logic [STATE_W-1:0] ST_PREP = 4'd6;  // deposit count, second stage
   localparam logic [STATE_W-1:0] ST_FRAME = 4'd7;
-  localparam logic [STATE_W-1:0] ST_GAP = 4'd8;  // entry wait and MRR capture
+  localparam logic [STATE_W-1:0] ST_GAP = 4'd8;  // wait after the last frame, next entry fetched
   localparam logic [STATE_W-1:0] ST_WAIT = 4'd9;
   localparam logic [STATE_W-1:0] ST_SEARCH = 4'd10;
   localparam logic [STATE_W-1:0] ST_DRAIN = 4'd11;
@@ -100,8 +108,6 @@ module thn_seq_ctrl
   localparam logic [STATE_W-1:0] ST_RELEASE = 4'd13;
 
   localparam int COUNT_W = 16;
-  localparam int OWED_W = 3;
-  localparam logic [OWED_W-1:0] OWED_MAX = '1;
   localparam logic [1:0] DRAIN_MIN = 2'd2;
   localparam tbl_idx_t LAST_ENTRY = tbl_idx_t'(TBL_DEPTH - 1);
   localparam logic [MAX_RANKS-1:0] RANKS_BUILT = MAX_RANKS'((1 << NUM_RANKS) - 1);
@@ -163,16 +169,11 @@ module thn_seq_ctrl
   logic     [   MAX_RANKS-1:0] ranks_left_r;
   logic     [NUM_CHANNELS-1:0] chans_r;
   lane_t                       mrr_lane_r;
-  logic                        captured_r;
-  logic     [     COUNT_W-1:0] wait_cnt_r;
-  logic     [     COUNT_W-1:0] timer_r;  // MRR and drain limit
+  logic     [     COUNT_W-1:0] wait_cnt_r;  // frame spacing
+  logic     [             1:0] prefetch_r;  // next entry fetched, then loaded
+  logic                        preloaded_r;  // entry loaded ahead, its deposit count is ready
+  logic     [     COUNT_W-1:0] timer_r;  // WAIT entry and drain limit
   logic     [             1:0] drain_min_r;
-  logic                        halt_r;  // a stop reason is recorded for this run
-  logic                        exit_fail_r;  // an error inside the exit sub-sequence
-  logic     [             3:0] err_cause_r;
-  tbl_idx_t                    err_entry_r;
-  pin_t                        err_pin_r;
-  logic                        aborted_r;
   tbl_idx_t                    resume_idx_r;
   logic                        trn_req_r;
   step_t                       step_r;
@@ -194,16 +195,11 @@ module thn_seq_ctrl
   logic     [   MAX_RANKS-1:0] ranks_left_nxt;
   logic     [NUM_CHANNELS-1:0] chans_nxt;
   lane_t                       mrr_lane_nxt;
-  logic                        captured_nxt;
   logic     [     COUNT_W-1:0] wait_cnt_nxt;
+  logic     [             1:0] prefetch_nxt;
+  logic                        preloaded_nxt;
   logic     [     COUNT_W-1:0] timer_nxt;
   logic     [             1:0] drain_min_nxt;
-  logic                        halt_nxt;
-  logic                        exit_fail_nxt;
-  logic     [             3:0] err_cause_nxt;
-  tbl_idx_t                    err_entry_nxt;
-  pin_t                        err_pin_nxt;
-  logic                        aborted_nxt;
   tbl_idx_t                    resume_idx_nxt;
   logic     [       DEP_W-1:0] passed_nxt;
   logic                        trn_req_nxt;
@@ -217,7 +213,6 @@ module thn_seq_ctrl
   logic                        step_start_nxt;
   logic                        step_abort_nxt;
   logic                        vref_done_nxt;
-  logic                        mrr_valid_nxt;
   logic                        issue_cmd;
   logic                        done_r;
   logic                        error_r;
@@ -242,7 +237,7 @@ module thn_seq_ctrl
   logic                        begin_retrain;  // a retrain, new or resumed
   logic                        abort_in;
   logic                        stray;
-  logic                        mrr_beat;
+  logic                        decode_hold;
   logic                        stop_now;
   tbl_idx_t                    entry_now;
   logic                        search_stop;
@@ -251,17 +246,16 @@ module thn_seq_ctrl
 
   assign idle_ready = state_r == ST_IDLE && !i_switch_abort && !i_lp_active;
   assign start_take = idle_ready && i_start;
-  assign resume_take = idle_ready && !i_start && i_resume && aborted_r;
+  assign resume_take = idle_ready && !i_start && i_resume && i_aborted;
   assign retrain_take = idle_ready && !i_start && !resume_take && i_retrain_start;
   assign sub_take = idle_ready && !i_start && !resume_take && !i_retrain_start && i_sub_req
                  && !sub_done_r;
   assign begin_retrain = retrain_take || (resume_take && retrain_r);
   assign abort_in = (i_abort || i_switch_abort) && state_r != ST_IDLE && state_r != ST_RELEASE;
   assign stray = i_stray_read && trn_req_r && i_trn_gnt;
-  assign mrr_beat = own_beat[mrr_lane_r];
-  assign stop_now = in_exit_r ? exit_fail_r : halt_r;
+  assign stop_now = in_exit_r ? i_exit_fail : i_halt;
   assign entry_now = (in_exit_r || vset_r) ? search_entry_r : pc_r;
-  assign search_stop = state_r == ST_SEARCH && (halt_r || stray);
+  assign search_stop = state_r == ST_SEARCH && (i_halt || stray);
   assign write_step = step_r.kind == STEP_WR_EYE;
 
   // Passed-step bit of the running search kind
@@ -271,59 +265,15 @@ module thn_seq_ctrl
     end
   end
 
-  // MRR BEATS OWED
-  // The DRAM answers an MRR on both lanes of every addressed channel, each
-  // lane at its own latency. Every such beat is counted per lane, so the
-  // capture of a frame skips the beats still owed to earlier frames on its
-  // lane. Owed beats expire with the timeout of the last MRR frame.
-  logic       [NUM_LANES-1:0][OWED_W-1:0] owed_r;
-  logic       [NUM_LANES-1:0][OWED_W-1:0] owed_nxt;
-  logic       [NUM_LANES-1:0][OWED_W-1:0] owed_left;  // after this cycle's beats
-  logic       [  COUNT_W-1:0]             owed_timer_r;
-  logic       [  COUNT_W-1:0]             owed_timer_nxt;
-  logic       [   OWED_W-1:0]             skip_r;  // owed beats ahead of the awaited one
-  logic       [   OWED_W-1:0]             skip_nxt;
-  lane_mask_t                             own_beat;
-  lane_mask_t                             mrr_lanes;
-  logic                                   mrr_issue;
-  logic                                   owed_full;
-
+  // Frames and MRR values of the entries before are complete before the bus
+  // carries anything else.
   always_comb begin
-    owed_full = 1'b0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      mrr_lanes[lane] = chans_r[lane/2];
-      own_beat[lane]  = i_rd_valid[lane] && !i_rd_capture[lane] && owed_r[lane] != '0;
-      owed_left[lane] = owed_r[lane] - OWED_W'(own_beat[lane]);
-      if (mrr_lanes[lane] && owed_r[lane] == OWED_MAX) begin
-        owed_full = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    owed_timer_nxt = owed_timer_r;
-    owed_nxt       = owed_left;
-    if (mrr_issue) begin
-      owed_timer_nxt = i_cfg.rd_timeout;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        owed_nxt[lane] = owed_left[lane] + OWED_W'(mrr_lanes[lane]);
-      end
-    end else if (owed_timer_r != '0) begin
-      owed_timer_nxt = owed_timer_r - 1'b1;
+    if (i_entry.kind == STEP_CMD || i_entry.kind == STEP_MRR) begin
+      decode_hold = 1'b0;
+    end else if (i_entry.kind == STEP_WAIT) begin
+      decode_hold = wait_cnt_r != '0;
     end else begin
-      owed_nxt = '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owed_r       <= '0;
-      owed_timer_r <= '0;
-      skip_r       <= '0;
-    end else begin
-      owed_r       <= owed_nxt;
-      owed_timer_r <= owed_timer_nxt;
-      skip_r       <= skip_nxt;
+      decode_hold = wait_cnt_r != '0 || !i_mrr_idle;
     end
   end
 
@@ -345,17 +295,11 @@ module thn_seq_ctrl
     ranks_left_nxt    = ranks_left_r;
     chans_nxt         = chans_r;
     mrr_lane_nxt      = mrr_lane_r;
-    captured_nxt      = captured_r;
-    skip_nxt          = skip_r;
-    wait_cnt_nxt      = wait_cnt_r;
+    wait_cnt_nxt      = (wait_cnt_r != '0) ? wait_cnt_r - 1'b1 : wait_cnt_r;
     timer_nxt         = timer_r;
+    prefetch_nxt      = prefetch_r;
+    preloaded_nxt     = preloaded_r;
     drain_min_nxt     = drain_min_r;
-    halt_nxt          = halt_r;
-    exit_fail_nxt     = exit_fail_r;
-    err_cause_nxt     = err_cause_r;
-    err_entry_nxt     = err_entry_r;
-    err_pin_nxt       = err_pin_r;
-    aborted_nxt       = aborted_r;
     resume_idx_nxt    = resume_idx_r;
     passed_nxt        = passed_r;
     trn_req_nxt       = trn_req_r;
@@ -368,9 +312,7 @@ module thn_seq_ctrl
     step_start_nxt    = 1'b0;
     step_abort_nxt    = 1'b0;
     vref_done_nxt     = 1'b0;
-    mrr_valid_nxt     = 1'b0;
     issue_cmd         = 1'b0;
-    mrr_issue         = 1'b0;
 
     entry_end         = 1'b0;
     leave             = 1'b0;
@@ -386,8 +328,6 @@ module thn_seq_ctrl
           in_exit_nxt   = 1'b0;
           vset_nxt      = 1'b0;
           refetch_nxt   = 1'b0;
-          halt_nxt      = 1'b0;
-          exit_fail_nxt = 1'b0;
           sub_mode_nxt  = sub_take;
           remeasure_nxt = sub_take && i_sub_remeasure;
         end
@@ -410,19 +350,13 @@ module thn_seq_ctrl
           presave_nxt = i_fsp_live_valid;
           state_nxt   = i_fsp_live_valid ? ST_SAVE : ST_REQ;
         end
-        if (start_take || resume_take || retrain_take) begin
-          aborted_nxt   = 1'b0;
-          err_cause_nxt = CAUSE_NONE;
-          err_entry_nxt = '0;
-          err_pin_nxt   = '0;
-        end
       end
 
       ST_SAVE: begin
         if (i_save_done) begin
           if (!presave_r) begin
             entry_end = 1'b1;
-          end else if (halt_r) begin
+          end else if (i_halt) begin
             state_nxt = ST_RELEASE;
           end else begin
             state_nxt = ST_REQ;
@@ -435,7 +369,7 @@ module thn_seq_ctrl
       // next cycle without a frame. Dropping it earlier would leave the
       // controller's grant handshake half done.
       ST_REQ: begin
-        if (halt_r || abort_in) begin
+        if (i_halt || abort_in) begin
           if (!trn_req_r || i_trn_gnt) begin
             trn_req_nxt = 1'b0;
             state_nxt   = ST_RELEASE;
@@ -460,14 +394,15 @@ module thn_seq_ctrl
           vref_done_nxt = 1'b1;
           state_nxt     = ST_SEARCH;
         end else begin
-          state_nxt = ST_DECODE;
+          preloaded_nxt = 1'b0;
+          state_nxt     = ST_DECODE;
         end
       end
 
       ST_DECODE: begin
-        if (halt_r && !in_exit_r) begin
+        if (i_halt && !in_exit_r) begin
           leave = 1'b1;
-        end else begin
+        end else if (!decode_hold) begin
           case (step_kind_e'(i_entry.kind))
 
             STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT, STEP_RD_EYE, STEP_WR_EYE: begin
@@ -517,7 +452,7 @@ module thn_seq_ctrl
                 refetch_nxt = 1'b1;
                 pc_nxt      = search_entry_r;
                 state_nxt   = ST_FETCH;
-              end else if (!in_exit_r || halt_r) begin
+              end else if (!in_exit_r || i_halt) begin
                 state_nxt = ST_RELEASE;
               end else if (search_entry_r == LAST_ENTRY) begin
                 fsm_err   = 1'b1;
@@ -547,13 +482,13 @@ module thn_seq_ctrl
               end else if ((entry_ranks == '0 && !vset_r) || entry_chans == '0) begin
                 entry_end = 1'b1;
               end else begin
-                state_nxt = ST_PREP;
+                state_nxt = preloaded_r ? ST_FRAME : ST_PREP;
               end
             end
 
             STEP_WAIT: begin
-              wait_cnt_nxt = i_entry.wait_cyc;
-              state_nxt    = ST_WAIT;
+              timer_nxt = i_entry.wait_cyc;
+              state_nxt = ST_WAIT;
             end
 
             STEP_SAVE: begin
@@ -580,60 +515,46 @@ module thn_seq_ctrl
         state_nxt = ST_FRAME;
       end
 
+      // An abort or MRR timeout seen here stops the entry before its next
+      // frame, because the next rank's frame can be due in the same cycle.
       ST_FRAME: begin
-        if (halt_r && !in_exit_r) begin
+        if (((i_halt || abort_in) && !in_exit_r) || i_exit_fail || i_mrr_timeout) begin
           leave = 1'b1;
-        end else if (i_trn_gnt && !(i_entry.kind == STEP_MRR && owed_full)) begin
+        end else if (i_trn_gnt && wait_cnt_r == '0
+                     && !(i_entry.kind == STEP_MRR && i_mrr_full)) begin
           issue_cmd    = 1'b1;
-          mrr_issue    = i_entry.kind == STEP_MRR;
           wait_cnt_nxt = i_entry.wait_cyc;
-          timer_nxt    = i_cfg.rd_timeout;
-          captured_nxt = i_entry.kind != STEP_MRR;
-          skip_nxt     = owed_left[mrr_lane_r];
-          state_nxt    = ST_GAP;
+          if (ranks_left_r != '0) begin
+            rank_nxt       = lowest_rank(ranks_left_r);
+            ranks_left_nxt = ranks_left_r & (ranks_left_r - 1'b1);
+          end else begin
+            prefetch_nxt = 2'd0;
+            state_nxt    = ST_GAP;
+          end
         end
       end
 
+      // The entry ends once its wait has run, as if nothing overlapped, and
+      // the next entry is fetched meanwhile.
       ST_GAP: begin
-        if (wait_cnt_r != '0) begin
-          wait_cnt_nxt = wait_cnt_r - 1'b1;
-        end
-        if (!captured_r) begin
-          if (mrr_beat && skip_r == '0) begin
-            mrr_valid_nxt = 1'b1;
-            captured_nxt  = 1'b1;
-          end else if (timer_r == '0) begin
-            fsm_err      = 1'b1;
-            fsm_cause    = CAUSE_MRR_TIMEOUT;
-            captured_nxt = 1'b1;
-          end else begin
-            timer_nxt = timer_r - 1'b1;
-            if (mrr_beat) begin
-              skip_nxt = skip_r - 1'b1;
-            end
-          end
+        if (prefetch_r != 2'd2) begin
+          prefetch_nxt = prefetch_r + 1'b1;
         end else if (wait_cnt_r == '0) begin
-          if (ranks_left_r != '0 && !stop_now) begin
-            rank_nxt       = lowest_rank(ranks_left_r);
-            ranks_left_nxt = ranks_left_r & (ranks_left_r - 1'b1);
-            state_nxt      = ST_FRAME;
-          end else begin
-            entry_end = 1'b1;
-          end
+          entry_end = 1'b1;
         end
       end
 
       ST_WAIT: begin
-        if (wait_cnt_r != '0) begin
-          wait_cnt_nxt = wait_cnt_r - 1'b1;
+        if (timer_r != '0) begin
+          timer_nxt = timer_r - 1'b1;
         end else begin
           entry_end = 1'b1;
         end
       end
 
       ST_SEARCH: begin
-        if (halt_r || stray || i_point_timeout) begin
-          fsm_err        = !halt_r;
+        if (i_halt || stray || i_point_timeout) begin
+          fsm_err        = !i_halt;
           fsm_cause      = stray ? CAUSE_STRAY_READ : CAUSE_RD_TIMEOUT;
           step_abort_nxt = 1'b1;
           state_nxt      = ST_DRAIN;
@@ -669,7 +590,7 @@ module thn_seq_ctrl
           search_active_nxt = 1'b0;
           if (step_r.remeasure) begin
             entry_end = 1'b1;
-          end else if (halt_r) begin
+          end else if (i_halt) begin
             state_nxt = ST_RELOAD;
           end else begin
             in_exit_nxt = 1'b1;
@@ -687,12 +608,15 @@ module thn_seq_ctrl
         end
       end
 
+      // The bus is kept until every MRR value is in or late.
       ST_RELEASE: begin
-        trn_req_nxt = 1'b0;
+        if (i_mrr_idle) begin
+          trn_req_nxt = 1'b0;
+        end
         if (!trn_req_r && !i_trn_gnt) begin
           state_nxt    = ST_IDLE;
-          done_nxt     = !halt_r && !sub_mode_r;
-          error_nxt    = halt_r;
+          done_nxt     = !i_halt && !sub_mode_r;
+          error_nxt    = i_halt;
           sub_done_nxt = sub_mode_r;
         end
       end
@@ -712,8 +636,9 @@ module thn_seq_ctrl
         fsm_cause = CAUSE_ILLEGAL;
         leave     = 1'b1;
       end else begin
-        pc_nxt    = pc_r + 1'b1;
-        state_nxt = ST_FETCH;
+        pc_nxt        = pc_r + 1'b1;
+        preloaded_nxt = state_r == ST_GAP;
+        state_nxt     = (state_r == ST_GAP) ? ST_DECODE : ST_FETCH;
       end
     end
 
@@ -732,28 +657,6 @@ module thn_seq_ctrl
     if (state_nxt == ST_DRAIN && state_r != ST_DRAIN) begin
       timer_nxt     = i_cfg.rd_timeout;
       drain_min_nxt = DRAIN_MIN;
-    end
-
-    // STOP REASONS
-    // The first reason of a run is kept. An error inside an exit sub-sequence
-    // ends it even when the search step had already failed.
-    if (fsm_err && in_exit_r) begin
-      exit_fail_nxt = 1'b1;
-    end
-    if (!halt_r && (fsm_err || abort_in)) begin
-      halt_nxt      = 1'b1;
-      err_entry_nxt = entry_now;
-      err_pin_nxt   = '0;
-      if (fsm_err) begin
-        err_cause_nxt = fsm_cause;
-        err_pin_nxt   = fsm_pin;
-      end else begin
-        err_cause_nxt = i_switch_abort ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW;
-        // An abort keeps the resume point, so the aborted step's setup entries run again.
-        if (!sub_mode_r) begin
-          aborted_nxt = 1'b1;
-        end
-      end
     end
   end
 
@@ -775,16 +678,11 @@ module thn_seq_ctrl
       ranks_left_r    <= '0;
       chans_r         <= '0;
       mrr_lane_r      <= '0;
-      captured_r      <= 1'b1;
       wait_cnt_r      <= '0;
+      prefetch_r      <= '0;
+      preloaded_r     <= 1'b0;
       timer_r         <= '0;
       drain_min_r     <= '0;
-      halt_r          <= 1'b0;
-      exit_fail_r     <= 1'b0;
-      err_cause_r     <= CAUSE_NONE;
-      err_entry_r     <= '0;
-      err_pin_r       <= '0;
-      aborted_r       <= 1'b0;
       resume_idx_r    <= '0;
       passed_r        <= '0;
       trn_req_r       <= 1'b0;
@@ -807,16 +705,11 @@ module thn_seq_ctrl
       ranks_left_r    <= ranks_left_nxt;
       chans_r         <= chans_nxt;
       mrr_lane_r      <= mrr_lane_nxt;
-      captured_r      <= captured_nxt;
       wait_cnt_r      <= wait_cnt_nxt;
+      prefetch_r      <= prefetch_nxt;
+      preloaded_r     <= preloaded_nxt;
       timer_r         <= timer_nxt;
       drain_min_r     <= drain_min_nxt;
-      halt_r          <= halt_nxt;
-      exit_fail_r     <= exit_fail_nxt;
-      err_cause_r     <= err_cause_nxt;
-      err_entry_r     <= err_entry_nxt;
-      err_pin_r       <= err_pin_nxt;
-      aborted_r       <= aborted_nxt;
       resume_idx_r    <= resume_idx_nxt;
       passed_r        <= passed_nxt;
       trn_req_r       <= trn_req_nxt;
@@ -826,29 +719,19 @@ module thn_seq_ctrl
   end
 
   // PULSES AND HANDSHAKE LEVELS
-  logic        save_req_r;
-  logic        reload_req_r;
-  logic        mrr_valid_r;
-  logic  [7:0] mrr_data_r;
-  logic  [1:0] mrr_dst_r;
-  lane_t       mrr_from_lane_r;
-  rank_t       mrr_from_rank_r;
+  logic save_req_r;
+  logic reload_req_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r          <= 1'b0;
-      error_r         <= 1'b0;
-      sub_done_r      <= 1'b0;
-      step_start_r    <= 1'b0;
-      step_abort_r    <= 1'b0;
-      vref_done_r     <= 1'b0;
-      save_req_r      <= 1'b0;
-      reload_req_r    <= 1'b0;
-      mrr_valid_r     <= 1'b0;
-      mrr_data_r      <= '0;
-      mrr_dst_r       <= '0;
-      mrr_from_lane_r <= '0;
-      mrr_from_rank_r <= '0;
+      done_r       <= 1'b0;
+      error_r      <= 1'b0;
+      sub_done_r   <= 1'b0;
+      step_start_r <= 1'b0;
+      step_abort_r <= 1'b0;
+      vref_done_r  <= 1'b0;
+      save_req_r   <= 1'b0;
+      reload_req_r <= 1'b0;
     end else begin
       done_r       <= done_nxt;
       error_r      <= error_nxt;
@@ -858,13 +741,6 @@ module thn_seq_ctrl
       vref_done_r  <= vref_done_nxt;
       save_req_r   <= state_nxt == ST_SAVE;
       reload_req_r <= state_nxt == ST_RELOAD;
-      mrr_valid_r  <= mrr_valid_nxt;
-      if (mrr_valid_nxt) begin
-        mrr_data_r      <= i_rd_ui0[mrr_lane_r];
-        mrr_dst_r       <= i_entry.mrr_dst;
-        mrr_from_lane_r <= mrr_lane_r;
-        mrr_from_rank_r <= rank_r;
-      end
     end
   end
 
@@ -873,8 +749,9 @@ module thn_seq_ctrl
   assign o_error = error_r;
   assign o_sub_done = sub_done_r;
   assign o_active = state_r != ST_IDLE;
-  assign o_fetch = state_r == ST_FETCH;
-  assign o_load = state_r == ST_LOAD;
+  assign o_fetch = state_r == ST_FETCH || (state_r == ST_GAP && prefetch_r == 2'd0);
+  assign o_load = state_r == ST_LOAD || (state_r == ST_GAP && prefetch_r == 2'd1);
+  assign o_fetch_idx = (state_r == ST_GAP) ? pc_r + 1'b1 : pc_r;
   assign o_pc = pc_r;
   assign o_trn_req = trn_req_r;
   assign o_issue_cmd = issue_cmd;
@@ -884,30 +761,32 @@ module thn_seq_ctrl
   assign o_step_start = step_start_r;
   assign o_step_abort = step_abort_r;
   assign o_search_active = search_active_r;
-  assign o_point_enable = state_r == ST_SEARCH && !halt_r;
+  assign o_point_enable = state_r == ST_SEARCH && !i_halt;
   assign o_point_stop = search_stop;
   assign o_vref_set_done = vref_done_r;
   assign o_save_req = save_req_r;
   assign o_reload_req = reload_req_r;
-  assign o_mrr_valid = mrr_valid_r;
-  assign o_mrr_data = mrr_data_r;
-  assign o_mrr_dst = mrr_dst_r;
-  assign o_mrr_lane = mrr_from_lane_r;
-  assign o_mrr_rank = mrr_from_rank_r;
-  assign o_mrr_owed = owed_r != '0;
+  assign o_mrr_issue = issue_cmd && i_entry.kind == STEP_MRR;
+  assign o_mrr_lane = mrr_lane_r;
+  assign o_entry_now = entry_now;
   assign o_passed = passed_r;
-  assign o_err_cause = err_cause_r;
-  assign o_err_entry = err_entry_r;
-  assign o_err_pin = err_pin_r;
-  assign o_aborted = aborted_r;
+  assign o_begin = start_take || resume_take || retrain_take || sub_take;
+  assign o_clear = start_take || resume_take || retrain_take;
+  assign o_err = fsm_err;
+  assign o_cause = fsm_cause;
+  assign o_pin = fsm_pin;
+  assign o_abort = abort_in;
+  assign o_in_exit = in_exit_r;
+  assign o_sub_mode = sub_mode_r;
+  assign o_parked = (state_r == ST_REQ && trn_req_r && !i_trn_gnt)
+                 || (state_r == ST_RELEASE && !trn_req_r && i_trn_gnt);
   assign o_pulse_busy    = done_r || error_r || sub_done_r || step_start_r || step_abort_r
-                        || vref_done_r || mrr_valid_r;
+                        || vref_done_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic trn_req_q;
   logic bus_held_q;
-  logic mrr_wait_q;
   logic [STATE_W-1:0] state_q;
   logic frame_due;
 
@@ -915,12 +794,10 @@ module thn_seq_ctrl
     if (!i_rst_n) begin
       trn_req_q  <= 1'b0;
       bus_held_q <= 1'b0;
-      mrr_wait_q <= 1'b0;
       state_q    <= ST_IDLE;
     end else begin
       trn_req_q  <= trn_req_r;
       bus_held_q <= trn_req_r && i_trn_gnt;
-      mrr_wait_q <= state_r == ST_GAP && !captured_r;
       state_q    <= state_r;
     end
   end
@@ -945,30 +822,24 @@ module thn_seq_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_sub_req && sub_mode_r && state_r != ST_IDLE) |=> i_sub_req);
 
-  thn_seq_ctrl_mrr_when_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrr_valid |-> mrr_wait_q);
-
-  logic owed_overflow;
-
-  always_comb begin
-    owed_overflow = 1'b0;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (mrr_issue && mrr_lanes[lane] && owed_left[lane] == OWED_MAX) begin
-        owed_overflow = 1'b1;
-      end
-    end
-  end
-
-  thn_seq_ctrl_owed_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !owed_overflow);
-
-  thn_seq_ctrl_awaited_beat_owed :
+  thn_seq_ctrl_deposit_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_GAP && !captured_r) |-> skip_r < owed_r[mrr_lane_r]);
+    (state_r == ST_DECODE && preloaded_r) |-> $past(
+      state_r
+  ) inside {ST_GAP, ST_DECODE});
 
-  thn_seq_ctrl_capture_own_beat :
+  thn_seq_ctrl_frame_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_cmd |-> wait_cnt_r == '0);
+
+  thn_seq_ctrl_mrr_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrr_issue |-> !i_mrr_full);
+
+  thn_seq_ctrl_search_without_mrr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_start_nxt |-> i_mrr_idle);
+
+  thn_seq_ctrl_release_after_mrr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    mrr_valid_nxt |-> own_beat[mrr_lane_r] && skip_r == '0);
+    (trn_req_r && !trn_req_nxt && state_r == ST_RELEASE) |-> i_mrr_idle);
 
   thn_seq_ctrl_save_done_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_save_done |-> save_req_r);

@@ -309,16 +309,17 @@ module thn_top
   end
 
   // POWER AND CLOCK GATES
-  // A sub-sequence request is held until it is done, so it only wakes the
-  // sequencer. Counting it while the sequencer runs would keep the compare
-  // clock open for the whole oscillator round.
+  // A sub-sequence request is held until it is done, so it wakes only an
+  // idle sequencer. Counting it later would keep the sequencer and compare
+  // clocks open for the whole oscillator round, the wait for the grant
+  // included.
   thn_pm u_pm (
       .i_clk(i_clk),
       .i_rst_n(rst_n),
       .i_scan_mode(i_scan_mode),
       .i_cfg(cfg),
       .i_seq_wake     (fw_start | fw_abort | fw_resume | tbl_req | switch_abort | retrain_start
-                       | (sub_req & ~seq_busy)),
+                       | (sub_req & ~seq_status.busy)),
       .i_seq_busy(seq_busy),
       .i_search_active(search_active),
       .i_eye_busy(eye_busy),

@@ -20,6 +20,7 @@ package seq_ref_pkg;
     int                           mrr_latency;  // cycles from the frame to the beat, or MRR_DROP
     bit                           in_exit;
     bit                           abort_here;   // the test aborts once this frame is seen
+    bit                           optional;     // may leave before a late MRR value is found
   } cmd_exp_t;
 
   // One search step per rank
@@ -149,6 +150,7 @@ package seq_ref_pkg;
       cmd.in_exit    = in_exit;
       cmd.in_vset    = in_vset;
       cmd.abort_here = 1'b0;
+      cmd.optional   = 1'b0;
       cmd.mrr_lane   = 0;
       for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
         if (entry.lane_mask[lane]) cmd.mrr_lane = lane;
@@ -176,6 +178,26 @@ package seq_ref_pkg;
       return cmd;
     endfunction
 
+    // Frames that can leave before an MRR value is found late: the rest of
+    // the entry and the CMD and MRR entries after it, up to the first entry
+    // that waits for the MRR values. A Vref-set run sends to its rank only.
+    local function void late_tail(int pc, int next_rank, bit in_exit, int vset_rank);
+      for (int count = 0; count < TBL_DEPTH && pc < TBL_DEPTH; count++, pc++) begin
+        tbl_entry_t entry;
+        entry = table_copy[pc];
+        if (entry.kind == STEP_WAIT) continue;
+        if (!(entry.kind inside {STEP_CMD, STEP_MRR}) || entry.op_src > OP_TRIAL_WV_HI) return;
+        if (entry.lane_mask == '0) continue;
+        for (int rank = (count == 0) ? next_rank : 0; rank < num_ranks; rank++) begin
+          cmd_exp_t cmd;
+          if (vset_rank >= 0 ? rank != vset_rank : !entry.rank_mask[rank]) continue;
+          cmd          = make_cmd(entry, pc, rank, in_exit, vset_rank >= 0);
+          cmd.optional = 1'b1;
+          cmds.push_back(cmd);
+        end
+      end
+    endfunction
+
     // A Vref-set run of a write-eye step: its entries go to the step's rank only.
     // Returns 1 when the run stops the step.
     local function bit vset_run(int first, int rank, int search);
@@ -197,6 +219,7 @@ package seq_ref_pkg;
           cmds.push_back(cmd);
           if (cmd.mrr && (cmd.mrr_latency == MRR_DROP || cmd.mrr_latency > rd_timeout)) begin
             stop(CAUSE_MRR_TIMEOUT, search, 0, 1'b0);
+            late_tail(pc + 1, 0, 1'b0, rank);
             return 1'b1;
           end
         end
@@ -304,6 +327,7 @@ package seq_ref_pkg;
                 stop(abort_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW, here, 0, !sub);
               end
             end
+            if (timed_out) late_tail(pc, rank + 1, in_exit, -1);
             if (timed_out || (abort_noted && !in_exit)) begin
               cut = 1'b1;
               break;

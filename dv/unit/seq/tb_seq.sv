@@ -246,8 +246,10 @@ module tb_seq
     bit         is_read;
   } beat_t;
 
-  beat_t beats  [NUM_LANES] [$];
-  int    pending[NUM_LANES];
+  beat_t beats[NUM_LANES][$];
+  int pending[NUM_LANES];
+  longint last_mrr_at[NUM_LANES];  // MRR beats of a lane return in command order
+  bit mrr_silent;  // the responder stopped answering MRR frames in this run
 
   function automatic bit reads_back();
     foreach (pending[lane]) if (pending[lane] != 0) return 1'b0;
@@ -708,6 +710,7 @@ module tb_seq
 
   task automatic on_cmd_frame(longint at);
     cmd_exp_t cmd;
+    int       other;
     if (exp_cmds.size() == 0) begin
       fail($sformatf("unexpected command frame %h", o_ca_frame));
       return;
@@ -734,18 +737,21 @@ module tb_seq
       end
     end
     check_cs(cmd.chans, cmd.rank, cmd.cs);
-    if (cmd.mrr && cmd.mrr_latency != MRR_DROP) begin
+    if (cmd.mrr && cmd.mrr_latency == MRR_DROP) mrr_silent = 1'b1;
+    if (cmd.mrr && !mrr_silent) begin
       // Both lanes of every addressed channel answer, in the same cycle
       // unless each lane has its own latency.
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (cmd.chans[lane/2]) begin
           beat_t beat;
-          beat.at      = at + (model.lane_latencies ? model.lane_latency[lane] : cmd.mrr_latency);
+          beat.at = at + (model.lane_latencies ? model.lane_latency[lane] : cmd.mrr_latency);
+          if (beat.at <= last_mrr_at[lane]) beat.at = last_mrr_at[lane] + 1;
+          last_mrr_at[lane] = beat.at;
           beat.data    = 8'($urandom);
           beat.capture = 1'b0;
           beat.is_read = 1'b0;
           if (!add_beat(lane, beat)) fail("MRR beats collide");
-          if (lane == cmd.mrr_lane && cmd.mrr_latency <= RD_TIMEOUT) begin
+          if (lane == cmd.mrr_lane && cmd.mrr_latency <= RD_TIMEOUT && !cmd.optional) begin
             mrr_exp_t result;
             result.data = beat.data;
             result.dst  = cmd.mrr_dst;
@@ -765,10 +771,9 @@ module tb_seq
         void'(add_beat(cmd.mrr_lane, decoy));
         decoy.at      = at + 1;
         decoy.capture = 1'b0;
-        // With lane latencies the other lanes still owe beats to this frame.
-        if (!model.lane_latencies) begin
-          void'(add_beat((cmd.mrr_lane + 1 + $urandom_range(0, 6)) % NUM_LANES, decoy));
-        end
+        // Only on a lane that owes no beat, since beats return in command order.
+        other         = (cmd.mrr_lane + 1 + $urandom_range(0, 6)) % NUM_LANES;
+        if (beats[other].size() == 0) void'(add_beat(other, decoy));
       end
     end
     if (cmd.abort_here) begin
@@ -1036,6 +1041,7 @@ module tb_seq
     exp_steps = model.steps;
     exp_plans = model.used_plans;
     exp_mrr.delete();
+    mrr_silent      = 1'b0;
     drain_check     = 1'b0;
     first_cmd_entry = -1;
 
@@ -1137,6 +1143,7 @@ module tb_seq
 
     // Let late beats land, then check nothing was left over.
     repeat (RD_TIMEOUT + 30) @(posedge clk);
+    while (exp_cmds.size() != 0 && exp_cmds[0].optional) void'(exp_cmds.pop_front());
     expect_eq(exp_cmds.size(), 0, {name, ": command frames missing"});
     expect_eq(exp_steps.size(), 0, {name, ": steps missing"});
     expect_eq(exp_mrr.size(), 0, {name, ": MRR results missing"});
@@ -1268,7 +1275,10 @@ module tb_seq
     aborted_now      = 1'b0;
     passed_now       = '0;
     resume_entry     = 0;
-    for (int lane = 0; lane < NUM_LANES; lane++) pending[lane] = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      pending[lane]     = 0;
+      last_mrr_at[lane] = 0;
+    end
     repeat ($urandom_range(3, 8)) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);

@@ -1,0 +1,260 @@
+// Mode-register read capture: beats owed per lane, values in frame order and their timeouts.
+module thn_seq_mrr
+  import thn_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic [15:0] i_rd_timeout,
+
+    // MRR frames
+    input  logic             i_issue,
+    input  lane_mask_t       i_lanes,      // lanes that answer the frame
+    input  lane_t            i_lane,       // lane the value is taken from
+    input  rank_t            i_rank,
+    input  logic       [1:0] i_dst,
+    input  tbl_idx_t         i_err_entry,
+    output logic             o_full,
+    output logic             o_idle,
+
+    // Timeout of the oldest value
+    output logic     o_timeout,
+    output tbl_idx_t o_timeout_entry,
+
+    // Read beats
+    input lane_mask_t                      i_rd_valid,
+    input lane_mask_t                      i_rd_capture,
+    input logic       [NUM_LANES-1:0][7:0] i_rd_ui0,
+
+    // Values
+    output logic        o_mrr_valid,
+    output logic  [7:0] o_mrr_data,
+    output logic  [1:0] o_mrr_dst,
+    output lane_t       o_mrr_lane,
+    output rank_t       o_mrr_rank
+);
+
+  localparam int DEPTH = MRR_DEPTH;
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int SEQ_W = MRR_BEAT_W;
+  localparam int TIME_W = 16;
+  localparam logic [SEQ_W-1:0] OWED_MAX = '1;
+
+  // TIME BASE
+  // A value is late once the lagged time reaches its deadline, so a beat
+  // in the cycle read timeout after the frame is still taken.
+  logic [TIME_W-1:0] now_r;
+  logic [TIME_W-1:0] lag_r;
+  logic [TIME_W-1:0] expire_r;  // cycles until the owed beats of every frame expire
+
+  // BEATS OWED PER LANE
+  logic [NUM_LANES-1:0][SEQ_W-1:0] issued_r;
+  logic [NUM_LANES-1:0][SEQ_W-1:0] taken_r;
+  logic [NUM_LANES-1:0][SEQ_W-1:0] issued_nxt;
+  logic [NUM_LANES-1:0][SEQ_W-1:0] taken_nxt;
+  lane_mask_t owed;
+  lane_mask_t own_beat;
+  logic owed_full;
+
+  always_comb begin
+    owed_full = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      owed[lane]     = issued_r[lane] != taken_r[lane];
+      own_beat[lane] = i_rd_valid[lane] && !i_rd_capture[lane] && owed[lane];
+      if (i_lanes[lane] && (issued_r[lane] - taken_r[lane]) == OWED_MAX) begin
+        owed_full = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    issued_nxt = issued_r;
+    taken_nxt  = taken_r;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (i_issue && i_lanes[lane]) begin
+        issued_nxt[lane] = issued_r[lane] + 1'b1;
+      end
+      if (own_beat[lane]) begin
+        taken_nxt[lane] = taken_r[lane] + 1'b1;
+      end
+    end
+    // Beats that never came are no longer expected once every frame timed out.
+    if (!i_issue && expire_r == '0) begin
+      taken_nxt = issued_r;
+    end
+  end
+
+  // VALUES IN FRAME ORDER
+  mrr_value_t [DEPTH-1:0] value_r;
+  mrr_value_t [DEPTH-1:0] value_nxt;
+  logic       [PTR_W-1:0] head_r;
+  logic       [PTR_W-1:0] tail_r;
+  logic       [  PTR_W:0] count_r;
+  logic       [PTR_W-1:0] head_nxt;
+  logic       [PTR_W-1:0] tail_nxt;
+  logic       [  PTR_W:0] count_nxt;
+  logic       [DEPTH-1:0] live;
+  logic       [DEPTH-1:0] match;
+  mrr_value_t             head;
+  logic                   head_late;
+  logic                   pop;
+  logic                   flush;
+  logic                   mrr_valid_nxt;
+
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      live[slot] = (PTR_W'(unsigned'(slot)) - head_r) < count_r[PTR_W-1:0] || count_r[PTR_W];
+      match[slot] = live[slot] && !value_r[slot].got && own_beat[value_r[slot].lane]
+                 && taken_r[value_r[slot].lane] == value_r[slot].beat;
+    end
+  end
+
+  assign head = value_r[head_r];
+  assign head_late = count_r != '0 && !head.got && !match[head_r] && lag_r == head.deadline;
+
+  always_comb begin
+    value_nxt     = value_r;
+    mrr_valid_nxt = 1'b0;
+    pop           = 1'b0;
+    flush         = 1'b0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (match[slot]) begin
+        value_nxt[slot].got  = 1'b1;
+        value_nxt[slot].data = i_rd_ui0[value_r[slot].lane];
+      end
+    end
+    if (count_r != '0 && head.got) begin
+      mrr_valid_nxt = 1'b1;
+      pop           = 1'b1;
+    end else if (head_late) begin
+      flush = 1'b1;
+    end
+    if (i_issue) begin
+      value_nxt[tail_r].lane     = i_lane;
+      value_nxt[tail_r].rank     = i_rank;
+      value_nxt[tail_r].dst      = i_dst;
+      value_nxt[tail_r].entry    = i_err_entry;
+      value_nxt[tail_r].beat     = issued_r[i_lane];
+      value_nxt[tail_r].deadline = now_r + i_rd_timeout;
+      value_nxt[tail_r].got      = 1'b0;
+      value_nxt[tail_r].data     = '0;
+    end
+  end
+
+  // Values behind a late one are dropped, and their beats stay owed.
+  always_comb begin
+    head_nxt  = head_r;
+    tail_nxt  = tail_r;
+    count_nxt = count_r;
+    if (flush) begin
+      head_nxt  = tail_r;
+      count_nxt = '0;
+    end else if (pop) begin
+      head_nxt  = head_r + 1'b1;
+      count_nxt = count_r - 1'b1;
+    end
+    if (i_issue) begin
+      tail_nxt  = tail_r + 1'b1;
+      count_nxt = count_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r    <= '0;
+      lag_r    <= '0;
+      expire_r <= '0;
+      issued_r <= '0;
+      taken_r  <= '0;
+      value_r  <= '0;
+      head_r   <= '0;
+      tail_r   <= '0;
+      count_r  <= '0;
+    end else begin
+      now_r    <= now_r + 1'b1;
+      lag_r    <= now_r;
+      expire_r <= i_issue ? i_rd_timeout : (expire_r != '0) ? expire_r - 1'b1 : expire_r;
+      issued_r <= issued_nxt;
+      taken_r  <= taken_nxt;
+      value_r  <= value_nxt;
+      head_r   <= head_nxt;
+      tail_r   <= tail_nxt;
+      count_r  <= count_nxt;
+    end
+  end
+
+  // OUTPUTS
+  logic           mrr_valid_r;
+  logic     [7:0] mrr_data_r;
+  logic     [1:0] mrr_dst_r;
+  lane_t          mrr_lane_r;
+  rank_t          mrr_rank_r;
+  logic           timeout_r;
+  tbl_idx_t       timeout_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mrr_valid_r     <= 1'b0;
+      mrr_data_r      <= '0;
+      mrr_dst_r       <= '0;
+      mrr_lane_r      <= '0;
+      mrr_rank_r      <= '0;
+      timeout_r       <= 1'b0;
+      timeout_entry_r <= '0;
+    end else begin
+      mrr_valid_r <= mrr_valid_nxt;
+      timeout_r   <= flush;
+      if (mrr_valid_nxt) begin
+        mrr_data_r <= head.data;
+        mrr_dst_r  <= head.dst;
+        mrr_lane_r <= head.lane;
+        mrr_rank_r <= head.rank;
+      end
+      if (flush) begin
+        timeout_entry_r <= head.entry;
+      end
+    end
+  end
+
+  assign o_full = count_r[PTR_W] || owed_full;
+  assign o_idle = count_r == '0 && owed == '0 && !mrr_valid_r && !timeout_r;
+  assign o_timeout = timeout_r;
+  assign o_timeout_entry = timeout_entry_r;
+  assign o_mrr_valid = mrr_valid_r;
+  assign o_mrr_data = mrr_data_r;
+  assign o_mrr_dst = mrr_dst_r;
+  assign o_mrr_lane = mrr_lane_r;
+  assign o_mrr_rank = mrr_rank_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic owed_overflow;
+
+  always_comb begin
+    owed_overflow = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (i_issue && i_lanes[lane] && (issued_r[lane] - taken_r[lane]) == OWED_MAX) begin
+        owed_overflow = 1'b1;
+      end
+    end
+  end
+
+  thn_seq_mrr_issue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> !o_full && !owed_overflow);
+
+  thn_seq_mrr_value_lane_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> i_lanes[i_lane]);
+
+  thn_seq_mrr_one_slot_per_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_issue && !pop) |-> !live[tail_r] || flush);
+
+  thn_seq_mrr_value_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (count_r != '0 && !head.got) |-> owed[head.lane]);
+
+  thn_seq_mrr_taken_behind_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (count_r != '0 && !head.got) |-> (head.beat - taken_r[head.lane]) < (issued_r[head.lane] - taken_r[head.lane]));
+`endif
+
+endmodule
