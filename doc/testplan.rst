@@ -62,7 +62,10 @@ cover it. A test marked "planned" does not exist yet.
        ``eye_lane_unit``
    * - sequencer
      - CMD, MRR and WAIT entries with operand deposit, rank loop, waits,
-       dependency and illegal-entry errors, read and MRR time-outs.
+       dependency and illegal-entry errors, read and MRR time-outs. MRR
+       frames back to back with a different latency on each lane, so a
+       lane still owes beats of earlier frames when the next entry
+       captures from it.
      - ``seq_unit``
    * - abort
      - Firmware abort and set-point switch in the middle of a read-eye

@@ -79,6 +79,7 @@ are not rerun in CI.
 |---|---|---|
 | Unit tests | 12 of 12 pass (regs, seq, patgen, cmp, eye in both deskew builds with the lone-point and skewed-lane cases, apply in both builds, pm) | `make test` |
 | Top-level tests | 28 of 30 pass on the default and minimal builds. The two that fail are listed below. | `make test` |
+| Clock enables low in steady traffic with tracking, 5,000,000 cycles | default build: thn_seq 96.34%, thn_patgen 98.41%, thn_cmp 98.11%, thn_eye 98.41%. Minimal build: 97.60%, 99.11%, 98.83%, 99.11%. Target 97% | `top_track_drift`, `top_track_drift_min` |
 | Read-eye training, both ranks, all lanes, default profile | 34,240 core cycles (`top_rd_eye_all`), against 1,500,000 for a whole set point | `make test` |
 | Lint | clean on the default and minimal builds, waivers with reasons in `rtl/lint/` | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | `make elab` |
@@ -109,8 +110,6 @@ Targets not measured yet, because the features above are missing:
   exists).
 - Restoring a trained set point within 200 cycles of the grant.
 - Applied read centers within 2 fine steps over 5 million cycles of drift.
-- Clock enables of the gated units low in at least 97% of cycles in steady
-  traffic.
 
 Failing tests:
 - `top_phyupd_ctrlupd_collision` and `top_phyupd_ctrlupd_collision_min`:
