@@ -1,4 +1,4 @@
-// Mode-register read capture: beats owed per lane, values in frame order and their timeouts.
+// Capture of mode-register read values in frame order, from the beats each lane owes.
 module thn_seq_mrr
   import thn_pkg::*;
 (
@@ -98,6 +98,7 @@ module thn_seq_mrr
   logic                   head_late;
   logic                   pop;
   logic                   flush;
+  logic                   push;
   logic                   mrr_valid_nxt;
 
   always_comb begin
@@ -128,7 +129,7 @@ module thn_seq_mrr
     end else if (head_late) begin
       flush = 1'b1;
     end
-    if (i_issue) begin
+    if (push) begin
       value_nxt[tail_r].lane     = i_lane;
       value_nxt[tail_r].rank     = i_rank;
       value_nxt[tail_r].dst      = i_dst;
@@ -140,7 +141,10 @@ module thn_seq_mrr
     end
   end
 
-  // Values behind a late one are dropped, and their beats stay owed.
+  // Values behind a late one are dropped, and their beats stay owed. A frame
+  // sent in the cycle a value is found late is dropped the same way.
+  assign push = i_issue && !flush;
+
   always_comb begin
     head_nxt  = head_r;
     tail_nxt  = tail_r;
@@ -152,7 +156,7 @@ module thn_seq_mrr
       head_nxt  = head_r + 1'b1;
       count_nxt = count_r - 1'b1;
     end
-    if (i_issue) begin
+    if (push) begin
       tail_nxt  = tail_r + 1'b1;
       count_nxt = count_nxt + 1'b1;
     end
@@ -244,9 +248,11 @@ module thn_seq_mrr
   thn_seq_mrr_value_lane_answers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> i_lanes[i_lane]);
 
-  thn_seq_mrr_one_slot_per_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_issue && !pop) |-> !live[tail_r] || flush);
+  thn_seq_mrr_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push && !pop) |-> !live[tail_r]);
+
+  thn_seq_mrr_nothing_after_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timeout |-> !i_issue);
 
   thn_seq_mrr_value_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
