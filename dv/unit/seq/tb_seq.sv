@@ -1353,12 +1353,14 @@ module tb_seq
 
     // A late value while MRR frames keep leaving: frames sent until the
     // timeout is found bring no value, also one sent in that very cycle.
+    // The waits keep fewer values in flight than the capture holds, so a
+    // frame can leave in the cycle the late value is found.
     base = 80;
-    for (int step = 0; step < 14; step++) begin
-      put(base + step, make(STEP_MRR, 2'b11, random_lanes(), $urandom_range(0, 1)));
-    end
-    put(base + 14, make(STEP_END, 2'b00, 8'h00, 0));
-    for (int trial = 0; trial < 8; trial++) begin
+    for (int trial = 0; trial < 24; trial++) begin
+      for (int step = 0; step < 14; step++) begin
+        put(base + step, make(STEP_MRR, 2'b11, random_lanes(), $urandom_range(5, 9)));
+      end
+      put(base + 14, make(STEP_END, 2'b00, 8'h00, 0));
       model.mrr_latency.push_back(RD_TIMEOUT + 1 + trial % 3);
       run($sformatf("mrr late among frames %0d", trial), RUN_START, base);
     end
