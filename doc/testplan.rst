@@ -51,7 +51,8 @@ cover it. A test marked "planned" does not exist yet.
      - ``eye_wr``, ``eye_lane_wr``, ``eye_wr_lone_point``,
        ``eye_lane_wr_lone_point``, ``eye_wr_two_region``,
        ``eye_lane_wr_two_region``, ``eye_unit``, ``eye_lane_unit``,
-       ``top_wr_eye``, ``top_wr_eye_two_region``, ``top_wr_eye_lone_fail``
+       ``top_wr_eye``, ``top_wr_eye_two_region``, ``top_wr_eye_split``,
+       ``top_wr_eye_lone_fail``
    * - remeasure
      - Read windows measured again around the live codes at the live Vref:
        edges moved inward and outward within the span, no edge inside the
@@ -80,8 +81,13 @@ cover it. A test marked "planned" does not exist yet.
        the guard band, batched by age. The window follows the registered
        grant by one cycle, and the applied-step record follows the window.
        A re-measure commit replaces windows and keeps codes, Vref and
-       pending steps.
-     - ``apply_unit``, ``apply_unit_min``, formal ``thn_apply``
+       pending steps. In every top-level test the scoreboard checks that
+       no code reaching the PHY changes outside a window or by more than
+       one fine step, that Vref, gate, latency, WCK and CA codes never
+       change in one, and that every applied read code stays inside its
+       last measured window.
+     - ``apply_unit``, ``apply_unit_min``, formal ``thn_apply``, every
+       ``top_`` test
    * - update_rows
      - The row readout matches the live state in row format with windows
        saturated to 127, a row load replaces every live field of its rank
@@ -101,7 +107,7 @@ cover it. A test marked "planned" does not exist yet.
        change configuration and the table. Writes are refused with PSLVERR
        and training, traffic and the scoreboard continue unaffected until
        reset.
-     - ``top_lock_then_write``, ``regs_unit``
+     - ``top_lock_then_write``, ``top_lock_traffic``, ``regs_unit``
    * - lowpower
      - Stop ``i_pclk`` for a long stretch while training and traffic run.
        The block keeps working and results read back correctly after the
@@ -110,7 +116,8 @@ cover it. A test marked "planned" does not exist yet.
    * - reset
      - Reset each domain alone in mid-traffic and mid-access, and make an
        APB access in the first cycle after each reset ends.
-     - ``top_reset_core``, ``top_reset_apb``, ``regs_unit``
+     - ``top_reset_core``, ``top_reset_apb``, ``top_reset_aon``,
+       ``top_save_core_reset``, ``regs_unit``
    * - patterns
      - Every pattern and DMI mode against an independent generator, for
        the write and the expected stream. Address frames with their burst
@@ -162,8 +169,9 @@ cover it. A test marked "planned" does not exist yet.
        baseline checked through the steps it owes after the restore. Each
        reset alone in traffic and in the middle of a save, the APB clock
        stopping during a save.
-     - ``top_fsp_switch``, ``top_fsp_collapse``,
-       ``top_fsp_collapse_clock_stop``, ``top_fsp_resets``
+     - ``top_fsp_switch``, ``top_fsp_switch_all_codes``, ``top_fsp_collapse``,
+       ``top_fsp_collapse_all_codes``, ``top_fsp_collapse_clock_stop``,
+       ``top_fsp_resets``
    * - tracking
      - Drift of one fine step per 20,000 cycles with jitter of 3 steps:
        every applied read center within 2 steps of the true center over 5
@@ -184,7 +192,8 @@ cover it. A test marked "planned" does not exist yet.
        restore is refused and the restored lock holds.
      - ``top_fsp_switch_after_reset``, ``top_fsp_resets``,
        ``top_fsp_retrain_abort`` (the retrain there is of the read eye),
-       ``top_fsp_collapse``
+       ``top_train_abort_reload`` (an abort after four leveling commits),
+       ``top_save_core_reset``, ``top_fsp_collapse``
    * - owed_oscillator_step
      - A step owed by the oscillator is discarded by a switch before its
        window. On return to the set point the step is owed again, so the
