@@ -44,5 +44,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
+# A partition with many ports per cell (thn_cmp has about 4,800) needs a
+# lower utilization, so that its pins fit on the die edge.
+export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY = 0.55
