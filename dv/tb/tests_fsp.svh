@@ -484,6 +484,8 @@ class fsp_tests extends track_tests;
   task test_fsp_retrain_abort();
     eye_result_t expected;
     code_set_t prior;
+    code_set_t at_request;
+    bit requested;
     bit done;
     bit failed;
     longint limit;
@@ -497,25 +499,39 @@ class fsp_tests extends track_tests;
     foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = 12 * DRIFT_FRAC;
     env.drift.recompute();
     limit = env.cycle + 4 * osc_interval;
+
+    // The retrain saves the live set just before it raises its bus request,
+    // so the codes of the cycle the request rises are the saved set.
+    requested = env.vif.trn_req;
+    at_request = snapshot();
     while (env.cycle < limit && !(env.vif.trn_req && env.monitor.plans_started.exists(
         flows.train_start
-    )))
+    ))) begin
       env.wait_cycles(1);
-    while (env.cycle < limit && !env.vif.trn_req) env.wait_cycles(1);
+      if (env.vif.trn_req && !requested) at_request = snapshot();
+      requested = env.vif.trn_req;
+    end
     tb_log::check(env.vif.trn_req, "no retrain started");
-    prior = snapshot();
+    prior = at_request;
     env.ctrl.traffic_percent = 0;
     // with two ranks the abort comes after rank 0 has committed
     while (env.cycle < limit && env.sb.read_frames_in_step < (build.num_ranks > 1 ? 1500 : 600))
       env.wait_cycles(1);
     env.apb.write_ok(REG_INTR_STATE, 32'h1F);
     env.apb.write_ok(REG_CTRL, 32'h2);
+
+    // Check the codes in the cycle the bus is released. From then on the
+    // pending DQO steps may legitimately move them in an update window.
+    limit = env.cycle + 100_000;
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+    tb_log::check(!env.vif.trn_req && !env.vif.trn_gnt, "aborted retrain kept the bus");
+    void'(compare_codes(prior, "when the aborted retrain released the bus"));
+
     env.wait_sequence_end(done, failed);
     tb_log::check(failed && !done, "aborted retrain did not end with SEQ_ERROR");
     env.apb.read_ok(REG_ERR_INFO, value);
     tb_log::check(value[3:0] == CAUSE_ABORT_FW, $sformatf("ERR_INFO 0x%08h after the abort", value
                   ));
-    void'(compare_codes(prior, "after the aborted retrain"));
 
     expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
     env.apb.write_ok(REG_INTR_STATE, 32'h1F);
