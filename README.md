@@ -222,7 +222,14 @@ Open planted test bug (beyond the two waived rows):
   outputs only when they are loaded.
 
 Other limits:
-- Layout (`make pnr`) has not run to completion. `thn_apply_store` and
+- Layout (`make pnr`) has not run to completion. The first partition
+  tried, `make pnr THN_UNIT=thn_cmp CORE_UTILIZATION=30`, places (worst
+  slack +631 ps in timing-driven placement) but stops in clock-tree
+  synthesis: hold repair on the read-data inputs reaches the buffer limit
+  after 6,498 buffers with -63 ps left, because the minimum input delay of
+  `syn/constraint.sdc` does not cover the clock-tree insertion delay. At
+  the default 40% utilization its 4,760 pins do not fit on the die edge.
+  `thn_apply_store` and
   `thn_patgen` are single modules past 40,000 cells and must be split in
   RTL before they can be laid out, and the nets that join the submodules
   of `thn_eye`, `thn_drift` and `thn_apply` are timed only in a flat
