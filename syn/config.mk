@@ -46,5 +46,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 # A partition with many ports per cell (thn_cmp has about 4,800) needs a
 # lower utilization, so that its pins fit on the die edge.
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= $(if $(filter thn_cmp,$(THN_UNIT)),30,40)
 export PLACE_DENSITY = 0.55
+
+# CLOCK TREE
+# Expected clock tree latency at a neighbouring partition's flops, in ps, used
+# by the port constraints. thn_cmp spreads 5,100 sinks over a die sized by its
+# pins and has a deeper tree than the other partitions.
+export THN_TREE_LATENCY ?= $(if $(filter thn_cmp,$(THN_UNIT)),250,150)

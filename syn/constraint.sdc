@@ -1,21 +1,38 @@
 # CLOCKS
 # ASAP7 timing is in picoseconds. The same constraints serve thn_top and every
 # unit laid out on its own, so each clock is created only where its port exists.
+#
+# Ports are timed against virtual clocks whose source latency is the tree
+# latency expected at the neighbouring partition's flops (THN_TREE_LATENCY
+# from the config). The real clocks carry the same figure as ideal latency,
+# which holds until clock tree synthesis propagates them. A port then sees the
+# partition's own tree against its neighbour's. Timed against a zero-latency
+# edge, every registered input failed hold by the whole tree latency.
+set tree_latency 150
+if {[info exists ::env(THN_TREE_LATENCY)]} {
+  set tree_latency $::env(THN_TREE_LATENCY)
+}
 set core_clock_port [get_ports -quiet i_clk]
 set apb_clock_port [get_ports -quiet i_pclk]
 set clocks {}
 if {[llength $core_clock_port] > 0} {
   create_clock -name core_clk -period 1739 $core_clock_port
+  create_clock -name core_io -period 1739
+  set_clock_latency $tree_latency [get_clocks core_clk]
+  set_clock_latency -source $tree_latency [get_clocks core_io]
   lappend clocks core_clk
 }
 if {[llength $apb_clock_port] > 0} {
   create_clock -name apb_clk -period 5000 $apb_clock_port
+  create_clock -name apb_io -period 5000
+  set_clock_latency $tree_latency [get_clocks apb_clk]
+  set_clock_latency -source $tree_latency [get_clocks apb_io]
   lappend clocks apb_clk
 }
 
 # No path between the clocks is timed, because the APB bridge holds its data across a four-phase thn_sync handshake.
 if {[llength $clocks] == 2} {
-  set_clock_groups -asynchronous -group {core_clk} -group {apb_clk}
+  set_clock_groups -asynchronous -group {core_clk core_io} -group {apb_clk apb_io}
 }
 
 # PORT GROUPS
@@ -43,14 +60,14 @@ proc thn_split_ports {ports names} {
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 if {$clocks == {apb_clk}} {
-  set port_groups [list apb_clk $inputs $outputs]
+  set port_groups [list apb_io $inputs $outputs]
 } elseif {$clocks == {core_clk}} {
-  set port_groups [list core_clk $inputs $outputs]
+  set port_groups [list core_io $inputs $outputs]
 } else {
   lassign [thn_split_ports $inputs $apb_port_names] apb_inputs core_inputs
   lassign [thn_split_ports $outputs $apb_port_names] apb_outputs core_outputs
-  set port_groups [list core_clk $core_inputs $core_outputs \
-                       apb_clk $apb_inputs $apb_outputs]
+  set port_groups [list core_io $core_inputs $core_outputs \
+                       apb_io $apb_inputs $apb_outputs]
 }
 
 # PORT DELAYS
