@@ -1838,6 +1838,12 @@ Requests that meet
    * - controller update while the block's bus request waits for its
        grant
      - acknowledged. No frame is issued while the acknowledge is high.
+   * - PHY-update grant while a sequence or sub-sequence that started
+       after the request holds the bus
+     - the window is taken and applies the pending steps to the live codes.
+       A code the sequence drives with a trial value keeps the trial value
+       on its port until the sequence drops it, and then shows the stepped
+       live code.
    * - set-point switch while training holds a granted bus
      - the training is aborted (ABORT_FSP), the exit sub-sequence runs with
        the old codes, the bus is released, then the switch is acknowledged
