@@ -34,6 +34,7 @@ rtl/thn_gate.sv
 rtl/thn_apply_ctrl.sv
 rtl/thn_apply_ovr.sv
 rtl/thn_apply_code.sv
+rtl/thn_apply_lane.sv
 rtl/thn_apply_store.sv
 rtl/thn_apply_res.sv
 rtl/thn_apply_row.sv

@@ -1,4 +1,4 @@
-// Live codes, windows and lane fields of every rank, with the code output registers.
+// Live state of every lane and rank, with the lane-shared requests, step records and CA codes.
 module thn_apply_store
   import thn_pkg::*;
 #(
@@ -64,152 +64,141 @@ module thn_apply_store
 );
 
   // SIZES
-  localparam int KIND_RD = 0;
-  localparam int KIND_WR = 1;
   localparam int CODES_PER_LANE = PER_BIT_DESKEW ? PINS_PER_LANE : 1;
-  localparam int PINS_PER_CODE = PER_BIT_DESKEW ? 1 : PINS_PER_LANE;
   localparam int NUM_CODES = NUM_LANES * CODES_PER_LANE;
   localparam int LANES_PER_CHANNEL = NUM_LANES / NUM_CHANNELS;
-  localparam vref_t VREF_RESET = 7'd64;
 
-  // UPDATE CONTROLS
-  // The window and discard decisions are registered once per rank, kind and
-  // lane, so no single net drives the step select of every code.
-  localparam int NUM_COPIES = NUM_RANKS * NUM_KINDS * NUM_LANES;
-
-  logic [NUM_COPIES-1:0] window_r;
-  logic [NUM_COPIES-1:0] discard_r;
-  logic                  applied_valid_r;
+  // APPLIED STEP VALID
+  logic window_r;
+  logic applied_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      window_r        <= '0;
-      discard_r       <= '0;
+      window_r        <= 1'b0;
       applied_valid_r <= 1'b0;
     end else begin
-      window_r        <= {NUM_COPIES{i_window_nxt}};
-      discard_r       <= {NUM_COPIES{i_discard_nxt}};
-      applied_valid_r <= window_r[0];
+      window_r        <= i_window_nxt;
+      applied_valid_r <= window_r;
     end
   end
 
   // COMMIT AND LOAD DECODE
-  logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] commit_full;
-  logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] commit_win;
-  logic [NUM_RANKS-1:0][NUM_LANES-1:0]                commit_lane;
-  logic [NUM_RANKS-1:0][NUM_LANES-1:0]                load;
-  logic [NUM_RANKS-1:0]                               trk_rank_hit;
+  logic [NUM_LANES-1:0][NUM_RANKS-1:0] commit_lane;
+  logic [NUM_LANES-1:0][NUM_RANKS-1:0] load;
+  logic [NUM_RANKS-1:0]                trk_rank_hit;
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_decode_rank
     assign trk_rank_hit[rank] = i_trk_valid && i_trk_rank == rank_t'(rank);
 
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_decode_lane
-      assign commit_lane[rank][lane] = i_commit && i_commit_data.rank == rank_t'(rank)
+      assign commit_lane[lane][rank] = i_commit && i_commit_data.rank == rank_t'(rank)
           && i_commit_data.lane_mask[lane];
-      assign load[rank][lane] = i_row_load && i_row_load_sel.rank == rank_t'(rank)
+      assign load[lane][rank] = i_row_load && i_row_load_sel.rank == rank_t'(rank)
           && i_row_load_sel.lane == lane_t'(lane);
+    end
+  end
 
-      for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_decode_kind
-        localparam target_e TARGET = kind == KIND_WR ? TGT_WR : TGT_RD;
-        assign commit_full[rank][kind][lane] = commit_lane[rank][lane]
-            && target_e'(i_commit_data.target) == TARGET && !i_commit_data.win_only;
-        assign commit_win[rank][kind][lane] = commit_lane[rank][lane]
-            && target_e'(i_commit_data.target) == TARGET && i_commit_data.win_only;
+  // LANES
+  logic   [NUM_LANES-1:0]                                                      lane_remeasure;
+  logic   [NUM_LANES-1:0]                                                      lane_retrain;
+  logic   [NUM_LANES-1:0][NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] lane_moved_up;
+  logic   [NUM_LANES-1:0][NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] lane_moved_down;
+  code_t  [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_rd_code;
+  code_t  [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_wr_code;
+  code_t  [NUM_LANES-1:0][NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] lane_live_code;
+  span_t  [NUM_LANES-1:0][NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] lane_live_left;
+  span_t  [NUM_LANES-1:0][NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] lane_live_right;
+  span_t  [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_live_rd_shift;
+  logic   [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_live_two_region;
+  vref_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_rd_vref;
+  vref_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_wr_vref;
+  code_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_gate_code;
+  rdlat_t [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_rd_lat;
+  code_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_wck_code;
+  vref_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_live_rd_vref;
+  code_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_live_gate_code;
+  rdlat_t [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_live_rd_lat;
+  code_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_live_wck_code;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    localparam int FIRST_PIN = lane * PINS_PER_LANE;
+
+    thn_apply_lane #(
+        .NUM_RANKS     (NUM_RANKS),
+        .PER_BIT_DESKEW(PER_BIT_DESKEW)
+    ) u_lane (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_guard            (i_guard),
+        .i_commit           (commit_lane[lane]),
+        .i_commit_target    (i_commit_data.target),
+        .i_commit_win_only  (i_commit_data.win_only),
+        .i_commit_code      (i_commit_data.code[FIRST_PIN+:PINS_PER_LANE]),
+        .i_commit_left      (i_commit_data.win_left[FIRST_PIN+:PINS_PER_LANE]),
+        .i_commit_right     (i_commit_data.win_right[FIRST_PIN+:PINS_PER_LANE]),
+        .i_commit_vref      (i_commit_data.vref[lane]),
+        .i_commit_two_region(i_commit_data.two_region[FIRST_PIN+:PINS_PER_LANE]),
+        .i_trk_hit          (trk_rank_hit),
+        .i_trk_wr           (i_trk_wr),
+        .i_trk_up           (i_trk_up[FIRST_PIN+:PINS_PER_LANE]),
+        .i_trk_down         (i_trk_down[FIRST_PIN+:PINS_PER_LANE]),
+        .i_window_nxt       (i_window_nxt),
+        .i_discard_nxt      (i_discard_nxt),
+        .o_remeasure_req    (lane_remeasure[lane]),
+        .o_retrain_req      (lane_retrain[lane]),
+        .o_moved_up         (lane_moved_up[lane]),
+        .o_moved_down       (lane_moved_down[lane]),
+        .i_load             (load[lane]),
+        .i_load_data        (i_row_load_data),
+        .i_ovr_hit          (i_ovr_hit[lane]),
+        .i_ovr_code         (i_ovr_code[lane]),
+        .i_ovr_vref         (i_ovr_vref[lane]),
+        .o_rd_code          (lane_rd_code[lane]),
+        .o_wr_code          (lane_wr_code[lane]),
+        .o_rd_vref          (lane_rd_vref[lane]),
+        .o_gate_code        (lane_gate_code[lane]),
+        .o_rd_lat           (lane_rd_lat[lane]),
+        .o_wck_code         (lane_wck_code[lane]),
+        .o_wr_vref          (lane_wr_vref[lane]),
+        .o_live_code        (lane_live_code[lane]),
+        .o_live_left        (lane_live_left[lane]),
+        .o_live_right       (lane_live_right[lane]),
+        .o_live_rd_shift    (lane_live_rd_shift[lane]),
+        .o_live_two_region  (lane_live_two_region[lane]),
+        .o_live_rd_vref     (lane_live_rd_vref[lane]),
+        .o_live_gate_code   (lane_live_gate_code[lane]),
+        .o_live_rd_lat      (lane_live_rd_lat[lane]),
+        .o_live_wck_code    (lane_live_wck_code[lane])
+    );
+
+    for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
+      assign o_rd_code[rank][FIRST_PIN+:PINS_PER_LANE]         = lane_rd_code[lane][rank];
+      assign o_wr_code[rank][FIRST_PIN+:PINS_PER_LANE]         = lane_wr_code[lane][rank];
+      assign o_rd_vref[rank][lane]                             = lane_rd_vref[lane][rank];
+      assign o_gate_code[rank][lane]                           = lane_gate_code[lane][rank];
+      assign o_rd_lat[rank][lane]                              = lane_rd_lat[lane][rank];
+      assign o_wck_code[rank][lane]                            = lane_wck_code[lane][rank];
+      assign o_wr_vref[rank][lane]                             = lane_wr_vref[lane][rank];
+      assign o_live_rd_shift[rank][FIRST_PIN+:PINS_PER_LANE]   = lane_live_rd_shift[lane][rank];
+      assign o_live_two_region[rank][FIRST_PIN+:PINS_PER_LANE] = lane_live_two_region[lane][rank];
+      assign o_live_rd_vref[rank][lane]                        = lane_live_rd_vref[lane][rank];
+      assign o_live_gate_code[rank][lane]                      = lane_live_gate_code[lane][rank];
+      assign o_live_rd_lat[rank][lane]                         = lane_live_rd_lat[lane][rank];
+      assign o_live_wck_code[rank][lane]                       = lane_live_wck_code[lane][rank];
+
+      for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_kind
+        assign o_live_code[rank][kind][FIRST_PIN+:PINS_PER_LANE] = lane_live_code[lane][rank][kind];
+        assign o_live_left[rank][kind][FIRST_PIN+:PINS_PER_LANE] = lane_live_left[lane][rank][kind];
+        assign o_live_right[rank][kind][FIRST_PIN+:PINS_PER_LANE] =
+            lane_live_right[lane][rank][kind];
       end
     end
   end
 
-  // CODES AND WINDOWS
-  code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code;
-  code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_nxt;
-  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] dropped;
-  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] pend_up;
-  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] pend_down;
-  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] moved_up;
-  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] moved_down;
-  logic  [NUM_CODES-1:0]                               code_step;
+  // TRACKING STEP REQUEST
+  // Only a request with a direction on a code's first pin starts a batch.
+  logic [NUM_CODES-1:0] code_step;
 
-  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
-    for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_kind
-      for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-        for (genvar slot = 0; slot < CODES_PER_LANE; slot++) begin : g_code
-          localparam int INDEX = lane * CODES_PER_LANE + slot;
-          localparam int FIRST_PIN = lane * PINS_PER_LANE + slot;
-          localparam int COPY = (rank * NUM_KINDS + kind) * NUM_LANES + lane;
-
-          code_t                     load_code;
-          span_t [PINS_PER_CODE-1:0] load_left;
-          span_t [PINS_PER_CODE-1:0] load_right;
-          span_t [PINS_PER_CODE-1:0] commit_left;
-          span_t [PINS_PER_CODE-1:0] commit_right;
-          span_t                     shift;
-
-          if (kind == KIND_RD) begin : g_rd_shift
-            for (genvar offset = 0; offset < PINS_PER_CODE; offset++) begin : g_pin
-              assign o_live_rd_shift[rank][FIRST_PIN+offset] = shift;
-            end
-          end else begin : g_wr_shift
-            logic unused_shift;
-            assign unused_shift = ^shift;
-          end
-
-          if (kind == KIND_RD) begin : g_rd_source
-            assign load_code = i_row_load_data.code.rd_code[slot];
-            for (genvar offset = 0; offset < PINS_PER_CODE; offset++) begin : g_pin
-              assign load_left[offset]  = SPAN_W'(i_row_load_data.win.rd_left[slot+offset]);
-              assign load_right[offset] = SPAN_W'(i_row_load_data.win.rd_right[slot+offset]);
-            end
-          end else begin : g_wr_source
-            assign load_code = i_row_load_data.code.wr_code[slot];
-            for (genvar offset = 0; offset < PINS_PER_CODE; offset++) begin : g_pin
-              assign load_left[offset]  = SPAN_W'(i_row_load_data.win.wr_left[slot+offset]);
-              assign load_right[offset] = SPAN_W'(i_row_load_data.win.wr_right[slot+offset]);
-            end
-          end
-
-          for (genvar offset = 0; offset < PINS_PER_CODE; offset++) begin : g_commit_pin
-            assign commit_left[offset]  = SPAN_W'(i_commit_data.win_left[FIRST_PIN+offset]);
-            assign commit_right[offset] = SPAN_W'(i_commit_data.win_right[FIRST_PIN+offset]);
-          end
-
-          thn_apply_code #(
-              .PINS_PER_CODE(PINS_PER_CODE),
-              .TRACK_SHIFT  (kind == KIND_RD)
-          ) u_code (
-              .i_clk         (i_clk),
-              .i_rst_n       (i_rst_n),
-              .i_guard       (i_guard),
-              .i_window      (window_r[COPY]),
-              .i_discard     (discard_r[COPY]),
-              .i_load        (load[rank][lane]),
-              .i_commit      (commit_full[rank][kind][lane]),
-              .i_commit_win  (commit_win[rank][kind][lane]),
-              .i_load_code   (load_code),
-              .i_load_left   (load_left),
-              .i_load_right  (load_right),
-              .i_commit_code (i_commit_data.code[FIRST_PIN]),
-              .i_commit_left (commit_left),
-              .i_commit_right(commit_right),
-              .i_trk_hit     (trk_rank_hit[rank] && i_trk_wr == kind[0]),
-              .i_trk_up      (i_trk_up[FIRST_PIN]),
-              .i_trk_down    (i_trk_down[FIRST_PIN]),
-              .o_code        (code[rank][kind][INDEX]),
-              .o_code_nxt    (code_nxt[rank][kind][INDEX]),
-              .o_left        (o_live_left[rank][kind][FIRST_PIN+:PINS_PER_CODE]),
-              .o_right       (o_live_right[rank][kind][FIRST_PIN+:PINS_PER_CODE]),
-              .o_shift       (shift),
-              .o_pend_up     (pend_up[rank][kind][INDEX]),
-              .o_pend_down   (pend_down[rank][kind][INDEX]),
-              .o_dropped     (dropped[rank][kind][INDEX]),
-              .o_moved_up    (moved_up[rank][kind][INDEX]),
-              .o_moved_down  (moved_down[rank][kind][INDEX])
-          );
-        end
-      end
-    end
-  end
-
-  // Only a request with a direction on a code's first pin starts a batch
   for (genvar index = 0; index < NUM_CODES; index++) begin : g_step_req
     localparam int FIRST_PIN = index / CODES_PER_LANE * PINS_PER_LANE + index % CODES_PER_LANE;
     assign code_step[index] = i_trk_up[FIRST_PIN] ^ i_trk_down[FIRST_PIN];
@@ -218,44 +207,25 @@ module thn_apply_store
   assign o_trk_step = |trk_rank_hit && |code_step;
 
   // DROPPED STEPS
-  logic remeasure_r;
-  logic retrain_r;
-  logic [NUM_RANKS-1:0] rd_dropped;
-  logic [NUM_RANKS-1:0] wr_dropped;
-
-  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_dropped
-    assign rd_dropped[rank] = |dropped[rank][KIND_RD];
-    assign wr_dropped[rank] = |dropped[rank][KIND_WR];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      remeasure_r <= 1'b0;
-      retrain_r   <= 1'b0;
-    end else begin
-      remeasure_r <= |rd_dropped;
-      retrain_r   <= |wr_dropped;
-    end
-  end
-
-  assign o_remeasure_req = remeasure_r;
-  assign o_retrain_req   = retrain_r;
+  // Each lane registers its own request, so this OR has flops at its inputs.
+  assign o_remeasure_req = |lane_remeasure;
+  assign o_retrain_req = |lane_retrain;
 
   // APPLIED STEPS
-  // Without per-bit deskew a lane's code moves all nine of its pins.
   logic [MAX_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0] applied_up;
   logic [MAX_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0] applied_down;
 
   for (genvar rank = 0; rank < MAX_RANKS; rank++) begin : g_applied_rank
     for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_applied_kind
-      for (genvar pin = 0; pin < NUM_PINS; pin++) begin : g_applied_pin
-        localparam int INDEX = PER_BIT_DESKEW ? pin : pin / PINS_PER_LANE;
+      for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_applied_lane
+        localparam int FIRST_PIN = lane * PINS_PER_LANE;
         if (rank < NUM_RANKS) begin : g_present
-          assign applied_up[rank][kind][pin]   = moved_up[rank][kind][INDEX];
-          assign applied_down[rank][kind][pin] = moved_down[rank][kind][INDEX];
+          assign applied_up[rank][kind][FIRST_PIN+:PINS_PER_LANE] = lane_moved_up[lane][rank][kind];
+          assign applied_down[rank][kind][FIRST_PIN+:PINS_PER_LANE] =
+              lane_moved_down[lane][rank][kind];
         end else begin : g_absent
-          assign applied_up[rank][kind][pin]   = 1'b0;
-          assign applied_down[rank][kind][pin] = 1'b0;
+          assign applied_up[rank][kind][FIRST_PIN+:PINS_PER_LANE]   = '0;
+          assign applied_down[rank][kind][FIRST_PIN+:PINS_PER_LANE] = '0;
         end
       end
     end
@@ -265,97 +235,12 @@ module thn_apply_store
   assign o_trk_applied.down  = applied_down;
   assign o_trk_applied.valid = applied_valid_r;
 
-  // LANE FIELDS
-  vref_t  [NUM_RANKS-1:0][NUM_LANES-1:0] rd_vref_r;
-  vref_t  [NUM_RANKS-1:0][NUM_LANES-1:0] rd_vref_nxt;
-  vref_t  [NUM_RANKS-1:0][NUM_LANES-1:0] wr_vref_r;
-  vref_t  [NUM_RANKS-1:0][NUM_LANES-1:0] wr_vref_nxt;
-  code_t  [NUM_RANKS-1:0][NUM_LANES-1:0] gate_r;
-  code_t  [NUM_RANKS-1:0][NUM_LANES-1:0] gate_nxt;
-  rdlat_t [NUM_RANKS-1:0][NUM_LANES-1:0] rd_lat_r;
-  rdlat_t [NUM_RANKS-1:0][NUM_LANES-1:0] rd_lat_nxt;
-  code_t  [NUM_RANKS-1:0][NUM_LANES-1:0] wck_r;
-  code_t  [NUM_RANKS-1:0][NUM_LANES-1:0] wck_nxt;
-  logic   [NUM_RANKS-1:0][ NUM_PINS-1:0] two_region_r;
-  logic   [NUM_RANKS-1:0][ NUM_PINS-1:0] two_region_nxt;
-
-  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_field_rank
-    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_field_lane
-      localparam int FIRST_PIN = lane * PINS_PER_LANE;
-
-      logic commit_rd;
-      logic commit_wr;
-      logic commit_gate;
-      logic commit_lat;
-      logic commit_wck;
-
-      assign commit_rd   = commit_full[rank][KIND_RD][lane];
-      assign commit_wr   = commit_full[rank][KIND_WR][lane];
-      assign commit_gate = commit_lane[rank][lane] && target_e'(i_commit_data.target) == TGT_GATE;
-      assign commit_lat  = commit_lane[rank][lane] && target_e'(i_commit_data.target) == TGT_LAT;
-      assign commit_wck  = commit_lane[rank][lane] && target_e'(i_commit_data.target) == TGT_WCK;
-
-      always_comb begin
-        if (load[rank][lane]) begin
-          rd_vref_nxt[rank][lane] = i_row_load_data.code.rd_vref;
-          two_region_nxt[rank][FIRST_PIN+:PINS_PER_LANE] = i_row_load_data.code.two_region;
-        end else if (commit_rd) begin
-          rd_vref_nxt[rank][lane] = i_commit_data.vref[lane];
-          two_region_nxt[rank][FIRST_PIN+:PINS_PER_LANE] =
-              i_commit_data.two_region[FIRST_PIN+:PINS_PER_LANE];
-        end else begin
-          rd_vref_nxt[rank][lane] = rd_vref_r[rank][lane];
-          two_region_nxt[rank][FIRST_PIN+:PINS_PER_LANE] =
-              two_region_r[rank][FIRST_PIN+:PINS_PER_LANE];
-        end
-      end
-
-      always_comb begin
-        if (load[rank][lane]) begin
-          wr_vref_nxt[rank][lane] = i_row_load_data.code.wr_vref;
-        end else if (commit_wr) begin
-          wr_vref_nxt[rank][lane] = i_commit_data.vref[lane];
-        end else begin
-          wr_vref_nxt[rank][lane] = wr_vref_r[rank][lane];
-        end
-      end
-
-      always_comb begin
-        if (load[rank][lane]) begin
-          gate_nxt[rank][lane] = i_row_load_data.code.gate_code;
-        end else if (commit_gate) begin
-          gate_nxt[rank][lane] = i_commit_data.code[FIRST_PIN];
-        end else begin
-          gate_nxt[rank][lane] = gate_r[rank][lane];
-        end
-      end
-
-      always_comb begin
-        if (load[rank][lane]) begin
-          rd_lat_nxt[rank][lane] = i_row_load_data.code.rd_lat;
-        end else if (commit_lat) begin
-          rd_lat_nxt[rank][lane] = i_commit_data.code[FIRST_PIN][RDLAT_W-1:0];
-        end else begin
-          rd_lat_nxt[rank][lane] = rd_lat_r[rank][lane];
-        end
-      end
-
-      always_comb begin
-        if (load[rank][lane]) begin
-          wck_nxt[rank][lane] = i_row_load_data.code.wck_code;
-        end else if (commit_wck) begin
-          wck_nxt[rank][lane] = i_commit_data.code[FIRST_PIN];
-        end else begin
-          wck_nxt[rank][lane] = wck_r[rank][lane];
-        end
-      end
-    end
-  end
-
   // CHANNEL FIELDS
   // The CA code is loaded from the row of the channel's even lane.
   code_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] ca_r;
   code_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] ca_nxt;
+  code_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] port_ca_r;
+  code_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] port_ca_nxt;
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_ca_rank
     for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_ca_channel
@@ -363,11 +248,11 @@ module thn_apply_store
 
       logic commit_ca;
 
-      assign commit_ca = (commit_lane[rank][FIRST_LANE] || commit_lane[rank][FIRST_LANE+1])
+      assign commit_ca = (commit_lane[FIRST_LANE][rank] || commit_lane[FIRST_LANE+1][rank])
           && target_e'(i_commit_data.target) == TGT_CA;
 
       always_comb begin
-        if (load[rank][FIRST_LANE]) begin
+        if (load[FIRST_LANE][rank]) begin
           ca_nxt[rank][channel] = i_row_load_data.code.ca_code;
         end else if (commit_ca) begin
           ca_nxt[rank][channel] = i_commit_data.code[FIRST_LANE*PINS_PER_LANE];
@@ -375,78 +260,8 @@ module thn_apply_store
           ca_nxt[rank][channel] = ca_r[rank][channel];
         end
       end
-    end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          rd_vref_r[rank][lane] <= VREF_RESET;
-          wr_vref_r[rank][lane] <= VREF_RESET;
-        end
-      end
-      gate_r       <= '0;
-      rd_lat_r     <= '0;
-      wck_r        <= '0;
-      ca_r         <= '0;
-      two_region_r <= '0;
-    end else begin
-      rd_vref_r    <= rd_vref_nxt;
-      wr_vref_r    <= wr_vref_nxt;
-      gate_r       <= gate_nxt;
-      rd_lat_r     <= rd_lat_nxt;
-      wck_r        <= wck_nxt;
-      ca_r         <= ca_nxt;
-      two_region_r <= two_region_nxt;
-    end
-  end
-
-  // PORT REGISTERS
-  // They load from the next live value, so a commit or a step reaches the
-  // PHY in the cycle after it, together with the live flops.
-  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] port_rd_code_r;
-  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] port_rd_code_nxt;
-  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] port_wr_code_r;
-  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] port_wr_code_nxt;
-  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_rd_vref_r;
-  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_rd_vref_nxt;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_gate_r;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_gate_nxt;
-  rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0] port_rd_lat_r;
-  rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0] port_rd_lat_nxt;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_wck_r;
-  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] port_wck_nxt;
-  code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] port_ca_r;
-  code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] port_ca_nxt;
-
-  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_port_rank
-    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_port_lane
-      for (genvar slot = 0; slot < PINS_PER_LANE; slot++) begin : g_port_pin
-        localparam int PIN = lane * PINS_PER_LANE + slot;
-        localparam int INDEX = lane * CODES_PER_LANE + (PER_BIT_DESKEW ? slot : 0);
-
-        assign port_rd_code_nxt[rank][PIN] = i_ovr_hit[lane][rank][TGT_RD] ?
-            i_ovr_code[lane][slot] : code_nxt[rank][KIND_RD][INDEX];
-        assign port_wr_code_nxt[rank][PIN] = i_ovr_hit[lane][rank][TGT_WR] ?
-            i_ovr_code[lane][slot] : code_nxt[rank][KIND_WR][INDEX];
-        assign o_live_code[rank][KIND_RD][PIN] = code[rank][KIND_RD][INDEX];
-        assign o_live_code[rank][KIND_WR][PIN] = code[rank][KIND_WR][INDEX];
-      end
-
-      assign port_rd_vref_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_RD] ?
-          i_ovr_vref[lane] : rd_vref_nxt[rank][lane];
-      assign port_gate_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_GATE] ?
-          i_ovr_code[lane][0] : gate_nxt[rank][lane];
-      assign port_rd_lat_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_LAT] ?
-          i_ovr_code[lane][0][RDLAT_W-1:0] : rd_lat_nxt[rank][lane];
-      assign port_wck_nxt[rank][lane] = i_ovr_hit[lane][rank][TGT_WCK] ?
-          i_ovr_code[lane][0] : wck_nxt[rank][lane];
-    end
-
-    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_port_channel
-      localparam int FIRST_LANE = channel * LANES_PER_CHANNEL;
-
+      // The port register loads from the next live value, as in the lanes.
       assign port_ca_nxt[rank][channel] = (i_ovr_hit[FIRST_LANE][rank][TGT_CA]
           || i_ovr_hit[FIRST_LANE+1][rank][TGT_CA]) ?
           i_ovr_code[FIRST_LANE][0] : ca_nxt[rank][channel];
@@ -455,196 +270,28 @@ module thn_apply_store
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      port_rd_code_r <= '0;
-      port_wr_code_r <= '0;
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          port_rd_vref_r[rank][lane] <= VREF_RESET;
-        end
-      end
-      port_gate_r   <= '0;
-      port_rd_lat_r <= '0;
-      port_wck_r    <= '0;
-      port_ca_r     <= '0;
+      ca_r      <= '0;
+      port_ca_r <= '0;
     end else begin
-      port_rd_code_r <= port_rd_code_nxt;
-      port_wr_code_r <= port_wr_code_nxt;
-      port_rd_vref_r <= port_rd_vref_nxt;
-      port_gate_r    <= port_gate_nxt;
-      port_rd_lat_r  <= port_rd_lat_nxt;
-      port_wck_r     <= port_wck_nxt;
-      port_ca_r      <= port_ca_nxt;
+      ca_r      <= ca_nxt;
+      port_ca_r <= port_ca_nxt;
     end
   end
 
-  // OUTPUTS
-  assign o_rd_code         = port_rd_code_r;
-  assign o_wr_code         = port_wr_code_r;
-  assign o_rd_vref         = port_rd_vref_r;
-  assign o_gate_code       = port_gate_r;
-  assign o_rd_lat          = port_rd_lat_r;
-  assign o_wck_code        = port_wck_r;
-  assign o_ca_code         = port_ca_r;
-  assign o_wr_vref         = wr_vref_r;
-  assign o_live_two_region = two_region_r;
-  assign o_live_rd_vref    = rd_vref_r;
-  assign o_live_gate_code  = gate_r;
-  assign o_live_rd_lat     = rd_lat_r;
-  assign o_live_wck_code   = wck_r;
-  assign o_live_ca_code    = ca_r;
+  assign o_ca_code      = port_ca_r;
+  assign o_live_ca_code = ca_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // RULES OF EVERY CODE
-  // A code changes only in a load, a commit or a window. A window moves it
-  // by at most one, keeps both edges of each of its pins, stays inside the
-  // guard band and clears its pending step. The per-code check runs as a
-  // function only after a cycle with an update, because checking all codes
-  // in every cycle costs a quarter of the top simulation time.
-  code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_q;
-  span_t [NUM_RANKS-1:0][NUM_KINDS-1:0][ NUM_PINS-1:0] left_q;
-  span_t [NUM_RANKS-1:0][NUM_KINDS-1:0][ NUM_PINS-1:0] right_q;
-  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] touched_q;
-  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] commit_win_q;
-  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] trk_set_q;
-  logic  [          5:0]                               guard_q;
-  logic                                                window_q;
-  logic                                                discard_q;
-  logic                                                update_q;
-  logic                                                history_q;
-  logic  [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] trk_set;
-
-  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_trk_rank
-    for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_trk_kind
-      for (genvar index = 0; index < NUM_CODES; index++) begin : g_trk_code
-        localparam int FIRST_PIN = index / CODES_PER_LANE * PINS_PER_LANE + index % CODES_PER_LANE;
-        assign trk_set[rank][kind][index] = trk_rank_hit[rank] && i_trk_wr == kind[0]
-            && (i_trk_up[FIRST_PIN] || i_trk_down[FIRST_PIN]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    code_q       <= code;
-    left_q       <= o_live_left;
-    right_q      <= o_live_right;
-    commit_win_q <= commit_win;
-    trk_set_q    <= trk_set;
-    guard_q      <= i_guard;
-    window_q     <= window_r[0];
-    discard_q    <= discard_r[0];
-    update_q     <= window_r[0] || discard_r[0] || i_commit || i_row_load;
-    history_q    <= i_rst_n;
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      for (int kind = 0; kind < NUM_KINDS; kind++) begin
-        touched_q[rank][kind] <= commit_full[rank][kind] | commit_win[rank][kind] | load[rank];
-      end
-    end
-  end
-
-  function automatic logic codes_kept_rules(
-      input code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_now,
-      input code_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] code_old,
-      input span_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0] left, left_old,
-      input span_t [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0] right, right_old,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] pending,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] touched_lane,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_LANES-1:0] win_lane,
-      input logic [NUM_RANKS-1:0][NUM_KINDS-1:0][NUM_CODES-1:0] trk_code, input logic [5:0] guard,
-      input logic window, input logic discard);
-    logic ok = 1'b1;
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      for (int kind = 0; kind < NUM_KINDS; kind++) begin
-        for (int index = 0; index < NUM_CODES; index++) begin
-          int lane = index / CODES_PER_LANE;
-          int first_pin = lane * PINS_PER_LANE + index % CODES_PER_LANE;
-          int now = int'(code_now[rank][kind][index]);
-          int old = int'(code_old[rank][kind][index]);
-          logic touched = touched_lane[rank][kind][lane];
-          logic step_cycle = window && !touched;
-          logic clear = (window || discard) && !win_lane[rank][kind][lane]
-              && !trk_code[rank][kind][index];
-          if (!touched && !window && now != old) ok = 1'b0;
-          if (step_cycle && (now - old > 1 || old - now > 1)) ok = 1'b0;
-          if (clear && pending[rank][kind][index]) ok = 1'b0;
-          for (int pin = first_pin; pin < first_pin + PINS_PER_CODE; pin++) begin
-            int left_now = int'(left[rank][kind][pin]);
-            int right_now = int'(right[rank][kind][pin]);
-            int left_was = int'(left_old[rank][kind][pin]);
-            int right_was = int'(right_old[rank][kind][pin]);
-            if (!touched && !window && (left_now != left_was || right_now != right_was)) ok = 1'b0;
-            if (step_cycle && (now - left_now != old - left_was
-                || now + right_now != old + right_was)) begin
-              ok = 1'b0;
-            end
-            if (step_cycle && ((now > old && right_now < int'(guard))
-                || (now < old && left_now < int'(guard)))) begin
-              ok = 1'b0;
-            end
-          end
-        end
-      end
-    end
-    return ok;
-  endfunction
-
-  thn_store_pending_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_up & pend_down) == '0)
-  else $error("thn_apply_store: a code is pending up and down");
-
-  thn_store_code_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    history_q && !update_q |-> code == code_q && o_live_left == left_q && o_live_right == right_q)
-  else $error("thn_apply_store: a code or window changed outside a load, a commit or a window");
-
-  thn_store_code_rules :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    history_q && update_q |-> codes_kept_rules(
-      code,
-      code_q,
-      o_live_left,
-      left_q,
-      o_live_right,
-      right_q,
-      pend_up | pend_down,
-      touched_q,
-      commit_win_q,
-      trk_set_q,
-      guard_q,
-      window_q,
-      discard_q
-  ))
-  else
-    $error(
-        "thn_apply_store: a code changed outside an update, moved by more than one, moved an edge, left its guard band, or kept a pending step"
-    );
-
-  thn_store_fields_stable :
+  thn_store_ca_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_commit && !i_row_load |=> $stable(
-      rd_vref_r
-  ) && $stable(
-      wr_vref_r
-  ) && $stable(
-      gate_r
-  ) && $stable(
-      rd_lat_r
-  ) && $stable(
-      wck_r
-  ) && $stable(
       ca_r
-  ) && $stable(
-      two_region_r
   ))
-  else $error("thn_apply_store: lane field changed outside a commit or a row load");
-
-  thn_store_copies_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (window_r == '0 || &window_r) && (discard_r == '0 || &discard_r))
-  else $error("thn_apply_store: copies of the window or discard decision disagree");
+  else $error("thn_apply_store: CA code changed outside a commit or a row load");
 
   thn_store_applied_only_after_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !applied_valid_r |-> moved_up == '0 && moved_down == '0)
+    !applied_valid_r |-> lane_moved_up == '0 && lane_moved_down == '0)
   else $error("thn_apply_store: a code moved outside a window");
 `endif
 
