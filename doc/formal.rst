@@ -57,16 +57,16 @@ RTL assertion checks the window in the margin form that the store uses.
        while the bus is held, the window that follows a PHY-update grant
        by one cycle, or the first cycle of a controller-update
        acknowledge.
-     - ``thn_store_code_stable``, ``thn_store_code_rules``,
+     - ``thn_lane_code_stable``, ``thn_lane_code_rules``,
        ``thn_apply_codes_in_window``
    * - In a window every code moves by at most one, and all of them in the
        same cycle.
-     - ``thn_store_code_rules``, ``thn_store_copies_agree``,
+     - ``thn_lane_code_rules``, ``thn_lane_copies_agree``,
        ``thn_ctrl_one_commit``
    * - A step never moves a code toward an edge of its pin's window to
        closer than the guard band, and a moved code stays inside its
        window (pins 0 and 1).
-     - ``thn_store_code_rules``
+     - ``thn_lane_code_rules``
    * - ``o_phyupd_req`` stays high for two cycles after the grant and is
        low three cycles after it. The acknowledge of a controller update
        for the live FSP is high for exactly two cycles. Both are within
@@ -103,8 +103,8 @@ proved along with the properties.
 * The request and acknowledge registers match their state machines, and
   the grant and acknowledge states agree with the harness counters of
   cycles since the grant.
-* The copies of the window and discard decisions in the store equal the
-  controller's own registers, which match its states.
+* The copies of the window and discard decisions in every lane and in the
+  store equal the controller's own registers, which match its states.
 * The override stages hold no hit while the override is off, so the code
   ports equal the live codes.
 * For pins 0 and 1 the harness edges equal the live code less the left

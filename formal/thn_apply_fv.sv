@@ -355,7 +355,18 @@ module thn_apply_fv
 
   // INDUCTION INVARIANTS
   // State that every reachable state satisfies, stated so k-induction closes.
-  localparam int COPIES = 2 * NUM_LANES;
+  localparam int COPIES = 2;  // copies of the window and discard decisions in a lane of one rank
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_copies
+    always @(posedge i_clk) begin
+      if (armed) begin
+        assert (u_apply.u_store.g_lane[lane].u_lane.window_r
+                == {COPIES{u_apply.u_ctrl.window_r}});
+        assert (u_apply.u_store.g_lane[lane].u_lane.discard_r
+                == {COPIES{u_apply.u_ctrl.discard_r}});
+      end
+    end
+  end
 
   always @(posedge i_clk) begin
     if (armed) begin
@@ -379,8 +390,7 @@ module thn_apply_fv
               || (u_apply.u_ctrl.cu_state_r == 3'd1 && !u_apply.u_ctrl.switch_r)));
       assert (u_apply.u_ctrl.discard_r
               == (u_apply.u_ctrl.cu_state_r == 3'd1 && u_apply.u_ctrl.switch_r));
-      assert (u_apply.u_store.window_r == {COPIES{u_apply.u_ctrl.window_r}});
-      assert (u_apply.u_store.discard_r == {COPIES{u_apply.u_ctrl.discard_r}});
+      assert (u_apply.u_store.window_r == u_apply.u_ctrl.window_r);
       assert (grant_q == (u_apply.u_ctrl.pu_state_r == 3'd2));
       assert (u_apply.u_ctrl.pu_state_r != 3'd1 || !(phyupd_req_q && phyupd_ack_q));
       assert (u_apply.u_ctrl.cu_state_r != 3'd1 || !ctrlupd_ack_q);
