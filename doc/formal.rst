@@ -103,8 +103,9 @@ proved along with the properties.
 * The request and acknowledge registers match their state machines, and
   the grant and acknowledge states agree with the harness counters of
   cycles since the grant.
-* The copies of the window and discard decisions in every lane and in the
-  store equal the controller's own registers, which match its states.
+* The copies of the window and discard decisions in every lane, and the
+  store's copy of the window, equal the controller's own registers, which
+  match its states.
 * The override stages hold no hit while the override is off, so the code
   ports equal the live codes.
 * For pins 0 and 1 the harness edges equal the live code less the left

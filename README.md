@@ -193,10 +193,18 @@ cells is laid out whole, and a larger unit by its submodules:
 | `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | 37,813, 16,249 and 4,860 |
 | `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_eye_pin` | 19,868, 17,613, 4,291 and about 1,030 |
 | `thn_apply_res`, `thn_apply_row`, `thn_apply_ovr` | 14,696, 14,171 and 1,807 |
+| `thn_apply_lane` (eight instances), `thn_apply_store` without its lanes | 16,941 each and 830 |
 
-`thn_apply_store` (125,770 cells, 46,596 in the minimal build) and
-`thn_patgen` (54,331) are single modules past 40,000 cells in both builds.
-They must be split in RTL before `make pnr` can take them. The logic of
+`thn_patgen` (54,331) is a single module past 40,000 cells in both builds.
+It must be split in RTL before `make pnr` can take it. `thn_apply_store`
+holds one `thn_apply_lane` per lane with the codes, windows, tracking
+steps and code output registers of that lane in both ranks. Synthesized
+flat, a lane has 16,941 cells (2,146 um2) and +793.7 ps of worst slack
+(`make synth THN_UNIT=thn_apply_lane`). The store keeps the commit and
+load decode, the OR of the lane requests, the applied-step record and the
+CA codes, 830 cells (132 um2) with the lanes as black boxes
+(`make synth THN_UNIT=thn_apply_store SYNTH_BLACKBOXES=thn_apply_lane`,
+whose netlist the timing step cannot yet read). The logic of
 `thn_eye`, `thn_apply` and `thn_drift` outside their submodules (10,453,
 8,415 and 719 cells) and the nets between the submodules are not in any
 partition yet. They need the parent laid out with its submodules as
@@ -229,9 +237,8 @@ Other limits:
   after 6,498 buffers with -63 ps left, because the minimum input delay of
   `syn/constraint.sdc` does not cover the clock-tree insertion delay. At
   the default 40% utilization its 4,760 pins do not fit on the die edge.
-  `thn_apply_store` and
-  `thn_patgen` are single modules past 40,000 cells and must be split in
-  RTL before they can be laid out, and the nets that join the submodules
+  `thn_patgen` is a single module past 40,000 cells and must be split in
+  RTL before it can be laid out, and the nets that join the submodules
   of `thn_eye`, `thn_drift` and `thn_apply` are timed only in a flat
   synthesis of the whole unit.
 - The whole-block synthesis with the units kept shows negative core slack
