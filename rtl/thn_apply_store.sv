@@ -1,4 +1,4 @@
-// Live state of every lane and rank, with the lane-shared requests, step records and CA codes.
+// Live state of every lane, with the requests, step record and CA codes shared across lanes.
 module thn_apply_store
   import thn_pkg::*;
 #(
