@@ -200,7 +200,8 @@ It must be split in RTL before `make pnr` can take it. `thn_apply_store`
 holds one `thn_apply_lane` per lane with the codes, windows, tracking
 steps and code output registers of that lane in both ranks. Synthesized
 flat, a lane has 16,941 cells (2,146 um2) and +793.7 ps of worst slack
-(`make synth THN_UNIT=thn_apply_lane`). The store keeps the commit and
+(`make synth THN_UNIT=thn_apply_lane`), and 5,409 cells (688 um2) with
++685.5 ps in the minimal build (`THN_BUILD=min`). The store keeps the commit and
 load decode, the OR of the lane requests, the applied-step record and the
 CA codes, 830 cells (132 um2) with the lanes as black boxes
 (`make synth THN_UNIT=thn_apply_store SYNTH_BLACKBOXES=thn_apply_lane`,
