@@ -16,6 +16,7 @@ rtl/thn_seq_mrr.sv
 rtl/thn_seq_stop.sv
 rtl/thn_seq_ctrl.sv
 rtl/thn_seq.sv
+rtl/thn_patgen_lane.sv
 rtl/thn_patgen.sv
 rtl/thn_cmp.sv
 rtl/thn_eye_edge.sv

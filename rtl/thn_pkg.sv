@@ -20,6 +20,7 @@ package thn_pkg;
   localparam int RDLAT_W = 6;
   localparam int CA_FRAME_W = 28;
   localparam int CS_W = 2;  // one CS bit per CK of the frame
+  localparam int PRBS_W = 31;  // widest LFSR
 
   localparam int TBL_DEPTH = 128;
   localparam int TBL_IDX_W = 7;
@@ -101,6 +102,29 @@ package thn_pkg;
     PAT_FIXED   = 4'd7,
     PAT_ADDRESS = 4'd8
   } pattern_e;
+
+  // LFSR length of a PRBS pattern
+  typedef logic [1:0] prbs_len_t;
+  localparam prbs_len_t PRBS_LEN_7 = 2'd0;
+  localparam prbs_len_t PRBS_LEN_15 = 2'd1;
+  localparam prbs_len_t PRBS_LEN_23 = 2'd2;
+  localparam prbs_len_t PRBS_LEN_31 = 2'd3;
+
+  // ADDRESS PATTERN
+  localparam int CA_BITS = 7;
+  localparam int CA_GROUPS = CA_FRAME_W / CA_BITS;
+  localparam int NUM_ADDRESS_FRAMES = 16;
+
+  // Group g of frame k walks a one over CA bit (k + g) mod 7, inverted on odd groups
+  function automatic ca_frame_t address_frame(int index);
+    ca_frame_t frame;
+    for (int group = 0; group < CA_GROUPS; group++) begin
+      for (int ca = 0; ca < CA_BITS; ca++) begin
+        frame[group*CA_BITS+ca] = (ca == (index + group) % CA_BITS) ^ group[0];
+      end
+    end
+    return frame;
+  endfunction
 
   // Error causes
   typedef enum logic [3:0] {
@@ -202,6 +226,19 @@ package thn_pkg;
     rank_t      rank;
     logic [3:0] kind;
   } step_t;
+
+  // Pattern of the running step, decoded once by thn_patgen for its lanes
+  typedef struct packed {
+    logic      address;    // CA training, address frames on the expected path
+    logic      rdc;
+    logic      known;      // every pattern but the address pattern
+    logic      prbs;
+    prbs_len_t prbs_len;
+    logic      walk;
+    logic      walk_zero;
+    logic      dbi;
+    logic      data_mask;
+  } pat_mode_t;
 
   // One issued read burst, thn_seq to thn_cmp and thn_patgen
   typedef struct packed {
