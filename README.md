@@ -129,7 +129,8 @@ taken at the slow corner before placement, with ideal clocks and no wire
 load, on data paths only (the reset nets are not yet buffered). The
 figures below were taken on the RTL before the last changes to `thn_seq`
 (MRR capture and clock gating), `thn_drift` and the split of
-`thn_regs_core` and `thn_eye_ctrl`, and have not been rerun since.
+`thn_regs_core`, `thn_eye_ctrl` and `thn_patgen`, and have not been rerun
+since.
 
 | Unit | Default cells | Default um2 | Minimal cells | Minimal um2 |
 |---|---:|---:|---:|---:|
@@ -149,7 +150,10 @@ figures below were taken on the RTL before the last changes to `thn_seq`
 Kept modules also stop constants and unused outputs at their ports, so the
 counts above are upper bounds. Synthesized flat, `thn_eye` has 111,527
 cells (15,496 um2) in the default build and 61,054 cells (8,626 um2) in the
-minimal build, and `thn_cmp` has 27,072 cells (3,923 um2).
+minimal build, and `thn_cmp` has 27,072 cells (3,923 um2). After its split,
+`thn_patgen` has 55,482 cells (7,116 um2) flat, one `thn_patgen_lane` on
+its own has 7,809 cells (1,009 um2), and `thn_patgen` with its lanes as
+black boxes has 689 cells (88 um2).
 
 | Netlist | Worst setup slack, core clock | Worst setup slack, APB clock | Measured by |
 |---|---|---|---|
@@ -158,6 +162,9 @@ minimal build, and `thn_cmp` has 27,072 cells (3,923 um2).
 | `thn_eye` partition, flat | +795.7 ps (+934.8 ps register to register) | no APB clock | `make synth THN_UNIT=thn_eye` |
 | `thn_eye` partition, minimal, flat | +855.2 ps | no APB clock | `make synth THN_UNIT=thn_eye THN_BUILD=min` |
 | `thn_cmp` partition, flat | +1,030.2 ps (+1,145.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_cmp` |
+| `thn_patgen_lane` partition, flat | +515.8 ps | no APB clock | `make synth THN_UNIT=thn_patgen_lane` |
+| `thn_patgen` without its lanes | +1,096.1 ps | no APB clock | `make synth THN_UNIT=thn_patgen SYNTH_BLACKBOXES=thn_patgen_lane`, then `syn/sta_synth.tcl` |
+| `thn_patgen`, flat | +314.9 ps | no APB clock | `make synth THN_UNIT=thn_patgen` |
 
 Every endpoint of the top under 150 ps of slack lies in `thn_eye`, on a
 path through a net that leaves `thn_eye_ctrl` and fans out to the 72
@@ -172,6 +179,17 @@ here: the trial-code broadcast (+1,319.4 ps), the code output registers
 (+1,293.2 ps) and the sequence-table SRAM outputs (+1,452.7 ps) on the
 default top, and the 1,152-bit compare (+1,166.8 ps) in the `thn_cmp`
 partition.
+
+The worst path of `thn_patgen` runs from the pattern field of `i_step`
+through the decode in `thn_patgen` and the beat logic of a lane into its
+write-data register (+314.9 ps flat, 21 cells). It crosses the lane
+boundary, so it is timed whole only in the flat run. The lane partition
+times its part behind the usual input delay, and its own worst path starts
+at the seed (+515.8 ps). It cannot be registered without moving the
+pattern change one cycle later at the ports. With the lanes as black boxes
+the flow stops after Yosys, because OpenSTA cannot read the parameter
+overrides written on the black-box instances. That figure was taken by
+`syn/sta_synth.tcl` on the netlist with the overrides removed.
 
 Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`, in
 the default build. `THN_UNIT` names the module (for example
@@ -193,14 +211,14 @@ cells is laid out whole, and a larger unit by its submodules:
 | `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | 37,813, 16,249 and 4,860 |
 | `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_eye_pin` | 19,868, 17,613, 4,291 and about 1,030 |
 | `thn_apply_res`, `thn_apply_row`, `thn_apply_ovr` | 14,696, 14,171 and 1,807 |
+| `thn_patgen_lane` | 7,809, eight instances |
 
-`thn_apply_store` (125,770 cells, 46,596 in the minimal build) and
-`thn_patgen` (54,331) are single modules past 40,000 cells in both builds.
-They must be split in RTL before `make pnr` can take them. The logic of
-`thn_eye`, `thn_apply` and `thn_drift` outside their submodules (10,453,
-8,415 and 719 cells) and the nets between the submodules are not in any
-partition yet. They need the parent laid out with its submodules as
-macros.
+`thn_apply_store` (125,770 cells, 46,596 in the minimal build) is a single
+module past 40,000 cells in both builds. It must be split in RTL before
+`make pnr` can take it. The logic of `thn_eye`, `thn_apply`, `thn_drift`
+and `thn_patgen` outside their submodules (10,453, 8,415, 719 and 689
+cells) and the nets between the submodules are not in any partition yet.
+They need the parent laid out with its submodules as macros.
 
 
 ## Known issues
@@ -229,11 +247,10 @@ Other limits:
   after 6,498 buffers with -63 ps left, because the minimum input delay of
   `syn/constraint.sdc` does not cover the clock-tree insertion delay. At
   the default 40% utilization its 4,760 pins do not fit on the die edge.
-  `thn_apply_store` and
-  `thn_patgen` are single modules past 40,000 cells and must be split in
-  RTL before they can be laid out, and the nets that join the submodules
-  of `thn_eye`, `thn_drift` and `thn_apply` are timed only in a flat
-  synthesis of the whole unit.
+  `thn_apply_store` is a single module past 40,000 cells and must be split
+  in RTL before it can be laid out, and the nets that join the submodules
+  of `thn_eye`, `thn_drift`, `thn_apply` and `thn_patgen` are timed only in
+  a flat synthesis of the whole unit.
 - The whole-block synthesis with the units kept shows negative core slack
   (see Synthesis and layout partition). The path from the re-measure flag
   of `thn_eye_ctrl` into the in-band filters of `thn_drift` crosses 22
