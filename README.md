@@ -162,9 +162,9 @@ black boxes has 689 cells (88 um2).
 | `thn_eye` partition, flat | +795.7 ps (+934.8 ps register to register) | no APB clock | `make synth THN_UNIT=thn_eye` |
 | `thn_eye` partition, minimal, flat | +855.2 ps | no APB clock | `make synth THN_UNIT=thn_eye THN_BUILD=min` |
 | `thn_cmp` partition, flat | +1,030.2 ps (+1,145.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_cmp` |
-| `thn_patgen_lane` partition, flat | +515.8 ps | no APB clock | `make synth THN_UNIT=thn_patgen_lane` |
+| `thn_patgen_lane` partition, flat | +515.8 ps (+789.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_patgen_lane` |
 | `thn_patgen` without its lanes | +1,096.1 ps | no APB clock | `make synth THN_UNIT=thn_patgen SYNTH_BLACKBOXES=thn_patgen_lane`, then `syn/sta_synth.tcl` |
-| `thn_patgen`, flat | +314.9 ps | no APB clock | `make synth THN_UNIT=thn_patgen` |
+| `thn_patgen`, flat | +314.9 ps (+706.9 ps register to register) | no APB clock | `make synth THN_UNIT=thn_patgen` |
 
 Every endpoint of the top under 150 ps of slack lies in `thn_eye`, on a
 path through a net that leaves `thn_eye_ctrl` and fans out to the 72
