@@ -14,6 +14,7 @@ rtl/thn_seq_issue.sv
 rtl/thn_seq_point.sv
 rtl/thn_seq_mrr.sv
 rtl/thn_seq_stop.sv
+rtl/thn_seq_walk.sv
 rtl/thn_seq_ctrl.sv
 rtl/thn_seq.sv
 rtl/thn_patgen.sv

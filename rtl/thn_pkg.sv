@@ -117,6 +117,24 @@ package thn_pkg;
     CAUSE_STRAY_READ  = 4'd10
   } cause_e;
 
+  // Sequencer states, shared by the run control and the table walk
+  typedef enum logic [3:0] {
+    SEQ_IDLE    = 4'd0,
+    SEQ_SAVE    = 4'd1,   // SAVE entry, or the save before a retrain
+    SEQ_REQ     = 4'd2,   // borrowing the command bus
+    SEQ_FETCH   = 4'd3,
+    SEQ_LOAD    = 4'd4,
+    SEQ_DECODE  = 4'd5,
+    SEQ_PREP    = 4'd6,   // deposit count, second stage
+    SEQ_FRAME   = 4'd7,
+    SEQ_GAP     = 4'd8,   // wait after the last frame, next entry fetched
+    SEQ_WAIT    = 4'd9,
+    SEQ_SEARCH  = 4'd10,
+    SEQ_DRAIN   = 4'd11,
+    SEQ_RELOAD  = 4'd12,
+    SEQ_RELEASE = 4'd13
+  } seq_state_e;
+
   // SEQUENCE TABLE ENTRY, 128 bits, word 0 at the bottom
   typedef struct packed {
     // word 3

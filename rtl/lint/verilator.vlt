@@ -5,11 +5,11 @@ lint_off -rule UNUSEDPARAM -file "*thn_pkg.sv"
 
 // Every unit takes the whole configuration record and reads only its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*thn_apply.sv" -match "*'i_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_seq_ctrl.sv" -match "*'i_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*thn_seq_walk.sv" -match "*'i_cfg'*"
 
-// The entry control reads the fields that steer the table walk. The frame, aux,
-// latency and reserved fields go to the frame and issue stages.
-lint_off -rule UNUSEDSIGNAL -file "*thn_seq_ctrl.sv" -match "*'i_entry'*"
+// The table walk reads the fields that steer it. The frame, aux, latency and
+// reserved fields go to the frame and issue stages.
+lint_off -rule UNUSEDSIGNAL -file "*thn_seq_walk.sv" -match "*'i_entry'*"
 
 // Inputs and signals for units not built yet: the in-band and oscillator tracking unit
 // (edge bits, read rank, MRR destination, sub-sequence done, re-measure), the gate

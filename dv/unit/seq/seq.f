@@ -7,6 +7,7 @@ rtl/thn_seq_issue.sv
 rtl/thn_seq_point.sv
 rtl/thn_seq_mrr.sv
 rtl/thn_seq_stop.sv
+rtl/thn_seq_walk.sv
 rtl/thn_seq_ctrl.sv
 rtl/thn_seq.sv
 dv/unit/seq/seq_ref_pkg.sv

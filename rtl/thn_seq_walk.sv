@@ -1,0 +1,616 @@
+// Table walk of the sequencer: entry decode, operand deposit, frames, search steps and drains.
+module thn_seq_walk
+  import thn_pkg::*;
+#(
+    parameter int NUM_RANKS = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+
+    // Run control
+    input  seq_state_e             i_state,
+    output seq_state_e             o_state_nxt,
+    input  logic                   i_begin,
+    input  tbl_idx_t               i_begin_idx,
+    input  logic       [DEP_W-1:0] i_passed,
+    output logic                   o_exit_end,      // exit sub-sequence ended, walk goes on
+    output tbl_idx_t               o_search_entry,
+    input  logic                   i_sub_mode,
+    input  logic                   i_remeasure,
+    input  logic                   i_presave,
+    input  logic                   i_abort,
+    input  logic                   i_halt,
+    input  logic                   i_exit_fail,
+
+    // Table fetch
+    output logic       o_fetch,
+    output logic       o_load,
+    output tbl_idx_t   o_fetch_idx,
+    output tbl_idx_t   o_pc,
+    input  tbl_entry_t i_entry,
+
+    // Command bus
+    input  logic                     i_trn_req,
+    input  logic                     i_trn_gnt,
+    output logic                     o_issue_cmd,
+    output rank_t                    o_rank,
+    output logic  [NUM_CHANNELS-1:0] o_chans,
+
+    // Search step
+    output step_t            o_step,
+    output logic             o_step_start,
+    output logic             o_step_abort,
+    output logic             o_search_active,
+    output logic             o_point_enable,
+    output logic             o_point_stop,
+    input  logic             i_point_idle,
+    input  logic             i_point_timeout,
+    input  logic             i_line_busy,
+    input  logic             i_step_done,
+    input  logic             i_step_ok,
+    input  logic       [3:0] i_step_cause,
+    input  pin_t             i_step_pin,
+    input  logic             i_vref_set_req,
+    output logic             o_vref_set_done,
+    input  lane_mask_t       i_rd_pending,
+    input  logic             i_stray_read,
+
+    // Set-point store
+    input logic i_save_done,
+    input logic i_reload_done,
+
+    // Mode-register reads
+    output logic     o_mrr_issue,
+    output lane_t    o_mrr_lane,
+    output tbl_idx_t o_entry_now,
+    input  logic     i_mrr_full,
+    input  logic     i_mrr_idle,
+    input  logic     i_mrr_timeout,
+
+    // Stop reasons
+    output logic       o_err,
+    output logic [3:0] o_cause,
+    output pin_t       o_pin,
+    output logic       o_in_exit
+);
+
+  localparam int COUNT_W = 16;
+  localparam logic [1:0] DRAIN_MIN = 2'd2;
+  localparam tbl_idx_t LAST_ENTRY = tbl_idx_t'(TBL_DEPTH - 1);
+  localparam logic [MAX_RANKS-1:0] RANKS_BUILT = MAX_RANKS'((1 << NUM_RANKS) - 1);
+
+  tbl_idx_t                    pc_r;
+
+  // ENTRY DECODE
+  logic     [NUM_CHANNELS-1:0] entry_chans;
+  logic     [   MAX_RANKS-1:0] entry_ranks;
+  lane_t                       entry_first_lane;
+  logic                        entry_op_bad;
+  logic                        entry_dep_met;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      entry_chans[channel] = i_entry.lane_mask[2*channel] || i_entry.lane_mask[2*channel+1];
+    end
+    entry_first_lane = '0;
+    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+      if (i_entry.lane_mask[lane]) begin
+        entry_first_lane = lane_t'(lane);
+      end
+    end
+  end
+
+  assign entry_ranks   = i_entry.rank_mask & RANKS_BUILT;
+  assign entry_op_bad  = i_entry.op_src > OP_TRIAL_WV_HI;
+  assign entry_dep_met = (i_entry.dep_mask & ~i_passed) == '0;
+
+  function automatic rank_t lowest_rank(input logic [MAX_RANKS-1:0] ranks);
+    lowest_rank = '0;
+    for (int rank = MAX_RANKS - 1; rank >= 0; rank--) begin
+      if (ranks[rank]) begin
+        lowest_rank = rank_t'(rank);
+      end
+    end
+  endfunction
+
+  function automatic logic [NUM_CHANNELS-1:0] chans_of(input lane_mask_t lanes);
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      chans_of[channel] = lanes[2*channel] || lanes[2*channel+1];
+    end
+  endfunction
+
+  // WALK REGISTERS
+  logic                          in_exit_r;  // running the exit sub-sequence of a search entry
+  logic                          vset_r;  // running the Vref-set entries of a write-eye step
+  logic                          refetch_r;  // fetching the search entry again after a Vref-set run
+  tbl_idx_t                      search_entry_r;
+  tbl_idx_t                      search_exit_r;
+  logic       [   MAX_RANKS-1:0] search_ranks_r;  // ranks of the search step still to run
+  rank_t                         rank_r;
+  logic       [   MAX_RANKS-1:0] ranks_left_r;
+  logic       [NUM_CHANNELS-1:0] chans_r;
+  lane_t                         mrr_lane_r;
+  logic       [     COUNT_W-1:0] wait_cnt_r;  // frame spacing
+  logic       [             1:0] prefetch_r;  // next entry fetched, then loaded
+  logic                          preloaded_r;  // entry loaded ahead, its deposit count is ready
+  logic       [     COUNT_W-1:0] timer_r;  // WAIT entry and drain limit
+  logic       [             1:0] drain_min_r;
+  step_t                         step_r;
+  logic                          search_active_r;
+
+  seq_state_e                    state_nxt;
+  logic                          in_exit_nxt;
+  logic                          vset_nxt;
+  logic                          refetch_nxt;
+  tbl_idx_t                      pc_nxt;
+  tbl_idx_t                      search_entry_nxt;
+  tbl_idx_t                      search_exit_nxt;
+  logic       [   MAX_RANKS-1:0] search_ranks_nxt;
+  rank_t                         rank_nxt;
+  logic       [   MAX_RANKS-1:0] ranks_left_nxt;
+  logic       [NUM_CHANNELS-1:0] chans_nxt;
+  lane_t                         mrr_lane_nxt;
+  logic       [     COUNT_W-1:0] wait_cnt_nxt;
+  logic       [             1:0] prefetch_nxt;
+  logic                          preloaded_nxt;
+  logic       [     COUNT_W-1:0] timer_nxt;
+  logic       [             1:0] drain_min_nxt;
+  step_t                         step_nxt;
+  logic                          search_active_nxt;
+
+  // Pulses
+  logic                          step_start_nxt;
+  logic                          step_abort_nxt;
+  logic                          vref_done_nxt;
+  logic                          issue_cmd;
+  logic                          step_start_r;
+  logic                          step_abort_r;
+  logic                          vref_done_r;
+
+  // Entry completion and stops, resolved after the state case
+  logic                          entry_end;  // the current entry is complete
+  logic                          leave;  // the run stops at this entry
+  logic                          exit_end;
+  logic                          fsm_err;
+  logic       [             3:0] fsm_cause;
+  pin_t                          fsm_pin;
+
+  logic                          stray;
+  logic                          decode_hold;
+  logic                          stop_now;
+  logic                          search_stop;
+  logic                          write_step;
+
+  assign stray = i_stray_read && i_trn_req && i_trn_gnt;
+  assign stop_now = in_exit_r ? i_exit_fail : i_halt;
+  assign search_stop = i_state == SEQ_SEARCH && (i_halt || stray);
+  assign write_step = step_r.kind == STEP_WR_EYE;
+
+  // Frames and MRR values of the entries before are complete before the bus
+  // carries anything else.
+  always_comb begin
+    if (i_entry.kind == STEP_CMD || i_entry.kind == STEP_MRR) begin
+      decode_hold = 1'b0;
+    end else if (i_entry.kind == STEP_WAIT) begin
+      decode_hold = wait_cnt_r != '0;
+    end else begin
+      decode_hold = wait_cnt_r != '0 || !i_mrr_idle;
+    end
+  end
+
+  // SEQUENCER
+  always_comb begin
+    state_nxt         = i_state;
+    in_exit_nxt       = in_exit_r;
+    vset_nxt          = vset_r;
+    refetch_nxt       = refetch_r;
+    pc_nxt            = pc_r;
+    search_entry_nxt  = search_entry_r;
+    search_exit_nxt   = search_exit_r;
+    search_ranks_nxt  = search_ranks_r;
+    rank_nxt          = rank_r;
+    ranks_left_nxt    = ranks_left_r;
+    chans_nxt         = chans_r;
+    mrr_lane_nxt      = mrr_lane_r;
+    wait_cnt_nxt      = (wait_cnt_r != '0) ? wait_cnt_r - 1'b1 : wait_cnt_r;
+    timer_nxt         = timer_r;
+    prefetch_nxt      = prefetch_r;
+    preloaded_nxt     = preloaded_r;
+    drain_min_nxt     = drain_min_r;
+    step_nxt          = step_r;
+    search_active_nxt = search_active_r;
+
+    step_start_nxt    = 1'b0;
+    step_abort_nxt    = 1'b0;
+    vref_done_nxt     = 1'b0;
+    issue_cmd         = 1'b0;
+
+    entry_end         = 1'b0;
+    leave             = 1'b0;
+    exit_end          = 1'b0;
+    fsm_err           = 1'b0;
+    fsm_cause         = CAUSE_NONE;
+    fsm_pin           = '0;
+
+    case (i_state)
+
+      SEQ_IDLE: begin
+        if (i_begin) begin
+          in_exit_nxt = 1'b0;
+          vset_nxt    = 1'b0;
+          refetch_nxt = 1'b0;
+          pc_nxt      = i_begin_idx;
+        end
+      end
+
+      // The save before a retrain is left to the run control.
+      SEQ_SAVE: begin
+        if (i_save_done && !i_presave) begin
+          entry_end = 1'b1;
+        end
+      end
+
+      SEQ_REQ, SEQ_RELEASE: begin
+      end
+
+      SEQ_FETCH: begin
+        state_nxt = SEQ_LOAD;
+      end
+
+      // The search entry comes back after a Vref-set run, and its step goes on.
+      SEQ_LOAD: begin
+        if (refetch_r) begin
+          refetch_nxt   = 1'b0;
+          rank_nxt      = step_r.rank;
+          chans_nxt     = chans_of(step_r.lane_mask);
+          vref_done_nxt = 1'b1;
+          state_nxt     = SEQ_SEARCH;
+        end else begin
+          preloaded_nxt = 1'b0;
+          state_nxt     = SEQ_DECODE;
+        end
+      end
+
+      SEQ_DECODE: begin
+        if (i_halt && !in_exit_r) begin
+          leave = 1'b1;
+        end else if (!decode_hold) begin
+          case (step_kind_e'(i_entry.kind))
+
+            STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT, STEP_RD_EYE, STEP_WR_EYE: begin
+              if (in_exit_r || vset_r || (i_sub_mode && !(i_remeasure && i_entry.kind == STEP_RD_EYE))
+                  || i_entry.lane_mask == '0) begin
+                fsm_err   = 1'b1;
+                fsm_cause = CAUSE_ILLEGAL;
+                leave     = 1'b1;
+              end else if (!i_sub_mode && !entry_dep_met) begin
+                fsm_err   = 1'b1;
+                fsm_cause = CAUSE_DEP_UNMET;
+                leave     = 1'b1;
+              end else if (entry_ranks == '0) begin
+                search_entry_nxt = pc_r;
+                search_exit_nxt  = i_entry.exit_idx;
+                if (i_sub_mode) begin
+                  entry_end = 1'b1;
+                end else begin
+                  step_nxt.kind = i_entry.kind;
+                  in_exit_nxt   = 1'b1;
+                  pc_nxt        = i_entry.exit_idx;
+                  state_nxt     = SEQ_FETCH;
+                end
+              end else begin
+                search_entry_nxt   = pc_r;
+                search_exit_nxt    = i_entry.exit_idx;
+                search_ranks_nxt   = entry_ranks & (entry_ranks - 1'b1);
+                rank_nxt           = lowest_rank(entry_ranks);
+                chans_nxt          = entry_chans;
+                step_nxt.remeasure = i_sub_mode;
+                step_nxt.entry     = pc_r;
+                step_nxt.profile   = i_entry.profile;
+                step_nxt.bursts    = i_entry.bursts;
+                step_nxt.pattern   = i_entry.pattern;
+                step_nxt.lane_mask = i_entry.lane_mask;
+                step_nxt.rank      = lowest_rank(entry_ranks);
+                step_nxt.kind      = i_entry.kind;
+                step_start_nxt     = 1'b1;
+                search_active_nxt  = 1'b1;
+                state_nxt          = SEQ_SEARCH;
+              end
+            end
+
+            STEP_END: begin
+              if (vset_r) begin
+                vset_nxt    = 1'b0;
+                refetch_nxt = 1'b1;
+                pc_nxt      = search_entry_r;
+                state_nxt   = SEQ_FETCH;
+              end else if (!in_exit_r || i_halt) begin
+                state_nxt = SEQ_RELEASE;
+              end else if (search_entry_r == LAST_ENTRY) begin
+                fsm_err   = 1'b1;
+                fsm_cause = CAUSE_ILLEGAL;
+                leave     = 1'b1;
+              end else begin
+                in_exit_nxt = 1'b0;
+                exit_end    = 1'b1;
+                pc_nxt      = search_entry_r + 1'b1;
+                state_nxt   = SEQ_FETCH;
+              end
+            end
+
+            STEP_CMD, STEP_MRR: begin
+              // A Vref-set run addresses the rank of its write-eye step only.
+              rank_nxt       = vset_r ? step_r.rank : lowest_rank(entry_ranks);
+              ranks_left_nxt = vset_r ? '0 : entry_ranks & (entry_ranks - 1'b1);
+              chans_nxt      = entry_chans;
+              mrr_lane_nxt   = entry_first_lane;
+              if (entry_op_bad) begin
+                fsm_err   = 1'b1;
+                fsm_cause = CAUSE_ILLEGAL;
+                leave     = 1'b1;
+              end else if ((entry_ranks == '0 && !vset_r) || entry_chans == '0) begin
+                entry_end = 1'b1;
+              end else begin
+                state_nxt = preloaded_r ? SEQ_FRAME : SEQ_PREP;
+              end
+            end
+
+            STEP_WAIT: begin
+              timer_nxt = i_entry.wait_cyc;
+              state_nxt = SEQ_WAIT;
+            end
+
+            STEP_SAVE: begin
+              if (in_exit_r || vset_r || i_sub_mode) begin
+                fsm_err   = 1'b1;
+                fsm_cause = CAUSE_ILLEGAL;
+                leave     = 1'b1;
+              end else begin
+                state_nxt = SEQ_SAVE;
+              end
+            end
+
+            default: begin
+              fsm_err   = 1'b1;
+              fsm_cause = CAUSE_ILLEGAL;
+              leave     = 1'b1;
+            end
+
+          endcase
+        end
+      end
+
+      SEQ_PREP: begin
+        state_nxt = SEQ_FRAME;
+      end
+
+      // An abort or MRR timeout seen here stops the entry before its next
+      // frame, because the next rank's frame can be due in the same cycle.
+      SEQ_FRAME: begin
+        if (((i_halt || i_abort) && !in_exit_r) || i_exit_fail || i_mrr_timeout) begin
+          leave = 1'b1;
+        end else if (i_trn_gnt && wait_cnt_r == '0
+                     && !(i_entry.kind == STEP_MRR && i_mrr_full)) begin
+          issue_cmd    = 1'b1;
+          wait_cnt_nxt = i_entry.wait_cyc;
+          if (ranks_left_r != '0) begin
+            rank_nxt       = lowest_rank(ranks_left_r);
+            ranks_left_nxt = ranks_left_r & (ranks_left_r - 1'b1);
+          end else begin
+            prefetch_nxt = 2'd0;
+            state_nxt    = SEQ_GAP;
+          end
+        end
+      end
+
+      // The entry ends once its wait has run, as if nothing overlapped, and
+      // the next entry is fetched meanwhile.
+      SEQ_GAP: begin
+        if (prefetch_r != 2'd2) begin
+          prefetch_nxt = prefetch_r + 1'b1;
+        end else if (wait_cnt_r == '0) begin
+          entry_end = 1'b1;
+        end
+      end
+
+      SEQ_WAIT: begin
+        if (timer_r != '0) begin
+          timer_nxt = timer_r - 1'b1;
+        end else begin
+          entry_end = 1'b1;
+        end
+      end
+
+      SEQ_SEARCH: begin
+        if (i_halt || stray || i_point_timeout) begin
+          fsm_err        = !i_halt;
+          fsm_cause      = stray ? CAUSE_STRAY_READ : CAUSE_RD_TIMEOUT;
+          step_abort_nxt = 1'b1;
+          state_nxt      = SEQ_DRAIN;
+        end else if (i_point_idle && i_vref_set_req && !vref_done_r && write_step) begin
+          vset_nxt  = 1'b1;
+          pc_nxt    = i_cfg.profile[step_r.profile].vref_set_idx;
+          state_nxt = SEQ_FETCH;
+        end else if (i_point_idle && i_step_done && i_step_ok && search_ranks_r != '0) begin
+          rank_nxt         = lowest_rank(search_ranks_r);
+          search_ranks_nxt = search_ranks_r & (search_ranks_r - 1'b1);
+          step_nxt.rank    = lowest_rank(search_ranks_r);
+          step_start_nxt   = 1'b1;
+        end else if (i_point_idle && i_step_done) begin
+          fsm_err   = !i_step_ok;
+          fsm_cause = i_step_cause;
+          fsm_pin   = (i_step_cause == CAUSE_NO_WINDOW) ? i_step_pin : '0;
+          state_nxt = SEQ_DRAIN;
+        end
+      end
+
+      // Write data and raw requests already scheduled still leave, then
+      // every read issued must be back or timed out.
+      SEQ_DRAIN: begin
+        if (drain_min_r != '0) begin
+          drain_min_nxt = drain_min_r - 1'b1;
+        end
+        if (i_line_busy) begin
+          timer_nxt = i_cfg.rd_timeout;
+        end else if (timer_r != '0) begin
+          timer_nxt = timer_r - 1'b1;
+        end
+        if (!i_line_busy && ((drain_min_r == '0 && i_rd_pending == '0) || timer_r == '0)) begin
+          search_active_nxt = 1'b0;
+          if (step_r.remeasure) begin
+            entry_end = 1'b1;
+          end else if (i_halt) begin
+            state_nxt = SEQ_RELOAD;
+          end else begin
+            in_exit_nxt = 1'b1;
+            pc_nxt      = search_exit_r;
+            state_nxt   = SEQ_FETCH;
+          end
+        end
+      end
+
+      SEQ_RELOAD: begin
+        if (i_reload_done) begin
+          in_exit_nxt = 1'b1;
+          pc_nxt      = search_exit_r;
+          state_nxt   = SEQ_FETCH;
+        end
+      end
+
+      default: begin
+        state_nxt = SEQ_RELEASE;
+      end
+
+    endcase
+
+    // NEXT ENTRY
+    if (entry_end) begin
+      if (stop_now) begin
+        leave = 1'b1;
+      end else if (pc_r == LAST_ENTRY) begin
+        fsm_err   = 1'b1;
+        fsm_cause = CAUSE_ILLEGAL;
+        leave     = 1'b1;
+      end else begin
+        pc_nxt        = pc_r + 1'b1;
+        preloaded_nxt = i_state == SEQ_GAP;
+        state_nxt     = (i_state == SEQ_GAP) ? SEQ_DECODE : SEQ_FETCH;
+      end
+    end
+
+    // A stop inside a Vref-set run ends its write-eye step, whose drain and
+    // exit sub-sequence still run. Any other stop releases the bus.
+    if (leave) begin
+      if (vset_r) begin
+        vset_nxt       = 1'b0;
+        step_abort_nxt = 1'b1;
+        state_nxt      = SEQ_DRAIN;
+      end else begin
+        state_nxt = SEQ_RELEASE;
+      end
+    end
+
+    if (state_nxt == SEQ_DRAIN && i_state != SEQ_DRAIN) begin
+      timer_nxt     = i_cfg.rd_timeout;
+      drain_min_nxt = DRAIN_MIN;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_exit_r       <= 1'b0;
+      vset_r          <= 1'b0;
+      refetch_r       <= 1'b0;
+      pc_r            <= '0;
+      search_entry_r  <= '0;
+      search_exit_r   <= '0;
+      search_ranks_r  <= '0;
+      rank_r          <= '0;
+      ranks_left_r    <= '0;
+      chans_r         <= '0;
+      mrr_lane_r      <= '0;
+      wait_cnt_r      <= '0;
+      prefetch_r      <= '0;
+      preloaded_r     <= 1'b0;
+      timer_r         <= '0;
+      drain_min_r     <= '0;
+      step_r          <= '0;
+      search_active_r <= 1'b0;
+      step_start_r    <= 1'b0;
+      step_abort_r    <= 1'b0;
+      vref_done_r     <= 1'b0;
+    end else begin
+      in_exit_r       <= in_exit_nxt;
+      vset_r          <= vset_nxt;
+      refetch_r       <= refetch_nxt;
+      pc_r            <= pc_nxt;
+      search_entry_r  <= search_entry_nxt;
+      search_exit_r   <= search_exit_nxt;
+      search_ranks_r  <= search_ranks_nxt;
+      rank_r          <= rank_nxt;
+      ranks_left_r    <= ranks_left_nxt;
+      chans_r         <= chans_nxt;
+      mrr_lane_r      <= mrr_lane_nxt;
+      wait_cnt_r      <= wait_cnt_nxt;
+      prefetch_r      <= prefetch_nxt;
+      preloaded_r     <= preloaded_nxt;
+      timer_r         <= timer_nxt;
+      drain_min_r     <= drain_min_nxt;
+      step_r          <= step_nxt;
+      search_active_r <= search_active_nxt;
+      step_start_r    <= step_start_nxt;
+      step_abort_r    <= step_abort_nxt;
+      vref_done_r     <= vref_done_nxt;
+    end
+  end
+
+  // OUTPUTS
+  assign o_state_nxt = state_nxt;
+  assign o_fetch = i_state == SEQ_FETCH || (i_state == SEQ_GAP && prefetch_r == 2'd0);
+  assign o_load = i_state == SEQ_LOAD || (i_state == SEQ_GAP && prefetch_r == 2'd1);
+  assign o_fetch_idx = (i_state == SEQ_GAP) ? pc_r + 1'b1 : pc_r;
+  assign o_pc = pc_r;
+  assign o_issue_cmd = issue_cmd;
+  assign o_rank = rank_r;
+  assign o_chans = chans_r;
+  assign o_step = step_r;
+  assign o_step_start = step_start_r;
+  assign o_step_abort = step_abort_r;
+  assign o_search_active = search_active_r;
+  assign o_point_enable = i_state == SEQ_SEARCH && !i_halt;
+  assign o_point_stop = search_stop;
+  assign o_vref_set_done = vref_done_r;
+  assign o_mrr_issue = issue_cmd && i_entry.kind == STEP_MRR;
+  assign o_mrr_lane = mrr_lane_r;
+  assign o_entry_now = (in_exit_r || vset_r) ? search_entry_r : pc_r;
+  assign o_err = fsm_err;
+  assign o_cause = fsm_cause;
+  assign o_pin = fsm_pin;
+  assign o_in_exit = in_exit_r;
+  assign o_exit_end = exit_end;
+  assign o_search_entry = search_entry_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  thn_seq_walk_deposit_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_state == SEQ_DECODE && preloaded_r) |-> $past(
+      i_state
+  ) inside {SEQ_GAP, SEQ_DECODE});
+
+  thn_seq_walk_frame_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_cmd |-> wait_cnt_r == '0);
+
+  thn_seq_walk_mrr_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrr_issue |-> !i_mrr_full);
+
+  thn_seq_walk_search_without_mrr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_start_nxt |-> i_mrr_idle);
+
+  thn_seq_walk_vset_in_write_eye :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vset_r |-> step_r.kind == STEP_WR_EYE && search_active_r);
+`endif
+
+endmodule
