@@ -80,14 +80,12 @@ module thn_seq_walk
   localparam tbl_idx_t LAST_ENTRY = tbl_idx_t'(TBL_DEPTH - 1);
   localparam logic [MAX_RANKS-1:0] RANKS_BUILT = MAX_RANKS'((1 << NUM_RANKS) - 1);
 
-  tbl_idx_t                    pc_r;
-
   // ENTRY DECODE
-  logic     [NUM_CHANNELS-1:0] entry_chans;
-  logic     [   MAX_RANKS-1:0] entry_ranks;
-  lane_t                       entry_first_lane;
-  logic                        entry_op_bad;
-  logic                        entry_dep_met;
+  logic  [NUM_CHANNELS-1:0] entry_chans;
+  logic  [   MAX_RANKS-1:0] entry_ranks;
+  lane_t                    entry_first_lane;
+  logic                     entry_op_bad;
+  logic                     entry_dep_met;
 
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -124,6 +122,7 @@ module thn_seq_walk
   logic                          in_exit_r;  // running the exit sub-sequence of a search entry
   logic                          vset_r;  // running the Vref-set entries of a write-eye step
   logic                          refetch_r;  // fetching the search entry again after a Vref-set run
+  tbl_idx_t                      pc_r;
   tbl_idx_t                      search_entry_r;
   tbl_idx_t                      search_exit_r;
   logic       [   MAX_RANKS-1:0] search_ranks_r;  // ranks of the search step still to run
