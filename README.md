@@ -238,6 +238,4 @@ Other limits:
   (see Synthesis and layout partition). The path from the re-measure flag
   of `thn_eye_ctrl` into the in-band filters of `thn_drift` crosses 22
   logic levels with +157 ps before placement and should be registered.
-- `thn_seq_ctrl.sv` (about 790 lines of logic) and `thn_top.sv` (about
-  660) are past the house limit of 600 and are still to be split.
 - Coverage collection and the coverage target are not in CI yet.
