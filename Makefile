@@ -52,10 +52,13 @@ mutants:
 mutant-proofs:
 	dv/mutants/eqy/run --jobs $(JOBS)
 
+# Synthesis stops at the netlist and leaves BLOCKS empty, so a parent's
+# children stay black boxes and are not laid out first.
+THN_NETLIST = $(BUILD_ROOT)/results/asap7/$(THN_UNIT)_$(THN_BUILD)/base/1_2_yosys.v
 synth pnr: $(FLOW_HOME)/Makefile
 	mkdir -p $(BUILD_ROOT)
-	$(ORFS) $(if $(filter synth,$@),synth,all)
-	$(if $(filter synth,$@),THN_NETLIST=$(BUILD_ROOT)/results/asap7/$(THN_UNIT)_$(THN_BUILD)/base/1_2_yosys.v \
+	$(ORFS) $(if $(filter synth,$@),$(THN_NETLIST) BLOCKS=,all)
+	$(if $(filter synth,$@),THN_NETLIST=$(THN_NETLIST) \
 	  THN_SDC=$(CURDIR)/syn/constraint.sdc sta -no_splash -exit syn/sta_synth.tcl \
 	  | tee $(BUILD_ROOT)/sta_synth.txt | grep -A3 -E "^(worst slack|tns)")
 

@@ -29,19 +29,59 @@ export ADDER_MAP_FILE :=
 # drives beyond its ports.
 export SYNTH_HIERARCHICAL ?= $(if $(filter thn_top,$(THN_UNIT)),1,0)
 
+# HIERARCHY
+# With THN_MACROS=1 a parent is laid out with these children as macros. The
+# flow lays out each child first from block.mk, and one layout serves every
+# instance of the child. Synthesis alone takes the children as black boxes.
+# A child may sit deeper than one level. thn_apply_store is laid out as part
+# of thn_apply, so that the tree stays two levels deep, and thn_pm (about 100
+# cells and the clock gates) as part of thn_top.
+THN_CHILDREN_thn_top = thn_cmp thn_regs thn_fsp thn_lvl thn_gate thn_seq \
+                       thn_eye thn_apply thn_drift thn_patgen
+THN_CHILDREN_thn_eye = thn_eye_pin thn_eye_span thn_eye_center thn_eye_ctrl
+THN_CHILDREN_thn_apply = thn_apply_res thn_apply_row thn_apply_ovr \
+                         thn_apply_lane
+THN_CHILDREN_thn_drift = thn_drift_filter thn_drift_osc thn_drift_queue
+THN_CHILDREN_thn_patgen = thn_patgen_lane
+
+THN_MACROS ?= 0
+ifeq ($(THN_MACROS),1)
+export SYNTH_BLACKBOXES = $(THN_CHILDREN_$(THN_UNIT))
+export BLOCKS = $(SYNTH_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL = $(THN_ROOT)/syn/blackbox.tcl
+endif
+
 # MACROS
+THN_RAM_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+               $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+export ADDITIONAL_LIBS = $(THN_RAM_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# CHILD MODELS
+# A child laid out with CORNERS writes <child>_WC.lib and <child>_BC.lib, while
+# the flow adds a <child>_typ.lib that is never written to the parent's
+# libraries. The parent replaces that list, so synthesis reads the slow model,
+# and each corner reads its own. The models are made with the child's LEF.
+ifneq ($(BLOCKS),)
+FLOW_VARIANT ?= base
+THN_CHILD_MODELS = $(foreach child,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(child)/$(FLOW_VARIANT)/$(child))
+override export ADDITIONAL_LIBS = $(THN_RAM_LIBS) $(THN_CHILD_MODELS:=_WC.lib)
+$(THN_CHILD_MODELS:=_WC.lib): %_WC.lib: %.lef
+$(THN_CHILD_MODELS:=_BC.lib): %_BC.lib: %.lef
+
+# Leaves route up to M7. Each parent routes one layer above its children so
+# that its nets can cross them.
+export MAX_ROUTING_LAYER = $(if $(filter thn_top,$(THN_UNIT)),M9,M8)
+endif
 
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_CHILD_MODELS:=_WC.lib))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_CHILD_MODELS:=_BC.lib))
 
 # FLOORPLAN
 # A partition with many ports per cell (thn_cmp has about 4,800) needs a
