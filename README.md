@@ -155,16 +155,16 @@ minimal build, and `thn_cmp` has 27,072 cells (3,923 um2).
 |---|---|---|---|
 | `thn_top`, default, units kept | -973.5 ps | +3,796.5 ps | `make synth` |
 | `thn_top`, minimal, units kept | -1,154.3 ps | +3,764.4 ps | `make synth THN_BUILD=min` |
-| `thn_eye` partition, flat | +795.7 ps (+934.8 ps register to register) | no APB clock | `make synth THN_UNIT=thn_eye` |
-| `thn_eye` partition, minimal, flat | +855.2 ps | no APB clock | `make synth THN_UNIT=thn_eye THN_BUILD=min` |
+| `thn_eye` whole, flat | +795.7 ps (+934.8 ps register to register) | no APB clock | `make synth THN_UNIT=thn_eye` |
+| `thn_eye` whole, minimal, flat | +855.2 ps | no APB clock | `make synth THN_UNIT=thn_eye THN_BUILD=min` |
 | `thn_cmp` partition, flat | +1,030.2 ps (+1,145.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_cmp` |
 
 Every endpoint of the top under 150 ps of slack lies in `thn_eye`, on a
 path through a net that leaves `thn_eye_ctrl` and fans out to the 72
 `thn_eye_pin` instances (216 to 578 loads) from a single gate. A
 kept module is mapped without the load beyond its ports, so these nets have
-no buffers in that netlist. The same logic synthesized flat as the `thn_eye`
-partition is buffered and meets timing with 934.8 ps to spare on 12 logic
+no buffers in that netlist. The same logic synthesized flat as one unit
+is buffered and meets timing with 934.8 ps to spare on 12 logic
 levels, so the top's negative figure comes from the netlist and not from
 the logic depth. The partition figures are the ones to sign off before
 placement. Paths that grow after placement keep at least 300 ps of margin
@@ -173,34 +173,87 @@ here: the trial-code broadcast (+1,319.4 ps), the code output registers
 default top, and the 1,152-bit compare (+1,166.8 ps) in the `thn_cmp`
 partition.
 
-Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`, in
-the default build. `THN_UNIT` names the module (for example
-`make pnr THN_UNIT=thn_cmp BUILD_ROOT=...`). The constraints create the core
-clock on `i_clk` and the APB clock on `i_pclk` wherever the port exists, and
-give every port minimum and maximum delays on its clock. We chose units over
-reduced sizes because the minimal build still leaves `thn_eye` (61,054
-cells flat) and `thn_patgen` (55,910) past 40,000 cells, since their lane
-and pin counts are package constants. A unit under 40,000
-cells is laid out whole, and a larger unit by its submodules:
+Layout runs partition by partition from `syn/config.mk` and
+`syn/constraint.sdc`, in the default build. `THN_UNIT` names the module.
+The constraints create the core clock on `i_clk` and the APB clock on
+`i_pclk` wherever the port exists, and give every port minimum and maximum
+delays on its clock. We chose partitions by module over reduced sizes
+because the minimal build still leaves `thn_eye` (61,054 cells flat) and
+`thn_patgen` (55,910) past 40,000 cells, since their lane and pin counts
+are package constants.
 
-| Partition | Cells, default build |
-|---|---:|
-| `thn_cmp` | 27,143 |
-| `thn_regs` | 15,363 and the APB half |
-| `thn_fsp` | 13,463 |
-| `thn_lvl`, `thn_gate` | 13,283 and 13,079 |
-| `thn_seq`, `thn_pm` | under 8,000 each |
-| `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | 37,813, 16,249 and 4,860 |
-| `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_eye_pin` | 19,868, 17,613, 4,291 and about 1,030 |
-| `thn_apply_res`, `thn_apply_row`, `thn_apply_ovr` | 14,696, 14,171 and 1,807 |
+A module under 40,000 cells is a leaf and is laid out whole, with every
+module below it. A larger module is a parent: its own logic and the nets
+between its children are laid out around the children, which are laid out
+first and placed as macros. A child with several instances is laid out
+once and placed at every instance. The tree is two levels deep below
+`thn_top`, so that each level can route over the one below it (leaves up
+to M7, parents up to M8, `thn_top` up to M9).
 
+| Parent | Children placed as macros | Laid out with the parent |
+|---|---|---|
+| `thn_top` | `thn_cmp`, `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_gate`, `thn_seq`, `thn_eye`, `thn_apply`, `thn_drift`, `thn_patgen` | `thn_pm`, the two reset synchronizers |
+| `thn_eye` | `thn_eye_pin` (72 instances), `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl` | `thn_eye_first`, the eight `thn_eye_tree` |
+| `thn_apply` | `thn_apply_res`, `thn_apply_row`, `thn_apply_ovr`, `thn_apply_lane` (8 instances) | `thn_apply_ctrl`, `thn_apply_store` outside its lanes |
+| `thn_drift` | `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | |
+| `thn_patgen` | `thn_patgen_lane` (8 instances) | |
+
+The children of each parent are listed in `syn/config.mk`. With
+`THN_MACROS=1` the flow builds every child from `syn/block.mk`, which
+reads the same config under the child's name, and then the parent. The
+synthesis of a parent alone takes its children as black boxes and does not
+lay them out, so its cell count is the parent's own logic. Its slack covers
+only the paths that do not reach a child, because a black box has no
+timing.
+
+| Command | Result |
+|---|---|
+| `make synth THN_UNIT=<leaf> BUILD_ROOT=<dir>` | flat netlist of a leaf, slack printed, cells in `<dir>/reports/asap7/<leaf>_default/base/synth_stat.txt` |
+| `make synth THN_UNIT=<parent> THN_MACROS=1 BUILD_ROOT=<dir>` | netlist of the parent's own logic, children as black boxes |
+| `make pnr THN_UNIT=<leaf> BUILD_ROOT=<dir>` | layout of a leaf |
+| `make pnr THN_UNIT=<parent> THN_MACROS=1 BUILD_ROOT=<dir>` | layout of every child, then of the parent (`THN_UNIT=thn_top` lays out the whole tree) |
+
+The partitions measure as follows in the default build, at the slow corner
+before placement as above. The own logic of `thn_apply` is taken from the
+top with the units kept, because its lanes do not exist yet.
+
+| Partition | Cells | um2 | Worst setup slack | Measured by |
+|---|---:|---:|---:|---|
+| `thn_cmp` | 27,072 | 3,923 | +1,030.2 ps | `make synth THN_UNIT=thn_cmp` |
+| `thn_regs` | 15,616 | 2,042 | +993.2 ps | `make synth THN_UNIT=thn_regs` |
+| `thn_fsp` (with the 256x256 SRAM) | 13,463 | 4,350 | +1,034.9 ps | `make synth THN_UNIT=thn_fsp` |
+| `thn_lvl` | 12,850 | 1,514 | +779.6 ps | `make synth THN_UNIT=thn_lvl` |
+| `thn_gate` | 7,124 | 798 | +745.5 ps | `make synth THN_UNIT=thn_gate` |
+| `thn_seq` (with two 128x64 SRAMs) | 10,585 | 2,090 | +677.8 ps | `make synth THN_UNIT=thn_seq` |
+| `thn_pm` (in `thn_top`) | 103 | 14 | +658.8 ps | `make synth THN_UNIT=thn_pm` |
+| `thn_eye`, own logic | 11,342 | 1,151 | +1,341.1 ps | `make synth THN_UNIT=thn_eye THN_MACROS=1` |
+| `thn_eye_span` | 19,927 | 3,112 | +889.3 ps | `make synth THN_UNIT=thn_eye_span` |
+| `thn_eye_center` | 18,943 | 2,565 | +830.3 ps | `make synth THN_UNIT=thn_eye_center` |
+| `thn_eye_ctrl` | 4,025 | 496 | +704.3 ps | `make synth THN_UNIT=thn_eye_ctrl` |
+| `thn_eye_pin` (one of 72) | 1,039 | 135 | +940.8 ps | `make synth THN_UNIT=thn_eye_pin` |
+| `thn_apply`, own logic | 8,415 and `thn_apply_store` outside its lanes | | | `make synth`, units kept |
+| `thn_apply_res` | 14,971 | 1,723 | +788.3 ps | `make synth THN_UNIT=thn_apply_res` |
+| `thn_apply_row` | 15,900 | 1,519 | +1,036.1 ps | `make synth THN_UNIT=thn_apply_row` |
+| `thn_apply_ovr` | 1,807 | 621 | +1,293.2 ps | `make synth THN_UNIT=thn_apply_ovr` |
+| `thn_drift`, own logic | 1,060 | 108 | +966.0 ps | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
+| `thn_drift_filter` | 37,562 | 4,406 | +350.3 ps | `make synth THN_UNIT=thn_drift_filter` |
+| `thn_drift_osc` | 17,569 | 2,273 | +786.7 ps | `make synth THN_UNIT=thn_drift_osc` |
+| `thn_drift_queue` | 4,954 | 639 | +934.6 ps | `make synth THN_UNIT=thn_drift_queue` |
+
+`thn_apply_lane` and `thn_patgen_lane` come with the split of
 `thn_apply_store` (125,770 cells, 46,596 in the minimal build) and
-`thn_patgen` (54,331) are single modules past 40,000 cells in both builds.
-They must be split in RTL before `make pnr` can take them. The logic of
-`thn_eye`, `thn_apply` and `thn_drift` outside their submodules (10,453,
-8,415 and 719 cells) and the nets between the submodules are not in any
-partition yet. They need the parent laid out with its submodules as
-macros.
+`thn_patgen` (54,331) in RTL. Until then `thn_apply` and `thn_patgen`
+cannot be laid out, and the own logic of `thn_top`, `thn_apply` and
+`thn_patgen` is still to be measured with `THN_MACROS=1`.
+
+`thn_drift_filter` is 2,438 cells under the limit. Its worst path runs
+combinationally from `i_enable` to `o_busy`, so it spends both port budgets.
+
+A child is laid out on its own with its default parameters. Every parent
+passes the defaults in the default build, but in the minimal build `thn_eye`
+sizes `thn_eye_span` and `thn_eye_center` by lanes, so the tree holds for
+the default build only. `thn_top` can cross a parent on M9 alone, and most
+of its nets run in the channels between the macros.
 
 
 ## Known issues
@@ -231,9 +284,10 @@ Other limits:
   the default 40% utilization its 4,760 pins do not fit on the die edge.
   `thn_apply_store` and
   `thn_patgen` are single modules past 40,000 cells and must be split in
-  RTL before they can be laid out, and the nets that join the submodules
-  of `thn_eye`, `thn_drift` and `thn_apply` are timed only in a flat
-  synthesis of the whole unit.
+  RTL before they can be laid out. No parent of the partition tree has
+  been laid out, so the nets that join the children of `thn_eye`,
+  `thn_drift` and `thn_apply` are timed only in a flat synthesis of the
+  whole unit.
 - The whole-block synthesis with the units kept shows negative core slack
   (see Synthesis and layout partition). The path from the re-measure flag
   of `thn_eye_ctrl` into the in-band filters of `thn_drift` crosses 22
