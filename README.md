@@ -282,6 +282,12 @@ Other limits:
   after 6,498 buffers with -63 ps left, because the minimum input delay of
   `syn/constraint.sdc` does not cover the clock-tree insertion delay. At
   the default 40% utilization its 4,760 pins do not fit on the die edge.
+  `thn_eye_pin`, laid out from `syn/block.mk` as the first child of
+  `make pnr THN_UNIT=thn_eye THN_MACROS=1`, completes in 16 minutes with
+  +798.1 ps of setup slack, no routing violations and its LEF and two
+  timing models written (20.4 um square). Its outputs fail hold at the
+  fast corner on 51 endpoints, by up to 9.7 ps, because its own clock tree
+  (about 52 ps) is far shorter than the 150 ps assumed for the neighbour.
   `thn_apply_store` and
   `thn_patgen` are single modules past 40,000 cells and must be split in
   RTL before they can be laid out. No parent of the partition tree has
