@@ -61,10 +61,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # CHILD MODELS
-# A child laid out with CORNERS writes <child>_WC.lib and <child>_BC.lib, while
-# the flow adds a <child>_typ.lib that is never written to the parent's
-# libraries. The parent replaces that list, so synthesis reads the slow model,
-# and each corner reads its own. The models are made with the child's LEF.
+# A child laid out with CORNERS writes <child>_WC.lib and <child>_BC.lib, but
+# the flow adds <child>_typ.lib, which is never written, to the parent's
+# libraries. The parent replaces that list, so that synthesis reads the slow
+# model and each corner reads its own. Make builds both with the child's LEF.
 ifneq ($(BLOCKS),)
 FLOW_VARIANT ?= base
 THN_CHILD_MODELS = $(foreach child,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(child)/$(FLOW_VARIANT)/$(child))
