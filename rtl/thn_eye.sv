@@ -43,63 +43,55 @@ module thn_eye
   localparam int LEN_W = $clog2(MAX_COARSE_POINTS + 1);
   localparam int HALF_W = 7;
 
+  // Tracker commands reach the pins through a register in thn_eye_ctrl and
+  // one per lane here.
+  localparam int PIN_LATENCY = 2;
+
   // Without per-bit deskew every lane scans at one trial code and has one
   // window, which all its pins share.
   localparam int WINDOWS = PER_BIT_DESKEW ? NUM_PINS : NUM_LANES;
   localparam int WINDOW_PINS = PER_BIT_DESKEW ? 1 : PINS_PER_LANE;
 
   typedef logic [LEN_W-1:0] len_t;
+  typedef logic [MAX_COARSE_POINTS-1:0] points_t;  // one bit per coarse position
 
   // SEARCH CONTROL
-  logic                               accept;
-  logic                               write;
-  logic                               remeasure;
-  rank_t                              rank;
-  lane_mask_t                         lane_mask;
-  pin_mask_t                          pin_mask;
-  margin_t                            min_margin;
-  logic                               point_req;
-  tag_t                               tag;
-  logic                               en;
-  vref_t      [        NUM_LANES-1:0] trial_vref;
-  logic                               vref_set_req;
-  vref_t      [        NUM_LANES-1:0] best_vref;
-  logic       [MAX_COARSE_POINTS-1:0] row_sel;
-  logic                               row_write;
-  logic                               scan_clear;
-  logic                               scan_advance;
-  logic                               scan_first;
-  logic                               scan_last;
-  logic                               lone_write;
-  logic                               code_load;
-  code_t                              scan_code;
-  code_t                              prev_code;
-  logic                               setup;
-  logic                               setup_right;
-  code_t                              setup_offset;
-  logic                               left_result;
-  logic                               right_result;
-  lane_mask_t                         best_load;
-  logic                               window_check;
-  logic                               span_right;
-  logic       [           HALF_W-1:0] span_half;
-  code_t                              span_top;
-  pin_mask_t                          lone;
-  len_t       [        NUM_LANES-1:0] score;
-  logic                               fail_found;
-  pin_t                               fail_pin;
-  logic                               done;
-  logic                               ok;
-  logic                               commit;
-  logic       [                  3:0] cause;
-  pin_t                               pin;
-  logic                               idle;
-  vref_t      [        NUM_LANES-1:0] live_vref;
+  logic                       accept;
+  logic                       write;
+  logic                       remeasure;
+  rank_t                      rank;
+  lane_mask_t                 lane_mask;
+  pin_mask_t                  pin_mask;
+  margin_t                    min_margin;
+  logic                       point_req;
+  tag_t                       tag;
+  logic                       en;
+  vref_t      [NUM_LANES-1:0] trial_vref;
+  logic                       vref_set_req;
+  vref_t      [NUM_LANES-1:0] best_vref;
+  eye_cmd_t                   cmd;
+  lane_mask_t                 best_load;
+  logic                       window_check;
+  logic                       span_right;
+  logic       [   HALF_W-1:0] span_half;
+  code_t                      span_top;
+  points_t    [NUM_LANES-1:0] lane_lone;
+  len_t       [NUM_LANES-1:0] score;
+  logic                       fail_found;
+  pin_t                       fail_pin;
+  logic                       done;
+  logic                       ok;
+  logic                       commit;
+  logic       [          3:0] cause;
+  pin_t                       pin;
+  logic                       idle;
+  vref_t      [NUM_LANES-1:0] live_vref;
 
   thn_eye_ctrl #(
-      .POS_W (POS_W),
-      .LEN_W (LEN_W),
-      .HALF_W(HALF_W)
+      .POS_W      (POS_W),
+      .LEN_W      (LEN_W),
+      .HALF_W     (HALF_W),
+      .PIN_LATENCY(PIN_LATENCY)
   ) u_ctrl (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -124,27 +116,13 @@ module thn_eye
       .o_trial_vref   (trial_vref),
       .o_vref_set_req (vref_set_req),
       .o_best_vref    (best_vref),
-      .o_row_sel      (row_sel),
-      .o_row_write    (row_write),
-      .o_scan_clear   (scan_clear),
-      .o_scan_advance (scan_advance),
-      .o_scan_first   (scan_first),
-      .o_scan_last    (scan_last),
-      .o_lone_write   (lone_write),
-      .o_code_load    (code_load),
-      .o_code         (scan_code),
-      .o_prev_code    (prev_code),
-      .o_setup        (setup),
-      .o_setup_right  (setup_right),
-      .o_setup_offset (setup_offset),
-      .o_left_result  (left_result),
-      .o_right_result (right_result),
+      .o_cmd          (cmd),
       .o_best_load    (best_load),
       .o_window_check (window_check),
       .o_span_right   (span_right),
       .o_span_half    (span_half),
       .o_span_top     (span_top),
-      .i_lone         (lone),
+      .i_lone         (lane_lone),
       .i_score        (score),
       .i_fail_found   (fail_found),
       .i_fail_pin     (fail_pin),
@@ -200,6 +178,56 @@ module thn_eye
       .o_start     (span_start)
   );
 
+  // LANE COMMAND REGISTERS
+  // Every lane takes the tracker commands through its own register, so no
+  // net of the search control drives all pins. The point results are
+  // delayed by PIN_LATENCY to stay with the commands that record them.
+  eye_cmd_t   [NUM_LANES-1:0] lane_cmd;
+  lane_mask_t                 lane_best_load;
+  pin_mask_t                  pin_pass;
+  points_t    [ NUM_PINS-1:0] lone;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_cmd
+    eye_cmd_t                     cmd_r;
+    logic                         best_load_r;
+    logic     [PINS_PER_LANE-1:0] pass_delay_r;
+    logic     [PINS_PER_LANE-1:0] pass_r;
+    points_t                      lone_nxt;
+    points_t                      lone_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cmd_r       <= '0;
+        best_load_r <= 1'b0;
+      end else begin
+        cmd_r       <= cmd;
+        best_load_r <= best_load[lane];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      pass_delay_r <= i_point.pass[lane*PINS_PER_LANE+:PINS_PER_LANE];
+      pass_r       <= pass_delay_r;
+    end
+
+    // Lone positions of any pin of the lane
+    always_comb begin
+      lone_nxt = '0;
+      for (int index = 0; index < PINS_PER_LANE; index++) begin
+        lone_nxt = lone_nxt | lone[lane*PINS_PER_LANE+index];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      lone_r <= lone_nxt;
+    end
+
+    assign lane_cmd[lane]                              = cmd_r;
+    assign lane_best_load[lane]                        = best_load_r;
+    assign pin_pass[lane*PINS_PER_LANE+:PINS_PER_LANE] = pass_r;
+    assign lane_lone[lane]                             = lone_r;
+  end
+
   // PER-PIN TRACKERS
   len_t      [NUM_PINS-1:0] width;
   pin_mask_t                has_window;
@@ -214,41 +242,43 @@ module thn_eye
   pin_mask_t                best_last;
 
   for (genvar pin_index = 0; pin_index < NUM_PINS; pin_index++) begin : g_pin
+    localparam int LANE = pin_index / PINS_PER_LANE;
+
     thn_eye_pin #(
         .POINTS(MAX_COARSE_POINTS),
         .LEN_W (LEN_W)
     ) u_pin (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
-        .i_row_sel       (row_sel),
-        .i_row_write     (row_write),
-        .i_pass          (i_point.pass[pin_index]),
-        .i_scan_clear    (scan_clear),
-        .i_scan_advance  (scan_advance),
-        .i_scan_first    (scan_first),
-        .i_scan_last     (scan_last),
-        .i_scan_code     (scan_code),
-        .i_scan_prev_code(prev_code),
-        .i_lone_write    (lone_write),
+        .i_row_sel       (lane_cmd[LANE].row_sel),
+        .i_row_write     (lane_cmd[LANE].row_write),
+        .i_pass          (pin_pass[pin_index]),
+        .i_scan_clear    (lane_cmd[LANE].scan_clear),
+        .i_scan_advance  (lane_cmd[LANE].scan_advance),
+        .i_scan_first    (lane_cmd[LANE].scan_first),
+        .i_scan_last     (lane_cmd[LANE].scan_last),
+        .i_scan_code     (lane_cmd[LANE].code),
+        .i_scan_prev_code(lane_cmd[LANE].prev_code),
+        .i_lone_write    (lane_cmd[LANE].lone_write),
         .o_lone          (lone[pin_index]),
         .o_width         (width[pin_index]),
-        .i_best_load     (best_load[pin_index/PINS_PER_LANE]),
+        .i_best_load     (lane_best_load[LANE]),
         .o_has_window    (has_window[pin_index]),
         .o_two_region    (two_region[pin_index]),
         .o_best_left     (best_left[pin_index]),
         .o_best_right    (best_right[pin_index]),
         .o_best_first    (best_first[pin_index]),
         .o_best_last     (best_last[pin_index]),
-        .i_code_load     (code_load),
-        .i_code          (scan_code),
-        .i_remeasure     (remeasure),
+        .i_code_load     (lane_cmd[LANE].code_load),
+        .i_code          (lane_cmd[LANE].code),
+        .i_remeasure     (lane_cmd[LANE].remeasure),
         .i_span_start    (span_start[pin_index/WINDOW_PINS]),
         .i_live_code     (window_live_code[pin_index/WINDOW_PINS]),
-        .i_setup         (setup),
-        .i_setup_right   (setup_right),
-        .i_setup_offset  (setup_offset),
-        .i_left_result   (left_result),
-        .i_right_result  (right_result),
+        .i_setup         (lane_cmd[LANE].setup),
+        .i_setup_right   (lane_cmd[LANE].setup_right),
+        .i_setup_offset  (lane_cmd[LANE].setup_offset),
+        .i_left_result   (lane_cmd[LANE].left_result),
+        .i_right_result  (lane_cmd[LANE].right_result),
         .o_code          (pin_code[pin_index]),
         .o_left          (pin_left[pin_index]),
         .o_right         (pin_right[pin_index]),
@@ -299,17 +329,17 @@ module thn_eye
           .i_best_right  (best_right[lane*PINS_PER_LANE+:PINS_PER_LANE]),
           .i_best_first  (best_first[lane*PINS_PER_LANE+:PINS_PER_LANE]),
           .i_best_last   (best_last[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .i_code_load   (code_load),
-          .i_code        (scan_code),
-          .i_remeasure   (remeasure),
+          .i_code_load   (lane_cmd[lane].code_load),
+          .i_code        (lane_cmd[lane].code),
+          .i_remeasure   (lane_cmd[lane].remeasure),
           .i_span_start  (span_start[lane]),
           .i_live_code   (window_live_code[lane]),
-          .i_setup       (setup),
-          .i_setup_right (setup_right),
-          .i_setup_offset(setup_offset),
-          .i_left_result (left_result),
-          .i_right_result(right_result),
-          .i_pass        (i_point.pass[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_setup       (lane_cmd[lane].setup),
+          .i_setup_right (lane_cmd[lane].setup_right),
+          .i_setup_offset(lane_cmd[lane].setup_offset),
+          .i_left_result (lane_cmd[lane].left_result),
+          .i_right_result(lane_cmd[lane].right_result),
+          .i_pass        (pin_pass[lane*PINS_PER_LANE+:PINS_PER_LANE]),
           .o_code        (lane_code[lane]),
           .o_left        (window_low[lane]),
           .o_right       (window_high[lane]),
@@ -501,6 +531,39 @@ module thn_eye
   thn_eye_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_done |=> !o_step_done)
   else $error("thn_eye: step done held for more than one cycle");
+
+  // Every command that moves a trial code has reached the pins when the
+  // point is requested, and every result command reaches them with its
+  // point's pass flags.
+  logic [  NUM_LANES-1:0] code_moving;
+  logic [  NUM_LANES-1:0] result_moving;
+  logic [PIN_LATENCY-1:0] valid_delay_r;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check
+    assign code_moving[lane] = lane_cmd[lane].code_load || lane_cmd[lane].setup ||
+        lane_cmd[lane].left_result || lane_cmd[lane].right_result;
+    assign result_moving[lane] = lane_cmd[lane].row_write || lane_cmd[lane].lone_write ||
+        lane_cmd[lane].left_result || lane_cmd[lane].right_result;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_delay_r <= '0;
+    end else begin
+      valid_delay_r <= {valid_delay_r[PIN_LATENCY-2:0], i_point_valid};
+    end
+  end
+
+  thn_eye_code_settled_at_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_point_req |-> code_moving == '0 &&
+        !(cmd.code_load || cmd.setup || cmd.left_result || cmd.right_result))
+  else $error("thn_eye: point requested before its trial code reached the pins");
+
+  thn_eye_result_with_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_moving != '0 |-> valid_delay_r[PIN_LATENCY-1] && result_moving == '1)
+  else $error("thn_eye: result command reached the pins without its pass flags");
 
   thn_eye_remeasure_commit_keeps_codes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,10 +14,10 @@ module thn_eye_coarse
     input  logic       i_check_start,
     input  profile_t   i_step_profile,  // profile of the step being accepted
     input  lane_mask_t i_lane_mask,
-    input  pin_mask_t  i_pin_mask,
     input  logic       i_remeasure,
     input  logic       i_result_ok,
     input  logic       i_score_valid,
+    input  logic       i_lone_capture,
     output logic       o_profile_bad,
     output logic       o_check_done,
     output logic       o_rows_done,
@@ -37,8 +37,8 @@ module thn_eye_coarse
     output lane_mask_t                         o_best_load,
 
     // TRACKER RESULTS
-    input pin_mask_t                            i_lone,
-    input logic      [NUM_LANES-1:0][LEN_W-1:0] i_score
+    input logic [NUM_LANES-1:0][MAX_COARSE_POINTS-1:0] i_lone,
+    input logic [NUM_LANES-1:0][            LEN_W-1:0] i_score
 );
 
   // SIZES
@@ -66,7 +66,6 @@ module thn_eye_coarse
   pos_t                       pos_nxt;
   logic                       lone_done_r;
   logic                       lone_done_nxt;
-  pin_mask_t                  active_pins;
   logic                       lone_any;
 
   dly_acc_t                   check_dly_r;
@@ -108,11 +107,34 @@ module thn_eye_coarse
   assign dly_last  = pos_t'(i_profile.dly_count - count_t'(1));
   assign vref_last = i_profile.vref_count - count_t'(1);
 
-  for (genvar pin = 0; pin < NUM_PINS; pin++) begin : g_active
-    assign active_pins[pin] = i_pin_mask[pin] && !skip_r[pin/PINS_PER_LANE];
+  // LONE POSITIONS
+  // The row's lone failing points are recorded once before the scan. A
+  // re-measure at one position cannot make or clear a lone point at
+  // another, so the record holds through the scan. Only positions 1 to
+  // dly_last-1 count, and the pins' record above dly_last is stale.
+  logic [MAX_COARSE_POINTS-1:0] lone_row_r;
+  logic [MAX_COARSE_POINTS-1:0] lone_row_nxt;
+
+  always_comb begin
+    lone_row_nxt = '0;
+    for (int pos = 1; pos < MAX_COARSE_POINTS - 1; pos++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (i_lane_mask[lane] && !skip_r[lane] && i_lone[lane][pos] && pos_t'(pos) < dly_last) begin
+          lone_row_nxt[pos] = 1'b1;
+        end
+      end
+    end
   end
 
-  assign lone_any = (i_lone & active_pins) != '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lone_row_r <= '0;
+    end else if (i_lone_capture) begin
+      lone_row_r <= lone_row_nxt;
+    end
+  end
+
+  assign lone_any = lone_row_r[pos_r];
 
   assign profile_bad = check_bad_r || i_profile.dly_step == '0 || i_profile.dly_count == '0 ||
       i_profile.dly_count > count_t'(MAX_COARSE_POINTS) || i_profile.vref_count == '0 ||
@@ -370,6 +392,10 @@ module thn_eye_coarse
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_state == EYE_ROW_WAIT || i_state == EYE_SCAN |-> pos_r <= dly_last)
   else $error("thn_eye_coarse: delay position past the last point of the row");
+
+  thn_eye_coarse_lone_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lone_capture |=> $stable(i_lone))
+  else $error("thn_eye_coarse: lone positions recorded before the row's last write settled");
 
   thn_eye_coarse_skip_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

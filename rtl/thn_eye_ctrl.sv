@@ -2,9 +2,10 @@
 module thn_eye_ctrl
   import thn_pkg::*;
 #(
-    parameter int POS_W  = $clog2(MAX_COARSE_POINTS),
-    parameter int LEN_W  = $clog2(MAX_COARSE_POINTS + 1),
-    parameter int HALF_W = 7
+    parameter int POS_W = $clog2(MAX_COARSE_POINTS),
+    parameter int LEN_W = $clog2(MAX_COARSE_POINTS + 1),
+    parameter int HALF_W = 7,
+    parameter int PIN_LATENCY = 2  // command decode to the pins
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,23 +36,9 @@ module thn_eye_ctrl
     output vref_t [NUM_LANES-1:0] o_best_vref,
 
     // TRACKER COMMANDS
-    output logic       [MAX_COARSE_POINTS-1:0] o_row_sel,
-    output logic                               o_row_write,
-    output logic                               o_scan_clear,
-    output logic                               o_scan_advance,
-    output logic                               o_scan_first,
-    output logic                               o_scan_last,
-    output logic                               o_lone_write,
-    output logic                               o_code_load,
-    output code_t                              o_code,
-    output code_t                              o_prev_code,
-    output logic                               o_setup,
-    output logic                               o_setup_right,
-    output code_t                              o_setup_offset,
-    output logic                               o_left_result,
-    output logic                               o_right_result,
-    output lane_mask_t                         o_best_load,
-    output logic                               o_window_check,
+    output eye_cmd_t   o_cmd,
+    output lane_mask_t o_best_load,
+    output logic       o_window_check,
 
     // RE-MEASURE SPANS
     output logic               o_span_right,
@@ -59,10 +46,10 @@ module thn_eye_ctrl
     output code_t              o_span_top,
 
     // TRACKER RESULTS
-    input pin_mask_t                            i_lone,
-    input logic      [NUM_LANES-1:0][LEN_W-1:0] i_score,
-    input logic                                 i_fail_found,
-    input pin_t                                 i_fail_pin,
+    input logic [NUM_LANES-1:0][MAX_COARSE_POINTS-1:0] i_lone,        // lone positions of each lane
+    input logic [NUM_LANES-1:0][            LEN_W-1:0] i_score,
+    input logic                                        i_fail_found,
+    input pin_t                                        i_fail_pin,
 
     // STEP END
     output logic       o_done,
@@ -79,10 +66,16 @@ module thn_eye_ctrl
 
   // Cycles from stable inputs to a valid output of the score tree, the
   // margin pipeline, the lowest-pin finder and the span start pipeline.
+  // Every wait on a pin result adds PIN_LATENCY.
   localparam int TREE_LATENCY = $clog2(PINS_PER_LANE);
   localparam int CENTER_LATENCY = 3;
   localparam int FIRST_LATENCY = 2;
   localparam int SPAN_LATENCY = 4;
+
+  // The row's last write reaches the pins PIN_LATENCY cycles after its
+  // result, and the pin record and the lane register add a cycle each, so
+  // the lone record is valid this many cycles into the scan start.
+  localparam int LONE_LATENCY = PIN_LATENCY + 1;
 
   // The re-measure scans the guard band and this many steps beyond it.
   localparam int SPAN_EXTRA = 3;
@@ -161,6 +154,7 @@ module thn_eye_ctrl
   scan_t            scan_k_r;
   scan_t            scan_k_nxt;
   logic             check_start;
+  logic             lone_capture;
   logic             profile_bad;
   logic             check_done;
   logic             rows_done;
@@ -183,21 +177,18 @@ module thn_eye_ctrl
   pin_t             pin_r;
   pin_t             pin_nxt;
 
-  // Tracker commands
-  assign o_row_write    = state_r == EYE_ROW_WAIT && result_ok;
-  assign o_scan_clear   = state_r == EYE_SCAN_START;
-  assign o_lone_write   = state_r == EYE_LONE_WAIT && result_ok;
-  assign o_code_load    = state_r == EYE_ROW_REQ || state_r == EYE_LONE_REQ;
-  assign o_setup        = state_r == EYE_LEFT_SETUP || state_r == EYE_RIGHT_SETUP;
-  assign o_setup_right  = state_r == EYE_RIGHT_SETUP;
-  assign o_setup_offset = o_setup_right ? code_t'(1) : -code_t'(fine_points);
-  assign o_left_result  = state_r == EYE_LEFT_WAIT && result_ok;
-  assign o_right_result = state_r == EYE_RIGHT_WAIT && result_ok;
-  assign o_window_check = state_r == EYE_WINDOW;
-
-  assign score_valid    = state_r == EYE_SCORE && wait_r == wait_t'(TREE_LATENCY);
+  assign lone_capture = state_r == EYE_SCAN_START && wait_r == wait_t'(LONE_LATENCY);
+  assign score_valid  = state_r == EYE_SCORE && wait_r == wait_t'(TREE_LATENCY + PIN_LATENCY);
 
   // COARSE PASS
+  logic       [MAX_COARSE_POINTS-1:0] row_sel;
+  logic                               scan_advance;
+  logic                               scan_first;
+  logic                               scan_last;
+  code_t                              scan_code;
+  code_t                              prev_code;
+  lane_mask_t                         best_load;
+
   thn_eye_coarse #(
       .POS_W(POS_W),
       .LEN_W(LEN_W)
@@ -209,26 +200,44 @@ module thn_eye_ctrl
       .i_check_start (check_start),
       .i_step_profile(step_profile),
       .i_lane_mask   (lane_mask_r),
-      .i_pin_mask    (pin_mask),
       .i_remeasure   (remeasure_r),
       .i_result_ok   (result_ok),
       .i_score_valid (score_valid),
+      .i_lone_capture(lone_capture),
       .o_profile_bad (profile_bad),
       .o_check_done  (check_done),
       .o_rows_done   (rows_done),
       .i_live_vref   (i_live_vref),
       .o_trial_vref  (o_trial_vref),
       .o_best_vref   (o_best_vref),
-      .o_row_sel     (o_row_sel),
-      .o_scan_advance(o_scan_advance),
-      .o_scan_first  (o_scan_first),
-      .o_scan_last   (o_scan_last),
-      .o_code        (o_code),
-      .o_prev_code   (o_prev_code),
-      .o_best_load   (o_best_load),
+      .o_row_sel     (row_sel),
+      .o_scan_advance(scan_advance),
+      .o_scan_first  (scan_first),
+      .o_scan_last   (scan_last),
+      .o_code        (scan_code),
+      .o_prev_code   (prev_code),
+      .o_best_load   (best_load),
       .i_lone        (i_lone),
       .i_score       (i_score)
   );
+
+  // POINT REQUEST DELAY
+  // A point request waits for its trial code, which the pins load
+  // PIN_LATENCY cycles after the request state. An abort drops it.
+  logic [PIN_LATENCY-1:0] req_delay_r;
+  logic                   req_hidden;
+
+  assign req_hidden = point_req_r || req_delay_r[PIN_LATENCY-2:0] != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_delay_r <= '0;
+    end else if (i_step_abort) begin
+      req_delay_r <= '0;
+    end else begin
+      req_delay_r <= {req_delay_r[PIN_LATENCY-2:0], point_req_r};
+    end
+  end
 
   // Next state
   always_comb begin
@@ -305,18 +314,23 @@ module thn_eye_ctrl
 
       EYE_ROW_WAIT: begin
         if (result_ok) begin
-          state_nxt = o_scan_last ? EYE_SCAN_START : EYE_ROW_REQ;
+          wait_nxt  = '0;
+          state_nxt = scan_last ? EYE_SCAN_START : EYE_ROW_REQ;
         end
       end
 
+      // The lone positions are read once the row's last write reached the pins
       EYE_SCAN_START: begin
-        state_nxt = EYE_SCAN;
+        wait_nxt = wait_r + wait_t'(1);
+        if (lone_capture) begin
+          state_nxt = EYE_SCAN;
+        end
       end
 
       EYE_SCAN: begin
-        if (!o_scan_advance) begin
+        if (!scan_advance) begin
           state_nxt = EYE_LONE_REQ;
-        end else if (o_scan_last) begin
+        end else if (scan_last) begin
           wait_nxt  = '0;
           state_nxt = EYE_SCORE;
         end
@@ -343,7 +357,7 @@ module thn_eye_ctrl
       // Lanes without any passing point fail before the fine delay pass
       EYE_WINDOW: begin
         wait_nxt = wait_r + wait_t'(1);
-        if (wait_r == wait_t'(FIRST_LATENCY)) begin
+        if (wait_r == wait_t'(FIRST_LATENCY + PIN_LATENCY)) begin
           if (i_fail_found) begin
             done_nxt  = 1'b1;
             cause_nxt = CAUSE_NO_WINDOW;
@@ -410,7 +424,7 @@ module thn_eye_ctrl
 
       EYE_CENTER: begin
         wait_nxt = wait_r + wait_t'(1);
-        if (wait_r == wait_t'(CENTER_LATENCY + FIRST_LATENCY)) begin
+        if (wait_r == wait_t'(CENTER_LATENCY + FIRST_LATENCY + PIN_LATENCY)) begin
           done_nxt   = 1'b1;
           ok_nxt     = !i_fail_found;
           commit_nxt = !i_fail_found;
@@ -427,10 +441,11 @@ module thn_eye_ctrl
     endcase
 
     // An abort drops the override, a waiting Vref-set request and every
-    // pending pulse at once.
+    // pending pulse at once. A request still in the delay gives its tag
+    // back, so the tags on the port stay consecutive.
     if (i_step_abort) begin
       state_nxt     = EYE_IDLE;
-      tag_nxt       = tag_r;
+      tag_nxt       = req_hidden ? tag_r - tag_t'(1) : tag_r;
       point_req_nxt = 1'b0;
       vset_nxt      = 1'b0;
       en_nxt        = 1'b0;
@@ -472,7 +487,51 @@ module thn_eye_ctrl
     end
   end
 
+  // TRACKER COMMAND REGISTERS
+  // The commands and their codes leave through registers, so the pins see
+  // them PIN_LATENCY cycles after this decode, together with the results
+  // that thn_eye delays by as much.
+  eye_cmd_t   cmd_nxt;
+  eye_cmd_t   cmd_r;
+  lane_mask_t best_load_r;
+  logic       window_check_r;
+
+  always_comb begin
+    cmd_nxt              = '0;
+    cmd_nxt.row_sel      = row_sel;
+    cmd_nxt.row_write    = state_r == EYE_ROW_WAIT && result_ok;
+    cmd_nxt.scan_clear   = lone_capture;
+    cmd_nxt.scan_advance = scan_advance;
+    cmd_nxt.scan_first   = scan_first;
+    cmd_nxt.scan_last    = scan_last;
+    cmd_nxt.lone_write   = state_r == EYE_LONE_WAIT && result_ok;
+    cmd_nxt.code_load    = state_r == EYE_ROW_REQ || state_r == EYE_LONE_REQ;
+    cmd_nxt.code         = scan_code;
+    cmd_nxt.prev_code    = prev_code;
+    cmd_nxt.remeasure    = remeasure_r;
+    cmd_nxt.setup        = state_r == EYE_LEFT_SETUP || state_r == EYE_RIGHT_SETUP;
+    cmd_nxt.setup_right  = state_r == EYE_RIGHT_SETUP;
+    cmd_nxt.setup_offset = cmd_nxt.setup_right ? code_t'(1) : -code_t'(fine_points);
+    cmd_nxt.left_result  = state_r == EYE_LEFT_WAIT && result_ok;
+    cmd_nxt.right_result = state_r == EYE_RIGHT_WAIT && result_ok;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_r          <= '0;
+      best_load_r    <= '0;
+      window_check_r <= 1'b0;
+    end else begin
+      cmd_r          <= cmd_nxt;
+      best_load_r    <= best_load;
+      window_check_r <= state_nxt == EYE_WINDOW;
+    end
+  end
+
   // OUTPUTS
+  assign o_cmd          = cmd_r;
+  assign o_best_load    = best_load_r;
+  assign o_window_check = window_check_r;
   assign o_accept       = step_accept;
   assign o_write        = write_r;
   assign o_remeasure    = remeasure_r;
@@ -480,7 +539,7 @@ module thn_eye_ctrl
   assign o_lane_mask    = lane_mask_r;
   assign o_pin_mask     = pin_mask;
   assign o_min_margin   = remeasure_r ? '0 : profile_r.min_margin;
-  assign o_point_req    = point_req_r;
+  assign o_point_req    = req_delay_r[PIN_LATENCY-1];
   assign o_tag          = tag_r;
   assign o_en           = en_r;
   assign o_vref_set_req = vset_r;
@@ -518,6 +577,11 @@ module thn_eye_ctrl
   thn_eye_ctrl_no_point_in_vset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vset_r |-> !point_req_r)
   else $error("thn_eye_ctrl: point requested during a Vref-set run");
+
+  thn_eye_ctrl_request_in_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_point_req |-> state_r inside {EYE_ROW_WAIT, EYE_LONE_WAIT, EYE_LEFT_WAIT, EYE_RIGHT_WAIT})
+  else $error("thn_eye_ctrl: delayed point request outside a wait state");
 
   thn_eye_ctrl_span_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

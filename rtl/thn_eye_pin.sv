@@ -14,15 +14,15 @@ module thn_eye_pin
     input logic              i_pass,
 
     // ROW SCAN
-    input  logic              i_scan_clear,
-    input  logic              i_scan_advance,
-    input  logic              i_scan_first,
-    input  logic              i_scan_last,
-    input  code_t             i_scan_code,
-    input  code_t             i_scan_prev_code,
-    input  logic              i_lone_write,
-    output logic              o_lone,
-    output logic  [LEN_W-1:0] o_width,
+    input  logic               i_scan_clear,
+    input  logic               i_scan_advance,
+    input  logic               i_scan_first,
+    input  logic               i_scan_last,
+    input  code_t              i_scan_code,
+    input  code_t              i_scan_prev_code,
+    input  logic               i_lone_write,
+    output logic  [POINTS-1:0] o_lone,            // positions with a lone failing point
+    output logic  [ LEN_W-1:0] o_width,
 
     // BEST ROW
     input  logic  i_best_load,
@@ -62,8 +62,17 @@ module thn_eye_pin
   logic [POINTS-1:0] pass_nxt;
   logic              prev_r;
   logic              prev_nxt;
+  logic              lone;
 
-  assign o_lone = !i_scan_first && !i_scan_last && prev_r && !pass_r[0] && pass_r[1];
+  assign lone = !i_scan_first && !i_scan_last && prev_r && !pass_r[0] && pass_r[1];
+
+  // Lone positions of the whole row, read before the scan shifts it
+  always_comb begin
+    o_lone = '0;
+    for (int pos = 1; pos < POINTS - 1; pos++) begin
+      o_lone[pos] = pass_r[pos-1] && !pass_r[pos] && pass_r[pos+1];
+    end
+  end
 
   always_comb begin
     pass_nxt = pass_r;
@@ -77,7 +86,7 @@ module thn_eye_pin
     end else if (i_scan_advance) begin
       pass_nxt = pass_r >> 1;
       prev_nxt = pass_r[0];
-    end else if (i_lone_write && o_lone) begin
+    end else if (i_lone_write && lone) begin
       pass_nxt[0] = i_pass;
     end
     if (i_scan_clear) begin

@@ -245,6 +245,26 @@ package thn_pkg;
     EYE_CENTER
   } eye_state_e;
 
+  // Tracker commands of the eye search, thn_eye_ctrl to the pins and lanes
+  typedef struct packed {
+    logic [MAX_COARSE_POINTS-1:0] row_sel;
+    logic                         row_write;
+    logic                         scan_clear;
+    logic                         scan_advance;
+    logic                         scan_first;
+    logic                         scan_last;
+    logic                         lone_write;
+    logic                         code_load;
+    code_t                        code;
+    code_t                        prev_code;
+    logic                         remeasure;
+    logic                         setup;
+    logic                         setup_right;
+    code_t                        setup_offset;
+    logic                         left_result;
+    logic                         right_result;
+  } eye_cmd_t;
+
   // Targets of the trial override and of a commit
   typedef enum logic [2:0] {
     TGT_RD   = 3'd0,  // read code per pin and read Vref per lane
