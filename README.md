@@ -109,7 +109,7 @@ specification's.
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
 | Tests | 114 of 120 passed in the last full run (28 unit, 92 top-level on both builds). One of the six failures, `top_fsp_retrain_abort_min`, came from the test's expected codes and passes since its fix, run on its own. The five others are listed under Known issues | every test passes | `make test` |
-| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 95,738 core cycles on the default build (both ranks), 48,052 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
+| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 99,122 core cycles on the default build (both ranks), 49,744 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.15 fine steps on the default build (9,210,816 checks), 3.50 on the minimal build (4,521,240 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
 | Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 96.34%, 98.41%, 98.11%, 98.41%. Minimal build 97.60%, 99.11%, 98.83%, 99.11% | at least 97% each | `top_track_drift`, `top_track_drift_min` |
@@ -159,19 +159,24 @@ minimal build, and `thn_cmp` has 27,072 cells (3,923 um2).
 | `thn_eye` partition, minimal, flat | +855.2 ps | no APB clock | `make synth THN_UNIT=thn_eye THN_BUILD=min` |
 | `thn_cmp` partition, flat | +1,030.2 ps (+1,145.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_cmp` |
 
-Every endpoint of the top under 150 ps of slack lies in `thn_eye`, on a
-path through a net that leaves `thn_eye_ctrl` and fans out to the 72
-`thn_eye_pin` instances (216 to 578 loads) from a single gate. A
-kept module is mapped without the load beyond its ports, so these nets have
-no buffers in that netlist. The same logic synthesized flat as the `thn_eye`
-partition is buffered and meets timing with 934.8 ps to spare on 12 logic
-levels, so the top's negative figure comes from the netlist and not from
-the logic depth. The partition figures are the ones to sign off before
-placement. Paths that grow after placement keep at least 300 ps of margin
-here: the trial-code broadcast (+1,319.4 ps), the code output registers
-(+1,293.2 ps) and the sequence-table SRAM outputs (+1,452.7 ps) on the
-default top, and the 1,152-bit compare (+1,166.8 ps) in the `thn_cmp`
-partition.
+In the figures above, every endpoint of the top under 150 ps of slack
+lies in `thn_eye`, on a path through a net that left `thn_eye_ctrl` and
+fanned out to the 72 `thn_eye_pin` instances (216 to 578 loads) from a
+single gate. A kept module is mapped without the load beyond its ports, so
+these nets have no buffers in that netlist. The same logic synthesized
+flat as the `thn_eye` partition is buffered and meets timing with 934.8 ps
+to spare on 12 logic levels, so the top's negative figure comes from the
+netlist and not from the logic depth. The tracker commands of
+`thn_eye_ctrl` now leave it from registers and reach the nine pins of each
+lane through a register of that lane. The top has not been resynthesized
+since. Synthesized alone, `thn_eye_ctrl` drives each of its 84 output bits
+toward the pins straight from a flop, with no path from an input, and has
++840.0 ps of slack. `thn_eye_pin` alone has +888.7 ps. The partition
+figures are the ones to sign off before placement. Paths that grow after
+placement keep at least 300 ps of margin here: the trial-code broadcast
+(+1,319.4 ps), the code output registers (+1,293.2 ps) and the
+sequence-table SRAM outputs (+1,452.7 ps) on the default top, and the
+1,152-bit compare (+1,166.8 ps) in the `thn_cmp` partition.
 
 Layout runs unit by unit from `syn/config.mk` and `syn/constraint.sdc`, in
 the default build. `THN_UNIT` names the module (for example
@@ -191,7 +196,7 @@ cells is laid out whole, and a larger unit by its submodules:
 | `thn_lvl`, `thn_gate` | 13,283 and 13,079 |
 | `thn_seq`, `thn_pm` | under 8,000 each |
 | `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | 37,813, 16,249 and 4,860 |
-| `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_eye_pin` | 19,868, 17,613, 4,291 and about 1,030 |
+| `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_eye_pin` | 19,868, 17,613, 4,708 and 1,081 |
 | `thn_apply_res`, `thn_apply_row`, `thn_apply_ovr` | 14,696, 14,171 and 1,807 |
 
 `thn_apply_store` (125,770 cells, 46,596 in the minimal build) and
