@@ -109,7 +109,7 @@ specification's.
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
 | Tests | 114 of 120 passed in the last full run (28 unit, 92 top-level on both builds). One of the six failures, `top_fsp_retrain_abort_min`, came from the test's expected codes and passes since its fix, run on its own. The five others are listed under Known issues | every test passes | `make test` |
-| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 95,738 core cycles on the default build (both ranks), 48,052 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
+| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 99,122 core cycles on the default build (both ranks), 49,744 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.15 fine steps on the default build (9,210,816 checks), 3.50 on the minimal build (4,521,240 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
 | Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 96.34%, 98.41%, 98.11%, 98.41%. Minimal build 97.60%, 99.11%, 98.83%, 99.11% | at least 97% each | `top_track_drift`, `top_track_drift_min` |
@@ -166,19 +166,24 @@ black boxes has 689 cells (88 um2).
 | `thn_patgen` without its lanes | +1,096.1 ps | no APB clock | `make synth THN_UNIT=thn_patgen SYNTH_BLACKBOXES=thn_patgen_lane`, then `syn/sta_synth.tcl` |
 | `thn_patgen`, flat | +314.9 ps (+706.9 ps register to register) | no APB clock | `make synth THN_UNIT=thn_patgen` |
 
-Every endpoint of the top under 150 ps of slack lies in `thn_eye`, on a
-path through a net that leaves `thn_eye_ctrl` and fans out to the 72
-`thn_eye_pin` instances (216 to 578 loads) from a single gate. A
-kept module is mapped without the load beyond its ports, so these nets have
-no buffers in that netlist. The same logic synthesized flat as one unit
-is buffered and meets timing with 934.8 ps to spare on 12 logic
-levels, so the top's negative figure comes from the netlist and not from
-the logic depth. The partition figures are the ones to sign off before
-placement. Paths that grow after placement keep at least 300 ps of margin
-here: the trial-code broadcast (+1,319.4 ps), the code output registers
-(+1,293.2 ps) and the sequence-table SRAM outputs (+1,452.7 ps) on the
-default top, and the 1,152-bit compare (+1,166.8 ps) in the `thn_cmp`
-partition.
+In the figures above, every endpoint of the top under 150 ps of slack
+lies in `thn_eye`, on a path through a net that left `thn_eye_ctrl` and
+fanned out to the 72 `thn_eye_pin` instances (216 to 578 loads) from a
+single gate. A kept module is mapped without the load beyond its ports, so
+these nets have no buffers in that netlist. The same logic synthesized
+flat as the `thn_eye` partition is buffered and meets timing with 934.8 ps
+to spare on 12 logic levels, so the top's negative figure comes from the
+netlist and not from the logic depth. The tracker commands of
+`thn_eye_ctrl` now leave it from registers and reach the nine pins of each
+lane through a register of that lane. The top has not been resynthesized
+since. Synthesized alone, `thn_eye_ctrl` drives each of its 84 output bits
+toward the pins straight from a flop, with no path from an input, and has
++840.0 ps of slack. `thn_eye_pin` alone has +888.7 ps. The partition
+figures are the ones to sign off before placement. Paths that grow after
+placement keep at least 300 ps of margin here: the trial-code broadcast
+(+1,319.4 ps), the code output registers (+1,293.2 ps) and the
+sequence-table SRAM outputs (+1,452.7 ps) on the default top, and the
+1,152-bit compare (+1,166.8 ps) in the `thn_cmp` partition.
 
 Layout runs partition by partition from `syn/config.mk` and
 `syn/constraint.sdc`, in the default build. `THN_UNIT` names the module.
@@ -236,8 +241,8 @@ top with the units kept, because its lanes do not exist yet.
 | `thn_eye`, own logic | 11,342 | 1,151 | +1,341.1 ps | `make synth THN_UNIT=thn_eye THN_MACROS=1` |
 | `thn_eye_span` | 19,927 | 3,112 | +889.3 ps | `make synth THN_UNIT=thn_eye_span` |
 | `thn_eye_center` | 18,943 | 2,565 | +830.3 ps | `make synth THN_UNIT=thn_eye_center` |
-| `thn_eye_ctrl` | 4,025 | 496 | +704.3 ps | `make synth THN_UNIT=thn_eye_ctrl` |
-| `thn_eye_pin` (one of 72) | 1,039 | 135 | +940.8 ps | `make synth THN_UNIT=thn_eye_pin` |
+| `thn_eye_ctrl` | 4,708 | | +840.0 ps | `make synth THN_UNIT=thn_eye_ctrl` |
+| `thn_eye_pin` (one of 72) | 1,081 | | +888.7 ps | `make synth THN_UNIT=thn_eye_pin` |
 | `thn_apply`, own logic | 8,415 and `thn_apply_store` outside its lanes | | | `make synth`, units kept |
 | `thn_apply_res` | 14,971 | 1,723 | +788.3 ps | `make synth THN_UNIT=thn_apply_res` |
 | `thn_apply_row` | 15,900 | 1,519 | +1,036.1 ps | `make synth THN_UNIT=thn_apply_row` |
