@@ -296,6 +296,36 @@ module thn_drift
   logic                      filter_busy;
 
   if (INBAND_TRACKING) begin : g_inband
+    logic      [NUM_LANES-1:0]                    beat_r;
+    rank_t     [NUM_LANES-1:0]                    beat_rank_r;
+    logic      [NUM_LANES-1:0][PINS_PER_LANE-1:0] early_r;
+    logic      [NUM_LANES-1:0][PINS_PER_LANE-1:0] late_r;
+    logic      [NUM_RANKS-1:0][    NUM_LANES-1:0] clear_r;
+    pin_mask_t [NUM_RANKS-1:0]                    step_up;
+    pin_mask_t [NUM_RANKS-1:0]                    step_down;
+
+    // Beats and clears are registered here, because the filters are placed as
+    // a block of their own and take only flops. Edge bits are taken with the
+    // bus-held flag of the same cycle, because the block's own reads run at
+    // trial codes until their last beat has returned.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beat_r      <= '0;
+        beat_rank_r <= '0;
+        early_r     <= '0;
+        late_r      <= '0;
+        clear_r     <= '0;
+      end else begin
+        beat_r      <= i_rd_valid & ~i_rd_capture & {NUM_LANES{i_cfg.inband_en && !i_bus_held}};
+        beat_rank_r <= i_rd_rank;
+        early_r     <= i_rd_early;
+        late_r      <= i_rd_late;
+        for (int rank = 0; rank < NUM_RANKS; rank++) begin
+          clear_r[rank] <= rd_clear_lane[rank] | {NUM_LANES{i_switch}};
+        end
+      end
+    end
+
     thn_drift_filter #(
         .NUM_RANKS     (NUM_RANKS),
         .PER_BIT_DESKEW(PER_BIT_DESKEW)
@@ -305,18 +335,27 @@ module thn_drift
         .i_enable    (i_cfg.inband_en),
         .i_thr       (i_cfg.el_thr),
         .i_hyst      (i_cfg.el_hyst),
-        .i_clear     (i_switch),
-        .i_clear_lane(rd_clear_lane),
-        .i_bus_held  (i_bus_held),
-        .i_rd_valid  (i_rd_valid),
-        .i_rd_capture(i_rd_capture),
-        .i_rd_rank   (i_rd_rank),
-        .i_rd_early  (i_rd_early),
-        .i_rd_late   (i_rd_late),
-        .o_up        (filter_up),
-        .o_down      (filter_down),
+        .i_clear_lane(clear_r),
+        .i_beat      (beat_r),
+        .i_beat_rank (beat_rank_r),
+        .i_early     (early_r),
+        .i_late      (late_r),
+        .o_up        (step_up),
+        .o_down      (step_down),
         .o_busy      (filter_busy)
     );
+
+    // A step that a filter fired in the cycle of its clear leaves the filter
+    // with the registered clear, and is dropped here.
+    for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
+      for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+        localparam int FIRST = lane * PINS_PER_LANE;
+        assign filter_up[rank][FIRST+:PINS_PER_LANE] =
+            step_up[rank][FIRST+:PINS_PER_LANE] & {PINS_PER_LANE{!clear_r[rank][lane]}};
+        assign filter_down[rank][FIRST+:PINS_PER_LANE] =
+            step_down[rank][FIRST+:PINS_PER_LANE] & {PINS_PER_LANE{!clear_r[rank][lane]}};
+      end
+    end
   end else begin : g_no_inband
     assign filter_up   = '0;
     assign filter_down = '0;
@@ -383,6 +422,22 @@ module thn_drift
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     round_r == RND_RUN && !osc_on |=> round_r == RND_IDLE)
   else $error("thn_drift: a round kept running with the oscillators disabled");
+
+  // No filter step made before a clear enters the queue after it. The first
+  // one possible is that of the beat in the cycle after the clear.
+  if (INBAND_TRACKING) begin : g_clear_checks
+    for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
+      for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+        localparam int FIRST = lane * PINS_PER_LANE;
+
+        thn_drift_clear_stops_steps :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          g_inband.clear_r[rank][lane] |-> (filter_up[rank][FIRST+:PINS_PER_LANE] == '0
+            && filter_down[rank][FIRST+:PINS_PER_LANE] == '0) [* 4])
+        else $error("thn_drift: a filter step from before a clear reached the queue");
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -13,17 +13,14 @@ module thn_drift_filter
     input logic [7:0] i_thr,
     input logic [7:0] i_hyst,
 
-    // Clears
-    input logic                                i_clear,
+    // Clears of the previous cycle, registered
     input logic [NUM_RANKS-1:0][NUM_LANES-1:0] i_clear_lane,
 
-    // Read beats
-    input logic                                     i_bus_held,
-    input logic  [NUM_LANES-1:0]                    i_rd_valid,
-    input logic  [NUM_LANES-1:0]                    i_rd_capture,
-    input rank_t [NUM_LANES-1:0]                    i_rd_rank,
-    input logic  [NUM_LANES-1:0][PINS_PER_LANE-1:0] i_rd_early,
-    input logic  [NUM_LANES-1:0][PINS_PER_LANE-1:0] i_rd_late,
+    // Counted beats of the previous cycle, registered
+    input logic  [NUM_LANES-1:0]                    i_beat,
+    input rank_t [NUM_LANES-1:0]                    i_beat_rank,
+    input logic  [NUM_LANES-1:0][PINS_PER_LANE-1:0] i_early,
+    input logic  [NUM_LANES-1:0][PINS_PER_LANE-1:0] i_late,
 
     // Steps
     output pin_mask_t [NUM_RANKS-1:0] o_up,
@@ -71,28 +68,6 @@ module thn_drift_filter
     end
   end
 
-  // BEAT STAGE
-  // Edge bits are taken with the bus-held flag of the same cycle, because the
-  // block's own reads run at trial codes until their last beat has returned.
-  logic  [NUM_LANES-1:0]                    beat_r;
-  rank_t [NUM_LANES-1:0]                    beat_rank_r;
-  logic  [NUM_LANES-1:0][PINS_PER_LANE-1:0] early_r;
-  logic  [NUM_LANES-1:0][PINS_PER_LANE-1:0] late_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_r      <= '0;
-      beat_rank_r <= '0;
-      early_r     <= '0;
-      late_r      <= '0;
-    end else begin
-      beat_r      <= i_rd_valid & ~i_rd_capture & {NUM_LANES{i_enable && !i_bus_held}};
-      beat_rank_r <= i_rd_rank;
-      early_r     <= i_rd_early;
-      late_r      <= i_rd_late;
-    end
-  end
-
   // DELTA STAGE
   logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][DELTA_W-1:0] delta_r;
   logic [NUM_RANKS-1:0][NUM_FILTERS-1:0][DELTA_W-1:0] delta_nxt;
@@ -100,18 +75,18 @@ module thn_drift_filter
   always_comb begin
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        automatic logic hit = beat_r[lane] && beat_rank_r[lane] == rank_t'(rank);
+        automatic logic hit = i_beat[lane] && i_beat_rank[lane] == rank_t'(rank);
         if (PER_BIT_DESKEW) begin
           for (int pin = 0; pin < FILTERS_PER_LANE; pin++) begin
             delta_nxt[rank][lane*FILTERS_PER_LANE+pin] =
-                DELTA_W'(hit && early_r[lane][pin]) - DELTA_W'(hit && late_r[lane][pin]);
+                DELTA_W'(hit && i_early[lane][pin]) - DELTA_W'(hit && i_late[lane][pin]);
           end
         end else begin
           automatic logic [COUNT_W-1:0] early_count = '0;
           automatic logic [COUNT_W-1:0] late_count = '0;
           for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
-            early_count += COUNT_W'(early_r[lane][pin]);
-            late_count += COUNT_W'(late_r[lane][pin]);
+            early_count += COUNT_W'(i_early[lane][pin]);
+            late_count += COUNT_W'(i_late[lane][pin]);
           end
           delta_nxt[rank][lane] = hit ? DELTA_W'(early_count) - DELTA_W'(late_count) : '0;
         end
@@ -128,25 +103,15 @@ module thn_drift_filter
   end
 
   // CLEARS
-  // A clear reaches the sums with the beats of its own cycle, and holds off
-  // steps until then, so no step from before the clear leaves afterwards.
-  logic [NUM_RANKS-1:0][NUM_LANES-1:0] clear_now;
-  logic [NUM_RANKS-1:0][NUM_LANES-1:0] clear_d1_r;
-  logic [NUM_RANKS-1:0][NUM_LANES-1:0] clear_d2_r;
-
-  always_comb begin
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      clear_now[rank] = i_clear_lane[rank] | {NUM_LANES{i_clear}};
-    end
-  end
+  // A clear of cycle t arrives here in t+1 and reaches the sums with the beats
+  // of cycle t. The step that a sum fires in cycle t is removed in thn_drift.
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] clear_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clear_d1_r <= '0;
-      clear_d2_r <= '0;
+      clear_r <= '0;
     end else begin
-      clear_d1_r <= clear_now;
-      clear_d2_r <= clear_d1_r;
+      clear_r <= i_clear_lane;
     end
   end
 
@@ -164,8 +129,8 @@ module thn_drift_filter
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int filter = 0; filter < NUM_FILTERS; filter++) begin
         automatic lane_t lane = lane_t'(filter / FILTERS_PER_LANE);
-        automatic logic clear = !i_enable || clear_d2_r[rank][lane];
-        automatic logic hold = clear || clear_now[rank][lane] || clear_d1_r[rank][lane];
+        automatic logic clear = !i_enable || clear_r[rank][lane];
+        automatic logic hold = clear || i_clear_lane[rank][lane];
         automatic logic [LIMIT_W-1:0] up_limit;
         automatic logic signed [ACC_W-1:0] down_limit;
         automatic logic signed [ACC_W:0] sum;
@@ -235,7 +200,7 @@ module thn_drift_filter
 
   assign o_up   = up_r;
   assign o_down = down_r;
-  assign o_busy = (|up_r) || (|down_r) || (|fire_up) || (|fire_down);
+  assign o_busy = (|up_r) || (|down_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -252,6 +217,41 @@ module thn_drift_filter
       $past(first_delta)
   ) || acc_r[0][0] == '0)
   else $error("thn_drift_filter: the sum was not restarted after a step");
+
+  // A clear of cycle t leaves nothing of the beats up to t, and the first
+  // filter of the lane then holds exactly the beat of t+1.
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_clear_rank
+    for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_clear_lane
+      localparam int FIRST = lane * FILTERS_PER_LANE;
+
+      logic [ACC_W-1:0] delta_d1_r;  // sign-extended delta of the previous cycle
+      logic             clear_d1_r;
+      logic             first_sum_r;  // sum holds only the beat after a clear
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          delta_d1_r  <= '0;
+          clear_d1_r  <= 1'b0;
+          first_sum_r <= 1'b0;
+        end else begin
+          delta_d1_r  <= $unsigned(ACC_W'($signed(delta_r[rank][FIRST])));
+          clear_d1_r  <= clear_r[rank][lane];
+          first_sum_r <= clear_d1_r && !clear_r[rank][lane] && i_enable;
+        end
+      end
+
+      thn_drift_filter_clear_restarts :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_clear_lane[rank][lane] |-> ##2 acc_r[rank][FIRST+:FILTERS_PER_LANE] == '0
+          && dir_r[rank][FIRST+:FILTERS_PER_LANE] == '0)
+      else $error("thn_drift_filter: a cleared sum kept beats from before its clear");
+
+      thn_drift_filter_clear_counts_next :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        first_sum_r |-> acc_r[rank][FIRST] == delta_d1_r)
+      else $error("thn_drift_filter: the first beat after a clear was not counted alone");
+    end
+  end
 `endif
 
 endmodule

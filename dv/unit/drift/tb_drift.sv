@@ -854,6 +854,60 @@ module tb_drift #(
            ));
   endtask
 
+  // Pin 0 of lane 0, rank 0, threshold 2: early beats before a clear, in its
+  // cycle and after it. Only the beats after the clear may count.
+  task automatic clear_edge_run(input bit by_load, input int early_beats, input int beats);
+    int up_before;
+    up_before   = hyst_up;
+    forced_beat = 1;
+    repeat (early_beats) step_cycle();
+    if (by_load) begin
+      load_once  = 1'b1;
+      base_sel   = '{rank: '0, lane: '0};
+      base_value = '0;
+      base_valid = 1'b0;
+    end else begin
+      commit_once = 1'b1;
+      commit_data.target = 3'(TGT_RD);
+      commit_data.rank = '0;
+      commit_data.lane_mask = 8'b0000_0001;
+      commit_data.win_only = 1'b0;
+      hold_bus = 1'b1;
+    end
+    step_cycle();
+    hold_bus = 1'b0;
+    repeat (beats) step_cycle();
+    forced_beat = 0;
+    run(20);
+    if (hyst_up - up_before != 1)
+      fail($sformatf(
+           "clear edge (load %0d, %0d and %0d beats): %0d steps up, expected 1",
+           by_load,
+           early_beats,
+           beats,
+           hyst_up - up_before
+           ));
+  endtask
+
+  task automatic case_clear_edge();
+    $display("[cycle %0d] clear_edge", cycle);
+    reset_all();
+    cfg.inband_en = 1'b1;
+    cfg.el_thr = 8'd2;
+    cfg.el_hyst = 8'd0;
+    step_cycle(1'b1);
+    run(4);
+    for (int by_load = 0; by_load < 2; by_load++) begin
+      // A sum of 1 before the clear would make two steps of the three beats.
+      // The sum of 1 left over is cleared, and two beats step only if the
+      // first beat after the clear counts.
+      clear_edge_run(by_load[0], 1, 3);
+      clear_edge_run(by_load[0], 0, 2);
+      step_cycle(1'b1);
+      run(4);
+    end
+  endtask
+
   task automatic osc_set_hidden(input int value, input int spread);
     for (int rank = 0; rank < MAX_RANKS; rank++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -1020,6 +1074,7 @@ module tb_drift #(
     if (INBAND_TRACKING) begin
       case_inband_random();
       case_hysteresis();
+      case_clear_edge();
     end
     case_osc(1'b1);
     if (INBAND_TRACKING) case_osc(1'b0);
