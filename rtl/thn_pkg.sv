@@ -365,6 +365,7 @@ package thn_pkg;
   // MRR values in flight, in frame order
   localparam int MRR_DEPTH = 8;
   localparam int MRR_BEAT_W = 4;  // beats owed per lane, up to 15
+  localparam int MRR_TIME_W = 18;  // time base of the deadlines, 4 x the largest timeout
 
   typedef struct packed {
     lane_t                 lane;
@@ -372,7 +373,7 @@ package thn_pkg;
     logic [1:0]            dst;
     tbl_idx_t              entry;
     logic [MRR_BEAT_W-1:0] beat;      // number of the frame's beat on its lane
-    logic [15:0]           deadline;
+    logic [MRR_TIME_W-1:0] deadline;
     logic                  got;
     logic [7:0]            data;
   } mrr_value_t;

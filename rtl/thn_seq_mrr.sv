@@ -36,15 +36,19 @@ module thn_seq_mrr
   localparam int DEPTH = MRR_DEPTH;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int SEQ_W = MRR_BEAT_W;
-  localparam int TIME_W = 16;
+  localparam int TIME_W = MRR_TIME_W;
   localparam logic [SEQ_W-1:0] OWED_MAX = '1;
 
   // TIME BASE
-  // A value is late once the lagged time reaches its deadline, so a beat
-  // in the cycle read timeout after the frame is still taken.
+  // A value is late once the lagged time reaches or passes its deadline, so a
+  // beat in the cycle read timeout after the frame is still taken. The compare
+  // takes the sign of the difference, because a value queued behind one with
+  // a later deadline (the timeout lowered between frames) reaches the head
+  // only after its own deadline. The time base is 4 times the largest
+  // timeout, so the difference of a value in the queue never wraps.
   logic [TIME_W-1:0] now_r;
   logic [TIME_W-1:0] lag_r;
-  logic [TIME_W-1:0] expire_r;  // cycles until the owed beats of every frame expire
+  logic [15:0] expire_r;  // cycles until the owed beats of every frame expire
 
   // BEATS OWED PER LANE
   logic [NUM_LANES-1:0][SEQ_W-1:0] issued_r;
@@ -83,6 +87,19 @@ module thn_seq_mrr
     end
   end
 
+  // Owed beats are kept up to the latest deadline of any frame
+  logic [15:0] expire_nxt;
+
+  always_comb begin
+    if (i_issue && expire_r <= i_rd_timeout) begin
+      expire_nxt = i_rd_timeout;
+    end else if (expire_r != '0) begin
+      expire_nxt = expire_r - 1'b1;
+    end else begin
+      expire_nxt = expire_r;
+    end
+  end
+
   // VALUES IN FRAME ORDER
   mrr_value_t [DEPTH-1:0] value_r;
   mrr_value_t [DEPTH-1:0] value_nxt;
@@ -109,8 +126,17 @@ module thn_seq_mrr
     end
   end
 
+  logic [DEPTH-1:0] passed;
+
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      automatic logic [TIME_W-1:0] since = lag_r - value_r[slot].deadline;
+      passed[slot] = !since[TIME_W-1];
+    end
+  end
+
   assign head = value_r[head_r];
-  assign head_late = count_r != '0 && !head.got && !match[head_r] && lag_r == head.deadline;
+  assign head_late = count_r != '0 && !head.got && !match[head_r] && passed[head_r];
 
   always_comb begin
     value_nxt     = value_r;
@@ -135,7 +161,7 @@ module thn_seq_mrr
       value_nxt[tail_r].dst      = i_dst;
       value_nxt[tail_r].entry    = i_err_entry;
       value_nxt[tail_r].beat     = issued_r[i_lane];
-      value_nxt[tail_r].deadline = now_r + i_rd_timeout;
+      value_nxt[tail_r].deadline = now_r + TIME_W'(i_rd_timeout);
       value_nxt[tail_r].got      = 1'b0;
       value_nxt[tail_r].data     = '0;
     end
@@ -176,7 +202,7 @@ module thn_seq_mrr
     end else begin
       now_r    <= now_r + 1'b1;
       lag_r    <= now_r;
-      expire_r <= i_issue ? i_rd_timeout : (expire_r != '0) ? expire_r - 1'b1 : expire_r;
+      expire_r <= expire_nxt;
       issued_r <= issued_nxt;
       taken_r  <= taken_nxt;
       value_r  <= value_nxt;
@@ -261,6 +287,25 @@ module thn_seq_mrr
   thn_seq_mrr_taken_behind_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (count_r != '0 && !head.got) |-> (head.beat - taken_r[head.lane]) < (issued_r[head.lane] - taken_r[head.lane]));
+
+  // A deadline is never further ahead than the largest timeout. One that
+  // seems to be has wrapped, and the sign compare would miss it.
+  logic [DEPTH-1:0] ahead_too_far;
+
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      automatic logic [TIME_W-1:0] since = lag_r - value_r[slot].deadline;
+      ahead_too_far[slot] = live[slot] && !value_r[slot].got &&
+          $signed(since) < -$signed(TIME_W'(2 ** 16));
+    end
+  end
+
+  thn_seq_mrr_deadline_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_too_far == '0);
+
+  thn_seq_mrr_late_at_deadline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r != '0 && !head.got && !match[head_r] && lag_r == head.deadline |-> flush);
 `endif
 
 endmodule

@@ -18,6 +18,7 @@ package seq_ref_pkg;
     bit                           in_vset;      // part of a write-eye Vref-set run
     logic [1:0]                   mrr_dst;
     int                           mrr_latency;  // cycles from the frame to the beat, or MRR_DROP
+    int                           mrr_timeout;  // read timeout as the frame leaves
     bit                           in_exit;
     bit                           abort_here;   // the test aborts once this frame is seen
     bit                           optional;     // may leave before a late MRR value is found
@@ -93,6 +94,7 @@ package seq_ref_pkg;
     // Knobs, consumed in order
     eye_plan_t eye_plans[$];
     int mrr_latency[$];
+    int mrr_timeout[$];  // read timeout of each MRR frame, rd_timeout once empty
     bit lane_latencies;  // every MRR beat takes the fixed latency of its lane
     int lane_latency[NUM_LANES];
     int abort_after_cmd;  // 1-based count of command frames, 0 for none
@@ -169,6 +171,8 @@ package seq_ref_pkg;
             deposit(entry.frame, entry.aux, operand);
       end
       cmd.mrr_latency = 0;
+      cmd.mrr_timeout = rd_timeout;
+      if (cmd.mrr && mrr_timeout.size() != 0) cmd.mrr_timeout = mrr_timeout.pop_front();
       if (cmd.mrr && lane_latencies) begin
         cmd.mrr_latency = lane_latency[cmd.mrr_lane];
       end else if (cmd.mrr) begin
@@ -217,7 +221,7 @@ package seq_ref_pkg;
           cmd_exp_t cmd;
           cmd = make_cmd(entry, pc, rank, 1'b0, 1'b1);
           cmds.push_back(cmd);
-          if (cmd.mrr && (cmd.mrr_latency == MRR_DROP || cmd.mrr_latency > rd_timeout)) begin
+          if (cmd.mrr && (cmd.mrr_latency == MRR_DROP || cmd.mrr_latency > cmd.mrr_timeout)) begin
             stop(CAUSE_MRR_TIMEOUT, search, 0, 1'b0);
             late_tail(pc + 1, 0, 1'b0, rank);
             return 1'b1;
@@ -317,7 +321,7 @@ package seq_ref_pkg;
             frame_count++;
             cmd.abort_here = frame_count == abort_after_cmd;
             cmds.push_back(cmd);
-            if (cmd.mrr && (cmd.mrr_latency == MRR_DROP || cmd.mrr_latency > rd_timeout)) begin
+            if (cmd.mrr && (cmd.mrr_latency == MRR_DROP || cmd.mrr_latency > cmd.mrr_timeout)) begin
               stop(CAUSE_MRR_TIMEOUT, here, 0, 1'b0);
               timed_out = 1'b1;
             end

@@ -751,7 +751,7 @@ module tb_seq
           beat.capture = 1'b0;
           beat.is_read = 1'b0;
           if (!add_beat(lane, beat)) fail("MRR beats collide");
-          if (lane == cmd.mrr_lane && cmd.mrr_latency <= RD_TIMEOUT && !cmd.optional) begin
+          if (lane == cmd.mrr_lane && cmd.mrr_latency <= cmd.mrr_timeout && !cmd.optional) begin
             mrr_exp_t result;
             result.data = beat.data;
             result.dst  = cmd.mrr_dst;
@@ -781,6 +781,14 @@ module tb_seq
       else cmd_aborts <= cmd_aborts + 1;
     end
     last_frame_wait = cmd.wait_cyc;
+
+    // Read timeout of the next MRR frame, written while this frame leaves
+    foreach (exp_cmds[index]) begin
+      if (exp_cmds[index].mrr) begin
+        cfg.rd_timeout <= 16'(exp_cmds[index].mrr_timeout);
+        break;
+      end
+    end
     ->first_cmd_seen;
   endtask
 
@@ -1158,6 +1166,8 @@ module tb_seq
     model.abort_switch     = 1'b0;
     model.eye_plans.delete();
     model.mrr_latency.delete();
+    model.mrr_timeout.delete();
+    cfg.rd_timeout = 16'(RD_TIMEOUT);
     $display("%-28s %s (%0d cycles)", name, (errors == errors_before) ? "ok" : "FAILED", waited);
   endtask
 
@@ -1363,6 +1373,21 @@ module tb_seq
       put(base + 14, make(STEP_END, 2'b00, 8'h00, 0));
       model.mrr_latency.push_back(RD_TIMEOUT + 1 + trial % 3);
       run($sformatf("mrr late among frames %0d", trial), RUN_START, base);
+    end
+
+    // Read timeout lowered between two MRR frames of a run. The second value
+    // never arrives and has the earlier deadline, so it is found late once
+    // the first value is in, however long that takes.
+    base = 80;
+    put(base, make(STEP_MRR, 2'b01, 8'h01, 6));
+    put(base + 1, make(STEP_MRR, 2'b01, 8'h01, 0));
+    put(base + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int latency = 12; latency <= RD_TIMEOUT - 4; latency++) begin
+      model.mrr_latency.push_back(latency);
+      model.mrr_latency.push_back(MRR_DROP);
+      model.mrr_timeout.push_back(RD_TIMEOUT);
+      model.mrr_timeout.push_back(4);
+      run($sformatf("mrr timeout lowered %0d", latency), RUN_START, base);
     end
 
     // Read eye: two search entries, the second depending on the first
