@@ -158,6 +158,7 @@ minimal build, and `thn_cmp` has 27,072 cells (3,923 um2).
 | `thn_eye` partition, flat | +795.7 ps (+934.8 ps register to register) | no APB clock | `make synth THN_UNIT=thn_eye` |
 | `thn_eye` partition, minimal, flat | +855.2 ps | no APB clock | `make synth THN_UNIT=thn_eye THN_BUILD=min` |
 | `thn_cmp` partition, flat | +1,030.2 ps (+1,145.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_cmp` |
+| `thn_drift_filter` partition, flat | +812.1 ps | no APB clock | `make synth THN_UNIT=thn_drift_filter` |
 
 Every endpoint of the top under 150 ps of slack lies in `thn_eye`, on a
 path through a net that leaves `thn_eye_ctrl` and fans out to the 72
@@ -190,7 +191,7 @@ cells is laid out whole, and a larger unit by its submodules:
 | `thn_fsp` | 13,463 |
 | `thn_lvl`, `thn_gate` | 13,283 and 13,079 |
 | `thn_seq`, `thn_pm` | under 8,000 each |
-| `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | 37,813, 16,249 and 4,860 |
+| `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | 33,847, 16,249 and 4,860 |
 | `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_eye_pin` | 19,868, 17,613, 4,291 and about 1,030 |
 | `thn_apply_res`, `thn_apply_row`, `thn_apply_ovr` | 14,696, 14,171 and 1,807 |
 
@@ -235,9 +236,11 @@ Other limits:
   of `thn_eye`, `thn_drift` and `thn_apply` are timed only in a flat
   synthesis of the whole unit.
 - The whole-block synthesis with the units kept shows negative core slack
-  (see Synthesis and layout partition). The path from the re-measure flag
-  of `thn_eye_ctrl` into the in-band filters of `thn_drift` crosses 22
-  logic levels with +157 ps before placement and should be registered.
+  (see Synthesis and layout partition). The commits now reach the in-band
+  filters through registers in `thn_drift`, so every filter input is a
+  flop, but the whole block has not been synthesized again since. The
+  commit decode still reaches `thn_drift_queue` and `thn_drift_osc`
+  without a register.
 - `thn_seq_ctrl.sv` (about 790 lines of logic) and `thn_top.sv` (about
   660) are past the house limit of 600 and are still to be split.
 - Coverage collection and the coverage target are not in CI yet.
