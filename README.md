@@ -165,6 +165,7 @@ black boxes has 689 cells (88 um2).
 | `thn_patgen_lane` partition, flat | +515.8 ps (+789.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_patgen_lane` |
 | `thn_patgen` without its lanes | +1,096.1 ps | no APB clock | `make synth THN_UNIT=thn_patgen SYNTH_BLACKBOXES=thn_patgen_lane`, then `syn/sta_synth.tcl` |
 | `thn_patgen`, flat | +314.9 ps (+706.9 ps register to register) | no APB clock | `make synth THN_UNIT=thn_patgen` |
+| `thn_drift_filter` partition, flat | +812.1 ps | no APB clock | `make synth THN_UNIT=thn_drift_filter` |
 
 In the figures above, every endpoint of the top under 150 ps of slack
 lies in `thn_eye`, on a path through a net that left `thn_eye_ctrl` and
@@ -248,7 +249,7 @@ top with the units kept, because its lanes do not exist yet.
 | `thn_apply_row` | 15,900 | 1,519 | +1,036.1 ps | `make synth THN_UNIT=thn_apply_row` |
 | `thn_apply_ovr` | 1,807 | 621 | +1,293.2 ps | `make synth THN_UNIT=thn_apply_ovr` |
 | `thn_drift`, own logic | 1,060 | 108 | +966.0 ps | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
-| `thn_drift_filter` | 37,562 | 4,406 | +350.3 ps | `make synth THN_UNIT=thn_drift_filter` |
+| `thn_drift_filter` | 33,847 | | +812.1 ps | `make synth THN_UNIT=thn_drift_filter` |
 | `thn_drift_osc` | 17,569 | 2,273 | +786.7 ps | `make synth THN_UNIT=thn_drift_osc` |
 | `thn_drift_queue` | 4,954 | 639 | +934.6 ps | `make synth THN_UNIT=thn_drift_queue` |
 
@@ -324,7 +325,9 @@ Other limits:
   `thn_drift`, `thn_apply` and `thn_patgen` are timed only in a flat synthesis of the
   whole unit.
 - The whole-block synthesis with the units kept shows negative core slack
-  (see Synthesis and layout partition). The path from the re-measure flag
-  of `thn_eye_ctrl` into the in-band filters of `thn_drift` crosses 22
-  logic levels with +157 ps before placement and should be registered.
+  (see Synthesis and layout partition). The commits now reach the in-band
+  filters through registers in `thn_drift`, so every filter input is a
+  flop, but the whole block has not been synthesized again since. The
+  commit decode still reaches `thn_drift_queue` and `thn_drift_osc`
+  without a register.
 - Coverage collection and the coverage target are not in CI yet.
