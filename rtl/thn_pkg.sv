@@ -84,10 +84,10 @@ package thn_pkg;
 
   // Destination of a mode-register read result
   typedef enum logic [1:0] {
-    MRR_TO_REG     = 2'd0,
-    MRR_TO_OSC_LO  = 2'd1,
-    MRR_TO_OSC_HI  = 2'd2,
-    MRR_TO_RSVD    = 2'd3
+    MRR_TO_REG    = 2'd0,
+    MRR_TO_OSC_LO = 2'd1,
+    MRR_TO_OSC_HI = 2'd2,
+    MRR_TO_RSVD   = 2'd3
   } mrr_dst_e;
 
   // Patterns
@@ -162,73 +162,73 @@ package thn_pkg;
   // SEQUENCE TABLE ENTRY, 128 bits, word 0 at the bottom
   typedef struct packed {
     // word 3
-    logic        rsvd3;
-    logic [1:0]  mrr_dst;
-    tbl_idx_t    exit_idx;
-    logic [5:0]  data_lat;   // cycles from the frame to write data or raw capture
-    logic [15:0] wait_cyc;   // cycles from the frame to the next entry
+    logic             rsvd3;
+    logic [1:0]       mrr_dst;
+    tbl_idx_t         exit_idx;
+    logic [5:0]       data_lat;   // cycles from the frame to write data or raw capture
+    logic [15:0]      wait_cyc;   // cycles from the frame to the next entry
     // word 2
-    logic [3:0]  rsvd2;
-    ca_frame_t   aux;        // deposit mask, or the write frame of a write-eye step
+    logic [3:0]       rsvd2;
+    ca_frame_t        aux;        // deposit mask, or the write frame of a write-eye step
     // word 1
-    logic        rsvd1;
-    logic [2:0]  op_src;
-    ca_frame_t   frame;
+    logic             rsvd1;
+    logic [2:0]       op_src;
+    ca_frame_t        frame;
     // word 0
-    logic [1:0]  cs_ck;
-    logic [1:0]  profile;
-    logic [3:0]  bursts;
-    logic [3:0]  pattern;
+    logic [1:0]       cs_ck;
+    logic [1:0]       profile;
+    logic [3:0]       bursts;
+    logic [3:0]       pattern;
     logic [DEP_W-1:0] dep_mask;
-    lane_mask_t  lane_mask;
-    logic [1:0]  rank_mask;
-    logic [3:0]  kind;
+    lane_mask_t       lane_mask;
+    logic [1:0]       rank_mask;
+    logic [3:0]       kind;
   } tbl_entry_t;
 
   // SEARCH PROFILE
   typedef struct packed {
-    code_t       gate_offset;   // gate step only, added to the preamble edge
-    tbl_idx_t    vref_set_idx;  // write eye only
-    logic [7:0]  settle;
-    margin_t     min_margin;
-    logic [5:0]  vref_count;
-    logic [3:0]  vref_step;
-    vref_t       vref_start;
-    logic [5:0]  dly_count;
-    logic [5:0]  dly_step;
-    code_t       dly_start;
+    code_t      gate_offset;   // gate step only, added to the preamble edge
+    tbl_idx_t   vref_set_idx;  // write eye only
+    logic [7:0] settle;
+    margin_t    min_margin;
+    logic [5:0] vref_count;
+    logic [3:0] vref_step;
+    vref_t      vref_start;
+    logic [5:0] dly_count;
+    logic [5:0] dly_step;
+    code_t      dly_start;
   } profile_t;
 
   // ACTIVE CONFIGURATION (shadow copy held by thn_regs)
   typedef struct packed {
     profile_t [NUM_PROFILES-1:0] profile;
-    logic [NUM_LANES-1:0][30:0] prbs_seed;
-    logic [15:0] fixed_pattern;
-    logic [8:0]  fixed_invert;
-    logic [15:0] dm_pattern;
-    logic [1:0]  dmi_mode;     // 0 data, 1 DBI flag, 2 data mask
-    logic [15:0] rdc_pattern;
-    logic [8:0]  rdc_invert;
-    tbl_idx_t    retrain_idx;
-    tbl_idx_t    remeasure_idx;
-    tbl_idx_t    osc_read_idx;
-    tbl_idx_t    osc_start_idx;
-    logic [11:0] osc_retrain_thr;
-    logic [7:0]  osc_step_thr;
-    logic [15:0] osc_run;
-    logic [15:0] osc_interval;
-    logic        retrain_en;
-    logic        osc_en;
-    logic        inband_en;
-    logic [7:0]  el_hyst;
-    logic [7:0]  el_thr;
-    logic [5:0]  guard;
-    logic [15:0] upd_age;
-    logic [3:0][7:0] upd_bound;  // window bound in cycles, per update type
-    logic [1:0]  upd_type;
-    logic [3:0]  collapse_thr;
-    logic [15:0] rd_timeout;
-    tbl_idx_t    start_idx;
+    logic [NUM_LANES-1:0][30:0]  prbs_seed;
+    logic [15:0]                 fixed_pattern;
+    logic [8:0]                  fixed_invert;
+    logic [15:0]                 dm_pattern;
+    logic [1:0]                  dmi_mode;         // 0 data, 1 DBI flag, 2 data mask
+    logic [15:0]                 rdc_pattern;
+    logic [8:0]                  rdc_invert;
+    tbl_idx_t                    retrain_idx;
+    tbl_idx_t                    remeasure_idx;
+    tbl_idx_t                    osc_read_idx;
+    tbl_idx_t                    osc_start_idx;
+    logic [11:0]                 osc_retrain_thr;
+    logic [7:0]                  osc_step_thr;
+    logic [15:0]                 osc_run;
+    logic [15:0]                 osc_interval;
+    logic                        retrain_en;
+    logic                        osc_en;
+    logic                        inband_en;
+    logic [7:0]                  el_hyst;
+    logic [7:0]                  el_thr;
+    logic [5:0]                  guard;
+    logic [15:0]                 upd_age;
+    logic [3:0][7:0]             upd_bound;        // window bound in cycles, per update type
+    logic [1:0]                  upd_type;
+    logic [3:0]                  collapse_thr;
+    logic [15:0]                 rd_timeout;
+    tbl_idx_t                    start_idx;
   } cfg_t;
 
   // UNIT RECORDS
@@ -260,15 +260,15 @@ package thn_pkg;
 
   // One issued read burst, thn_seq to thn_cmp and thn_patgen
   typedef struct packed {
-    logic       capture;  // the beat returns as a raw capture, not a read burst
-    logic       last;  // last burst of the point
+    logic       capture;    // the beat returns as a raw capture, not a read burst
+    logic       last;       // last burst of the point
     tag_t       tag;
     lane_mask_t lane_mask;
   } rd_issue_t;
 
   // Voted result of one point, thn_cmp to the search units
   typedef struct packed {
-    lane_mask_t preamble;  // preamble detect of each lane, voted like the pins
+    lane_mask_t preamble;   // preamble detect of each lane, voted like the pins
     lane_mask_t lane_pass;
     pin_mask_t  pass;
     tag_t       tag;
@@ -340,15 +340,15 @@ package thn_pkg;
   } override_t;
 
   typedef struct packed {
-    logic [NUM_PINS-1:0]     two_region;
-    margin_t [NUM_PINS-1:0]  win_right;  // right margin around the new code
-    margin_t [NUM_PINS-1:0]  win_left;   // left margin around the new code
-    vref_t [NUM_LANES-1:0]   vref;
-    code_t [NUM_PINS-1:0]    code;
-    lane_mask_t              lane_mask;
-    rank_t                   rank;
-    logic                    win_only;  // re-measure: windows replaced, codes kept
-    logic [2:0]              target;
+    logic [NUM_PINS-1:0]    two_region;
+    margin_t [NUM_PINS-1:0] win_right;   // right margin around the new code
+    margin_t [NUM_PINS-1:0] win_left;    // left margin around the new code
+    vref_t [NUM_LANES-1:0]  vref;
+    code_t [NUM_PINS-1:0]   code;
+    lane_mask_t             lane_mask;
+    rank_t                  rank;
+    logic                   win_only;    // re-measure: windows replaced, codes kept
+    logic [2:0]             target;
   } commit_t;
 
   // Window distances around a live code, one bit wider than a saved margin
@@ -371,15 +371,15 @@ package thn_pkg;
   typedef logic [OSC_W-1:0] osc_t;
 
   typedef struct packed {
-    logic                     osc_valid;
-    osc_t                     osc_base;
-    logic [PINS_PER_LANE-1:0] two_region;
-    vref_t                    wr_vref;
-    code_t                    ca_code;   // of the lane's channel
-    code_t                    wck_code;
-    rdlat_t                   rd_lat;
-    code_t                    gate_code;
-    vref_t                    rd_vref;
+    logic                      osc_valid;
+    osc_t                      osc_base;
+    logic [PINS_PER_LANE-1:0]  two_region;
+    vref_t                     wr_vref;
+    code_t                     ca_code;     // of the lane's channel
+    code_t                     wck_code;
+    rdlat_t                    rd_lat;
+    code_t                     gate_code;
+    vref_t                     rd_vref;
     code_t [PINS_PER_LANE-1:0] wr_code;
     code_t [PINS_PER_LANE-1:0] rd_code;
   } fsp_code_row_t;
@@ -428,13 +428,13 @@ package thn_pkg;
   // Sequencer status, thn_seq to thn_regs
   typedef struct packed {
     logic [DEP_W-1:0] passed;
-    pin_t       err_pin;
-    tbl_idx_t   err_entry;
-    logic [3:0] err_cause;
-    tbl_idx_t   entry;
-    logic       aborted;   // stopped by an abort, resume allowed
-    logic       bus_held;
-    logic       busy;
+    pin_t             err_pin;
+    tbl_idx_t         err_entry;
+    logic [3:0]       err_cause;
+    tbl_idx_t         entry;
+    logic             aborted;    // stopped by an abort, resume allowed
+    logic             bus_held;
+    logic             busy;
   } seq_status_t;
 
   // MRR values in flight, in frame order
