@@ -11,6 +11,7 @@ class ctrl_model;
   int grant_delay_max = 20;
   int phyupd_delay_min = 2;
   int phyupd_delay_max = 40;
+  bit phyupd_in_borrow = 1'b0;  // grant PHY updates only while the block holds the bus
   int traffic_percent = 0;
   int ctrlupd_interval = 0;  // mean cycles between offers, 0 is off
   int switch_percent = 0;  // offers that name another FSP
@@ -101,7 +102,10 @@ class ctrl_model;
     if (vif.phyupd_ack && !vif.phyupd_req) begin
       vif.phyupd_ack = 1'b0;
     end else if (vif.phyupd_req && !vif.phyupd_ack && !vif.ctrlupd_req) begin
-      if (phy.live_outstanding == 0) begin
+      // in borrow mode the delay counts from the bus grant and restarts at the next borrow
+      if (phyupd_in_borrow && !(vif.trn_req && vif.trn_gnt)) begin
+        phyupd_wait = -1;
+      end else if (phy.live_outstanding == 0) begin
         if (phyupd_wait < 0) phyupd_wait = rand_range(phyupd_delay_min, phyupd_delay_max);
         else if (phyupd_wait == 0) begin
           vif.phyupd_ack = 1'b1;
