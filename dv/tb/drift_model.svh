@@ -311,7 +311,7 @@ class track_monitor;
   endfunction
 
   // PER CYCLE
-  function void step(longint cycle);
+  virtual function void step(longint cycle);
     bit held = vif.trn_req && vif.trn_gnt;
     if (held || !vif.rst_n) cycles_since_held = 0;
     else if (cycles_since_held < 1000) cycles_since_held++;

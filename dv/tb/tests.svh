@@ -1199,7 +1199,8 @@ task automatic run_test(tb_env env, string name);
     "apb_clock_stop": tests.test_apb_clock_stop();
     // tracking and set-point tests
     "phyupd_ctrlupd_collision", "track_drift", "track_ui_cross", "track_jitter_hold",
-        "track_remeasure", "track_retrain", "track_owed_switch", "track_write_dqi":
+        "track_remeasure", "track_retrain", "track_owed_switch", "track_write_dqi",
+        "phyupd_during_borrow":
     track_tests::run(env, name);
     "fsp_switch", "fsp_collapse", "fsp_collapse_clock_stop", "fsp_resets", "fsp_switch_after_reset",
         "fsp_retrain_abort":

@@ -21,6 +21,223 @@ typedef struct {
   int remeasure_eye;
 } track_table_t;
 
+// PHY-UPDATE WINDOWS WHILE THE BUS IS BORROWED
+// Keeps its own copy of the live codes. Every code port must show it,
+// except the read codes and read Vref during a re-measure, which may carry
+// trial values. The copy moves only in the second cycle after the grant,
+// by one fine step on read and write codes.
+// Inputs are seen here one cycle after the outputs of the cycle they
+// belong to, so the grant cycle is the one before i_phyupd_ack is seen
+// high, and its o_trn_req is the one seen in the previous call.
+class borrow_monitor extends track_monitor;
+  bit armed;
+  int remeasure_entry;
+  code_set_t live;
+
+  bit prev_ack;
+  bit prev_req;
+  bit prev_trn_req;
+  bit prev_trn_gnt;
+  longint request_cycle;
+  longint borrow_cycle;
+  longint bus_grant_cycle;
+  bit request_first;  // o_phyupd_req was up before the bus was requested
+  int unsigned remeasures_at_borrow;
+  bit in_remeasure;
+  bit release_due;  // the borrow had a window, ports checked after the release
+  int hidden_windows;  // windows whose read steps a re-measure may hide
+  longint grant_cycle = -100;
+  bit window_moved;
+  int window_steps;
+
+  int unsigned windows;
+  int unsigned windows_held;
+  int unsigned windows_after_request;
+  int unsigned windows_remeasure;
+  int unsigned windows_stepped;
+  int unsigned windows_empty;
+  int unsigned steps_applied;
+  int unsigned release_checks;
+  int unsigned code_errors;
+
+  function new(virtual tb_dut_if vif, build_t build, scoreboard sb, table_builder table_,
+               ref_model ref_, drift_model drift);
+    super.new(vif, build, sb, table_, ref_, drift);
+  endfunction
+
+  function code_set_t ports();
+    code_set_t set;
+    set.rd_code = vif.rd_code;
+    set.wr_code = vif.wr_code;
+    set.rd_vref = vif.rd_vref;
+    set.gate_code = vif.gate_code;
+    set.rd_lat = vif.rd_lat;
+    set.wck_code = vif.wck_code;
+    set.ca_code = vif.ca_code;
+    return set;
+  endfunction
+
+  function void arm();
+    live  = ports();
+    armed = 1'b1;
+  endfunction
+
+  function void code_error(string message);
+    code_errors++;
+    if (code_errors <= 10) tb_log::error(message);
+    else tb_log::errors++;
+  endfunction
+
+  // A read or write code that differs from the copy. It may move one step
+  // in the window cycle and is then taken into the copy.
+  function code_t check_step(longint cycle, string what, int r, int index, int seen, int expected);
+    bit window_cycle = (cycle == grant_cycle + 2);
+    if (seen == expected) return code_t'(expected);
+    if (window_cycle && abs_int(seen - expected) == 1 && vif.phyupd_req) begin
+      if (!window_moved) windows_stepped++;
+      window_moved = 1'b1;
+      window_steps++;
+      steps_applied++;
+      return code_t'(seen);
+    end
+    code_error($sformatf(
+               "cycle %0d: %s rank %0d index %0d shows %0d, live code %0d (last PHY-update grant in cycle %0d, o_trn_req %0b i_trn_gnt %0b)",
+               cycle, what, r, index, seen, expected, grant_cycle, vif.trn_req, vif.trn_gnt));
+    return code_t'(seen);
+  endfunction
+
+  function void check_fixed(longint cycle, string what, int r, int index, int seen, int expected);
+    if (seen == expected) return;
+    code_error($sformatf(
+               "cycle %0d: %s rank %0d index %0d shows %0d, live value %0d (o_trn_req %0b i_trn_gnt %0b)",
+               cycle, what, r, index, seen, expected, vif.trn_req, vif.trn_gnt));
+  endfunction
+
+  function void check_ports(longint cycle, bit read_hidden);
+    code_set_t seen = ports();
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        live.wr_code[r][p] = check_step(cycle, "write code", r, p, seen.wr_code[r][p],
+                                        live.wr_code[r][p]);
+        if (!read_hidden)
+          live.rd_code[r][p] = check_step(cycle, "read code", r, p, seen.rd_code[r][p],
+                                          live.rd_code[r][p]);
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (!read_hidden) check_fixed(cycle, "read Vref", r, l, seen.rd_vref[r][l], live.rd_vref[r][l]);
+        check_fixed(cycle, "gate code", r, l, seen.gate_code[r][l], live.gate_code[r][l]);
+        check_fixed(cycle, "read latency", r, l, seen.rd_lat[r][l], live.rd_lat[r][l]);
+        check_fixed(cycle, "WCK code", r, l, seen.wck_code[r][l], live.wck_code[r][l]);
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++)
+        check_fixed(cycle, "CA code", r, c, seen.ca_code[r][c], live.ca_code[r][c]);
+    end
+  endfunction
+
+  // After a re-measure the read codes show the live codes again. Each
+  // window of the borrow may have stepped them once out of sight.
+  function void check_hidden_reads(longint cycle);
+    code_set_t seen = ports();
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        int moved = int'(seen.rd_code[r][p]) - int'(live.rd_code[r][p]);
+        if (abs_int(moved) > hidden_windows)
+          code_error($sformatf(
+                     "cycle %0d: rank %0d pin %0d read code %0d after the re-measure, live code %0d and %0d window(s) in it",
+                     cycle, r, p, seen.rd_code[r][p], live.rd_code[r][p], hidden_windows));
+        if (moved != 0) steps_applied++;
+        live.rd_code[r][p] = seen.rd_code[r][p];
+      end
+      for (int l = 0; l < NUM_LANES; l++)
+        check_fixed(cycle, "read Vref after the re-measure", r, l, seen.rd_vref[r][l], live.rd_vref[r][l]);
+    end
+  endfunction
+
+  function bit matches_live(code_set_t seen);
+    return seen.rd_code == live.rd_code && seen.wr_code == live.wr_code
+           && seen.rd_vref == live.rd_vref && seen.gate_code == live.gate_code
+           && seen.rd_lat == live.rd_lat && seen.wck_code == live.wck_code
+           && seen.ca_code == live.ca_code;
+  endfunction
+
+  // Ports after a borrow, once no trial code can show
+  function void finish_borrow(longint cycle);
+    if (in_remeasure) check_hidden_reads(cycle);
+    in_remeasure = 1'b0;
+    if (release_due) begin
+      release_checks++;
+      tb_log::check(matches_live(ports()), $sformatf(
+                    "cycle %0d: code ports after the release differ from the codes the windows set",
+                    cycle));
+      release_due = 1'b0;
+    end
+  endfunction
+
+  virtual function void step(longint cycle);
+    bit held = vif.trn_req && vif.trn_gnt;
+    super.step(cycle);
+
+    if (armed && vif.rst_n) begin
+      // phyupd request and bus borrow
+      if (vif.phyupd_req && !prev_req) request_cycle = cycle;
+      if (vif.trn_req && !prev_trn_req) begin
+        finish_borrow(cycle);
+        borrow_cycle = cycle;
+        request_first = prev_req && !prev_ack;
+        remeasures_at_borrow = plans_started.exists(remeasure_entry) ? plans_started[remeasure_entry] : 0;
+        in_remeasure = 1'b0;
+        hidden_windows = 0;
+      end
+      if (vif.trn_gnt && !prev_trn_gnt) bus_grant_cycle = cycle - 1;
+      if (vif.trn_req && plans_started.exists(remeasure_entry)
+          && plans_started[remeasure_entry] != remeasures_at_borrow)
+        in_remeasure = 1'b1;
+
+      // grant
+      if (vif.phyupd_ack && !prev_ack && prev_req) begin
+        windows++;
+        grant_cycle = cycle - 1;
+        window_moved = 1'b0;
+        window_steps = 0;
+        if (prev_trn_req && vif.trn_gnt) begin
+          windows_held++;
+          release_due = 1'b1;
+          if (request_first) windows_after_request++;
+          if (in_remeasure) begin
+            windows_remeasure++;
+            hidden_windows++;
+          end
+        end
+        if (windows <= 4)
+          tb_log::info($sformatf(
+                       "PHY update requested in cycle %0d, bus requested in %0d and granted in %0d, PHY update granted in %0d (bus held %0b, re-measure %0b)",
+                       request_cycle, borrow_cycle, bus_grant_cycle, grant_cycle,
+                       prev_trn_req && vif.trn_gnt, in_remeasure));
+      end
+
+      check_ports(cycle, in_remeasure);
+
+      if (cycle == grant_cycle + 3) begin
+        tb_log::check(!vif.phyupd_req && prev_req, $sformatf(
+                      "cycle %0d: o_phyupd_req %0b, expected to drop in the third cycle after the grant",
+                      cycle, vif.phyupd_req));
+        if (!window_moved) windows_empty++;
+        if (windows <= 4)
+          tb_log::info($sformatf("window of the grant in cycle %0d moved %0d code(s)", grant_cycle,
+                                 window_steps));
+      end
+
+      // first cycle after the trial codes may still show
+      if (!vif.trn_req && !vif.trn_gnt && cycles_since_held == 4) finish_borrow(cycle);
+    end
+
+    prev_ack = vif.phyupd_ack;
+    prev_req = vif.phyupd_req;
+    prev_trn_req = vif.trn_req;
+    prev_trn_gnt = vif.trn_gnt;
+  endfunction
+endclass
+
 class track_tests extends tb_train_tests;
   track_table_t flows;
   int osc_threshold = 8;
@@ -792,6 +1009,96 @@ class track_tests extends tb_train_tests;
     tb_log::check(env.sb.live_beats_bad == 0, "live reads failed around the collision");
   endtask
 
+  // PHY-UPDATE GRANT WHILE A SUB-SEQUENCE HOLDS THE BUS
+  // The controller holds i_phyupd_ack back until the block has borrowed the
+  // bus for an oscillator round or a re-measure, so every window opens
+  // under a later sub-sequence. The window must apply the pending steps,
+  // and the ports must keep the stepped codes after the release.
+  task test_phyupd_during_borrow();
+    eye_result_t expected;
+    borrow_monitor watch;
+    code_set_t start_codes;
+    longint cycles = 160_000;
+    longint limit;
+    int ramp = 12_000;
+    int net = 0;
+    int pins = 0;
+    int drift;
+    void'($value$plusargs("BORROW_CYCLES=%d", cycles));
+    env.attach_drift();
+    watch = new(env.vif, build, env.sb, env.table_, env.ref_, env.drift);
+    watch.ctrl = env.ctrl;
+    env.monitor = watch;
+    setup_block();
+    default_eyes(1);
+    env.drift.jitter = 1;
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    program_tracking(build.inband_tracking, 1'b1, 1'b0);
+    env.ctrl.traffic_percent = 50;
+    wait_osc_rounds(1);
+
+    // arm with no update or borrow in progress
+    env.ctrl.phyupd_in_borrow = 1'b1;
+    env.ctrl.phyupd_delay_min = 0;
+    env.ctrl.phyupd_delay_max = 24;
+    limit = env.cycle + 20_000;
+    while (env.cycle < limit && (env.vif.phyupd_req || env.vif.phyupd_ack || env.vif.trn_req
+                                 || env.vif.trn_gnt || env.monitor.cycles_since_held <= 4))
+      env.wait_cycles(1);
+    watch.remeasure_entry = flows.remeasure;
+    watch.arm();
+    start_codes = snapshot();
+    env.drift.start_ramp(ramp, 1);
+    run_stopped(cycles);
+    drift = env.drift.temperature;
+    env.drift.freeze();
+    while (env.vif.trn_req || env.vif.trn_gnt || env.vif.phyupd_req || env.vif.phyupd_ack
+           || env.monitor.cycles_since_held <= 4)
+      env.wait_cycles(1);
+    watch.armed = 1'b0;
+    env.ctrl.phyupd_in_borrow = 1'b0;
+    release_phyupd();
+
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        net += int'(env.vif.rd_code[r][p]) - int'(start_codes.rd_code[r][p]);
+        pins++;
+      end
+    end
+    report_handshakes("PHY update during a borrow");
+    $display(
+        "BORROW WINDOWS %0d, held %0d, after the request %0d, in a re-measure %0d, stepped %0d, empty %0d, steps %0d, release checks %0d",
+        watch.windows, watch.windows_held, watch.windows_after_request, watch.windows_remeasure,
+        watch.windows_stepped, watch.windows_empty, watch.steps_applied, watch.release_checks);
+    $display("BORROW DRIFT %0.2f FINE STEPS, MEAN READ CODE CHANGE %0.2f, LIVE BEATS %0d",
+             real'(drift) / DRIFT_FRAC, real'(net) / real'(pins),
+             env.sb.live_beats_checked);
+
+    tb_log::check(watch.windows_after_request > 0,
+                  "no PHY-update window opened under a sub-sequence started after the request");
+    tb_log::check(watch.windows == watch.windows_held, $sformatf(
+                  "%0d of %0d PHY updates were granted without a borrowed bus",
+                  watch.windows - watch.windows_held, watch.windows));
+    tb_log::check(watch.windows_stepped > 0, "no window under a borrowed bus moved a code");
+    // a request is raised only for pending steps, and nothing here clears them
+    tb_log::check(watch.windows_empty == 0 || env.monitor.plans_started[flows.remeasure] > 0,
+                  $sformatf("%0d window(s) moved no code and no step was dropped",
+                            watch.windows_empty));
+    tb_log::check(watch.release_checks > 0, "no release after a window was checked");
+    tb_log::check(watch.code_errors == 0, $sformatf(
+                  "%0d code port value(s) away from the live codes", watch.code_errors));
+    tb_log::check(drift >= (cycles / ramp - 1) * DRIFT_FRAC, "the drift ramp did not run");
+    tb_log::check(net * DRIFT_FRAC * 2 >= drift * pins, $sformatf(
+                  "read codes moved %0.2f steps on average, the eyes drifted %0.2f",
+                  real'(net) / real'(pins), real'(drift) / DRIFT_FRAC));
+    tb_log::check(
+        env.sb.live_beats_checked > 10_000 && env.sb.live_beats_bad == 0, $sformatf(
+        "live reads: %0d checked, %0d wrong", env.sb.live_beats_checked, env.sb.live_beats_bad));
+  endtask
+
   static task run(tb_env env, string name);
     track_tests tests = new(env);
     case (name)
@@ -803,6 +1110,7 @@ class track_tests extends tb_train_tests;
       "track_owed_switch": tests.test_track_owed_switch();
       "track_write_dqi": tests.test_track_write_dqi();
       "phyupd_ctrlupd_collision": tests.test_track_collision();
+      "phyupd_during_borrow": tests.test_phyupd_during_borrow();
       default: tb_log::error($sformatf("unknown tracking test %s", name));
     endcase
   endtask
