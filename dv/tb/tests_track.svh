@@ -60,6 +60,12 @@ class borrow_monitor extends track_monitor;
   int unsigned release_checks;
   int unsigned code_errors;
 
+  // windows by the flow that held the bus
+  int flow_entries[$];
+  int unsigned flow_at_borrow[int];
+  int unsigned windows_by_flow[int];
+  int borrow_held_windows;
+
   function new(virtual tb_dut_if vif, build_t build, scoreboard sb, table_builder table_,
                ref_model ref_, drift_model drift);
     super.new(vif, build, sb, table_, ref_, drift);
@@ -160,8 +166,20 @@ class borrow_monitor extends track_monitor;
            && seen.ca_code == live.ca_code;
   endfunction
 
+  function int unsigned flow_count(int entry);
+    return plans_started.exists(entry) ? plans_started[entry] : 0;
+  endfunction
+
   // Ports after a borrow, once no trial code can show
   function void finish_borrow(longint cycle);
+    foreach (flow_entries[i]) begin
+      int entry = flow_entries[i];
+      if (flow_at_borrow.exists(entry) && flow_count(entry) != flow_at_borrow[entry]) begin
+        if (!windows_by_flow.exists(entry)) windows_by_flow[entry] = 0;
+        windows_by_flow[entry] += borrow_held_windows;
+      end
+    end
+    borrow_held_windows = 0;
     if (in_remeasure) check_hidden_reads(cycle);
     in_remeasure = 1'b0;
     if (release_due) begin
@@ -174,7 +192,6 @@ class borrow_monitor extends track_monitor;
   endfunction
 
   virtual function void step(longint cycle);
-    bit held = vif.trn_req && vif.trn_gnt;
     super.step(cycle);
 
     if (armed && vif.rst_n) begin
@@ -184,7 +201,8 @@ class borrow_monitor extends track_monitor;
         finish_borrow(cycle);
         borrow_cycle = cycle;
         request_first = prev_req && !prev_ack;
-        remeasures_at_borrow = plans_started.exists(remeasure_entry) ? plans_started[remeasure_entry] : 0;
+        remeasures_at_borrow = flow_count(remeasure_entry);
+        foreach (flow_entries[i]) flow_at_borrow[flow_entries[i]] = flow_count(flow_entries[i]);
         in_remeasure = 1'b0;
         hidden_windows = 0;
       end
@@ -201,6 +219,7 @@ class borrow_monitor extends track_monitor;
         window_steps = 0;
         if (prev_trn_req && vif.trn_gnt) begin
           windows_held++;
+          borrow_held_windows++;
           release_due = 1'b1;
           if (request_first) windows_after_request++;
           if (in_remeasure) begin
@@ -1049,6 +1068,7 @@ class track_tests extends tb_train_tests;
                                  || env.vif.trn_gnt || env.monitor.cycles_since_held <= 4))
       env.wait_cycles(1);
     watch.remeasure_entry = flows.remeasure;
+    watch.flow_entries = '{flows.osc_start, flows.osc_read, flows.remeasure};
     watch.arm();
     start_codes = snapshot();
     env.drift.start_ramp(ramp, 1);
@@ -1073,6 +1093,10 @@ class track_tests extends tb_train_tests;
         "BORROW WINDOWS %0d, held %0d, after the request %0d, in a re-measure %0d, stepped %0d, empty %0d, steps %0d, release checks %0d",
         watch.windows, watch.windows_held, watch.windows_after_request, watch.windows_remeasure,
         watch.windows_stepped, watch.windows_empty, watch.steps_applied, watch.release_checks);
+    $display("BORROW WINDOWS BY FLOW: oscillator start %0d, oscillator read %0d, re-measure %0d",
+             watch.windows_by_flow.exists(flows.osc_start) ? watch.windows_by_flow[flows.osc_start] : 0,
+             watch.windows_by_flow.exists(flows.osc_read) ? watch.windows_by_flow[flows.osc_read] : 0,
+             watch.windows_by_flow.exists(flows.remeasure) ? watch.windows_by_flow[flows.remeasure] : 0);
     $display("BORROW DRIFT %0.2f FINE STEPS, MEAN READ CODE CHANGE %0.2f, LIVE BEATS %0d",
              real'(drift) / DRIFT_FRAC, real'(net) / real'(pins),
              env.sb.live_beats_checked);
