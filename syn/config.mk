@@ -91,6 +91,8 @@ export PLACE_DENSITY = 0.55
 
 # CLOCK TREE
 # Expected clock tree latency at a neighbouring partition's flops, in ps, used
-# by the port constraints. thn_cmp spreads 5,100 sinks over a die sized by its
-# pins and has a deeper tree than the other partitions.
-export THN_TREE_LATENCY ?= $(if $(filter thn_cmp,$(THN_UNIT)),250,150)
+# by the port constraints. Inputs fail hold when it is well below the
+# partition's own tree, and outputs when it is above. thn_cmp spreads 5,100
+# sinks over a die sized by its pins, and its layout showed input flops near
+# 300 ps and output flops near 200 ps. thn_eye_pin showed about 50 ps.
+export THN_TREE_LATENCY ?= $(if $(filter thn_cmp,$(THN_UNIT)),200,100)
