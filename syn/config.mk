@@ -91,8 +91,9 @@ export PLACE_DENSITY = 0.55
 
 # CLOCK TREE
 # Expected clock tree latency at a neighbouring partition's flops, in ps, used
-# by the port constraints. Inputs fail hold when it is well below the
-# partition's own tree, and outputs when it is above. thn_cmp spreads 5,100
-# sinks over a die sized by its pins, and its layout showed input flops near
-# 300 ps and output flops near 200 ps. thn_eye_pin showed about 50 ps.
-export THN_TREE_LATENCY ?= $(if $(filter thn_cmp,$(THN_UNIT)),200,100)
+# by the port constraints. The figure is the same at every corner while the
+# trees are not, so it sits between the partition's own fast-corner tree
+# (outputs fail hold above it) and its slow-corner tree less the input delay
+# (inputs fail hold below that). The thn_cmp tree measured 162 to 180 ps slow
+# and 89 to 100 ps fast, and the thn_eye_pin tree about 52 ps slow.
+export THN_TREE_LATENCY ?= $(if $(filter thn_cmp,$(THN_UNIT)),90,40)

@@ -8,7 +8,7 @@
 # which holds until clock tree synthesis propagates them. A port then sees the
 # partition's own tree against its neighbour's. Timed against a zero-latency
 # edge, every registered input failed hold by the whole tree latency.
-set tree_latency 100
+set tree_latency 40
 if {[info exists ::env(THN_TREE_LATENCY)]} {
   set tree_latency $::env(THN_TREE_LATENCY)
 }
