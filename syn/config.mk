@@ -26,8 +26,9 @@ export ADDER_MAP_FILE :=
 # The top keeps every module above the platform's keep size, so its report
 # gives cells and area per unit. A partition is synthesized flat, as it is
 # laid out, because a kept module is mapped without the load of the nets it
-# drives beyond its ports.
-export SYNTH_HIERARCHICAL ?= $(if $(filter thn_top,$(THN_UNIT)),1,0)
+# drives beyond its ports. With its children as black boxes the top is a
+# partition too, and the flow cannot keep modules around black boxes.
+export SYNTH_HIERARCHICAL ?= $(if $(filter thn_top,$(THN_UNIT)),$(if $(filter 1,$(THN_MACROS)),0,1),0)
 
 # HIERARCHY
 # With THN_MACROS=1 a parent is laid out with these children as macros. The
