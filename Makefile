@@ -46,8 +46,9 @@ model:
 formal:
 	$(MAKE) -C formal
 
+# Mutant builds share the compiler cache of the test builds.
 mutants:
-	dv/mutants/run --jobs $(JOBS)
+	dv/mutants/run --jobs $(JOBS) --cache-dir $(BUILD_DIR)/ccache
 
 mutant-proofs:
 	dv/mutants/eqy/run --jobs $(JOBS)

@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import hashlib
+import heapq
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -28,13 +30,13 @@ def read_rows(path):
     return rows
 
 
-def run(cmd, log_path, timeout, cwd):
+def run(cmd, log_path, timeout, cwd, env=None):
     """Run cmd with its output in log_path. Return the exit code or 'timeout'."""
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(cmd) + "\n")
         log.flush()
         proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT,
-                                cwd=cwd, start_new_session=True)
+                                cwd=cwd, env=env, start_new_session=True)
         try:
             return proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -43,7 +45,16 @@ def run(cmd, log_path, timeout, cwd):
             return "timeout"
 
 
-def build(filelist, top, build_dir, timeout):
+def cache_env(cache_dir):
+    """Environment that sends the C++ compiles of a build through ccache."""
+    env = dict(os.environ)
+    if cache_dir:
+        env.update(OBJCACHE="ccache", CCACHE_DIR=cache_dir,
+                   CCACHE_BASEDIR=os.getcwd(), CCACHE_NOHASHDIR="1")
+    return env
+
+
+def build(filelist, top, build_dir, timeout, env):
     tag = top + "_" + hashlib.sha1(filelist.encode()).hexdigest()[:8]
     obj_dir = os.path.join(build_dir, "obj_" + tag)
     log_path = os.path.join(build_dir, "logs", "build_" + tag + ".log")
@@ -51,7 +62,7 @@ def build(filelist, top, build_dir, timeout):
         return None, "BUILD-ERROR", "missing " + filelist
     cmd = ["verilator"] + VERILATOR_FLAGS + [
         "-f", filelist, "--top-module", top, "-Mdir", obj_dir, "-o", "sim"]
-    code = run(cmd, log_path, timeout, os.getcwd())
+    code = run(cmd, log_path, timeout, os.getcwd(), env)
     binary = os.path.join(obj_dir, "sim")
     if code == "timeout":
         return None, "BUILD-ERROR", "build timeout, see " + log_path
@@ -96,8 +107,15 @@ def main():
                         "unless its row gives timeout=N")
     parser.add_argument("--build-timeout", type=int, default=2400,
                         help="wall-clock limit of each testbench build, seconds")
+    parser.add_argument("--cache-dir", default="",
+                        help="ccache folder shared by the builds "
+                        "(default: <build-dir>/ccache)")
+    parser.add_argument("--no-cache", action="store_true",
+                        help="compile without ccache")
     args = parser.parse_args()
-    for option in ("list", "known", "build_dir"):
+    if not args.cache_dir:
+        args.cache_dir = os.path.join(args.build_dir, "ccache")
+    for option in ("list", "known", "build_dir", "cache_dir"):
         setattr(args, option, os.path.abspath(getattr(args, option)))
     os.chdir(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     start = time.time()
@@ -130,23 +148,72 @@ def main():
         sys.exit("no tests selected from " + args.list)
 
     os.makedirs(os.path.join(args.build_dir, "logs"), exist_ok=True)
+    if args.no_cache:
+        args.cache_dir = ""
+    elif not shutil.which("ccache"):
+        sys.exit("ccache not found: install it or pass --no-cache")
+    env = cache_env(args.cache_dir)
     pairs = sorted({tests[name][:2] for name in names})
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        builds = dict(zip(pairs, pool.map(
-            lambda pair: build(pair[0], pair[1], args.build_dir,
-                               args.build_timeout), pairs)))
+    users = {pair: [name for name in names if tests[name][:2] == pair]
+             for pair in pairs}
 
-        def one(name):
-            filelist, top, plusargs = tests[name]
-            binary, status, reason = builds[(filelist, top)]
-            if binary is None:
-                return status, 0.0, reason
-            return run_test(name, binary, plusargs, args.build_dir,
-                            timeouts.get(name, args.timeout))
+    # Order of work: the runs with their own time limit (the longest ones),
+    # then the builds with the most tests, then the other runs. A run is
+    # queued when its build is done, so no slot waits for unrelated builds.
+    def rank(name):
+        if name in timeouts:
+            return (0, -timeouts[name], names.index(name))
+        return (2, 0, names.index(name))
 
-        # Long runs start first so they overlap the many short ones
-        order = sorted(names, key=lambda name: -timeouts.get(name, 0))
-        results = dict(zip(order, pool.map(one, order)))
+    queue = [((1, -len(users[pair]), index), "build", pair)
+             for index, pair in enumerate(pairs)]
+    heapq.heapify(queue)
+    lock = threading.Condition()
+    waiting = [len(pairs)]
+    results = {}
+
+    def done_build(pair, outcome):
+        binary, status, reason = outcome
+        with lock:
+            for name in users[pair]:
+                if binary is None:
+                    results[name] = (status, 0.0, reason)
+                else:
+                    heapq.heappush(queue, (rank(name), "test", (name, binary)))
+            waiting[0] -= 1
+            lock.notify_all()
+
+    def worker():
+        while True:
+            with lock:
+                while not queue and waiting[0]:
+                    lock.wait()
+                if not queue:
+                    return
+                _, kind, item = heapq.heappop(queue)
+            if kind == "build":
+                try:
+                    outcome = build(item[0], item[1], args.build_dir,
+                                    args.build_timeout, env)
+                except Exception as error:
+                    outcome = (None, "BUILD-ERROR", repr(error))
+                done_build(item, outcome)
+            else:
+                name, binary = item
+                try:
+                    outcome = run_test(name, binary, tests[name][2],
+                                       args.build_dir,
+                                       timeouts.get(name, args.timeout))
+                except Exception as error:
+                    outcome = ("FAIL", 0.0, repr(error))
+                with lock:
+                    results[name] = outcome
+
+    threads = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
     failures = 0
     rows = []
