@@ -37,7 +37,8 @@ Inputs are free except for the following.
   is high.
 * ``i_ctrlupd_req`` is held, with a stable set point, until
   ``o_ctrlupd_ack`` has dropped.
-* ``i_commit`` is high only while ``i_bus_held`` is high.
+* ``i_commit`` is high only while ``i_bus_held`` is high and was high in
+  the cycle before, which the harness gives to ``i_bus_owned``.
 
 Properties
 ----------

@@ -43,6 +43,7 @@ module thn_apply_fv
   end
 
   // DUT
+  logic                                 bus_owned;
   cfg_t                                 cfg;
   override_t                            override;
   commit_t                              commit_data;
@@ -112,6 +113,7 @@ module thn_apply_fv
       .i_commit       (i_commit),
       .i_commit_data  (commit_data),
       .i_bus_held     (i_bus_held),
+      .i_bus_owned    (bus_owned),
       .i_seq_busy     (i_seq_busy),
       .i_lp_active    (i_lp_active),
       .i_hold         (i_hold),
@@ -195,7 +197,9 @@ module thn_apply_fv
   logic grant_event;
   logic ack_event;
 
-  assign commit_event = i_commit && i_bus_held;
+  // The design takes commits once the bus has been held for a cycle
+  assign bus_owned    = i_bus_held && bus_held_q;
+  assign commit_event = i_commit && bus_owned;
   assign grant_event  = phyupd_req && i_phyupd_ack && !(phyupd_req_q && phyupd_ack_q);
   assign ack_event    = ctrlupd_ack && !ctrlupd_ack_q;
 
@@ -267,7 +271,7 @@ module thn_apply_fv
       assume (!(ctrlupd_req_q && i_ctrlupd_req) || i_ctrlupd_fsp == ctrlupd_fsp_q);
 
       // Commits only while the bus is held, and a fixed guard band
-      assume (!i_commit || i_bus_held);
+      assume (!i_commit || bus_owned);
       assume (i_guard == guard_q);
 
       // The store answers only a swap request

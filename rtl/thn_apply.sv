@@ -14,6 +14,7 @@ module thn_apply
     input logic      i_commit,
     input commit_t   i_commit_data,
     input logic      i_bus_held,
+    input logic      i_bus_owned,    // held in this and the previous cycle
     input logic      i_seq_busy,
     input logic      i_lp_active,
     input logic      i_hold,         // restore after a power collapse in progress
@@ -99,8 +100,9 @@ module thn_apply
   code_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                  live_wck_code;
   code_t  [NUM_RANKS-1:0][ NUM_CHANNELS-1:0]                  live_ca_code;
 
-  // A commit counts only while training holds the bus
-  assign commit = i_commit && i_bus_held;
+  // A commit counts only while training holds the bus. The flag without
+  // i_trn_gnt in it is used, because the commit fans out to every code.
+  assign commit = i_commit && i_bus_owned;
 
   // HANDSHAKES
   thn_apply_ctrl u_ctrl (

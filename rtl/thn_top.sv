@@ -105,6 +105,8 @@ module thn_top
   logic                                           seq_busy;
   logic                                           search_active;
   logic                                           bus_held;
+  logic                                           bus_held_r;  // bus held in the previous cycle
+  logic                                           bus_owned;  // held now and before, flops only
   logic                                           switch_abort;
 
   logic                                           tbl_req;
@@ -307,6 +309,21 @@ module thn_top
     intr_event[INTR_CFG_ERROR]     = cfg_error;
     intr_event[INTR_FSP_UNTRAINED] = fsp_untrained;
   end
+
+  // BUS OWNERSHIP
+  // Commits reach every code and the set-point store, so they are gated by a
+  // flag made of flops only, and i_trn_gnt does not reach them. The flag
+  // equals bus_held except in the first granted cycle, which carries no
+  // commit because no frame has been issued yet.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      bus_held_r <= 1'b0;
+    end else begin
+      bus_held_r <= bus_held;
+    end
+  end
+
+  assign bus_owned = bus_held_r && o_trn_req;
 
   // POWER AND CLOCK GATES
   // A sub-sequence request is held until it is done, so it wakes only an
@@ -593,7 +610,7 @@ module thn_top
       .i_trk_applied  (trk_applied),
       .i_remeasure_req(remeasure_req),
       .i_retrain_req  (apply_retrain_req),
-      .i_commit       (commit && bus_held),
+      .i_commit       (commit && bus_owned),
       .i_commit_data  (commit_data),
       .o_osc_base     (osc_base),
       .o_osc_valid    (osc_valid),
@@ -616,6 +633,7 @@ module thn_top
       .i_commit       (commit),
       .i_commit_data  (commit_data),
       .i_bus_held     (bus_held),
+      .i_bus_owned    (bus_owned),
       .i_seq_busy     (seq_status.busy),
       .i_lp_active    (lp_active),
       .i_hold         (hold),
@@ -673,7 +691,7 @@ module thn_top
       .o_save_done       (save_done),
       .i_reload_req      (reload_req),
       .o_reload_done     (reload_done),
-      .i_commit          (commit && bus_held),
+      .i_commit          (commit && bus_owned),
       .i_commit_win_only (commit_data.win_only),
       .i_swap_req        (swap_req),
       .i_swap_fsp        (swap_fsp),
@@ -716,6 +734,14 @@ module thn_top
   thn_top_no_frame_in_ctrlupd :
   assert property (@(posedge i_clk) disable iff (!rst_n) o_ctrlupd_ack |-> !(|o_trn_valid))
   else $error("thn_top: training frame issued during a controller-update acknowledge");
+
+  thn_top_commit_owned :
+  assert property (@(posedge i_clk) disable iff (!rst_n) commit && bus_held |-> bus_owned)
+  else $error("thn_top: commit in the first cycle of a bus grant");
+
+  thn_top_owned_is_held :
+  assert property (@(posedge i_clk) disable iff (!rst_n) bus_owned |-> bus_held)
+  else $error("thn_top: i_trn_gnt dropped while o_trn_req was still high");
 
   thn_top_trial_codes_with_bus :
   assert property (@(posedge i_clk) disable iff (!rst_n) override.en |-> bus_held)

@@ -23,6 +23,8 @@ module tb_apply;
   logic                                           commit;
   commit_t                                        commit_data;
   logic                                           bus_held;
+  logic                                           bus_held_prev;
+  logic                                           bus_owned;
   logic                                           seq_busy;
   logic                                           lp_active;
   logic                                           trk_valid;
@@ -79,6 +81,7 @@ module tb_apply;
       .i_commit       (commit),
       .i_commit_data  (commit_data),
       .i_bus_held     (bus_held),
+      .i_bus_owned    (bus_owned),
       .i_seq_busy     (seq_busy),
       .i_lp_active    (lp_active),
       .i_hold         (hold),
@@ -125,11 +128,16 @@ module tb_apply;
       .o_cfg_error    (cfg_error)
   );
 
+  // The design counts a commit only once the bus has been held for a cycle
+  always_ff @(posedge clk) bus_held_prev <= bus_held;
+  assign bus_owned = bus_held && bus_held_prev;
+
   // INPUTS OF ONE CYCLE
   typedef struct {
     logic        commit;
     commit_t     commit_data;
     logic        bus_held;
+    logic        bus_owned;
     logic        seq_busy;
     logic        lp_active;
     logic        trk_valid;
@@ -274,7 +282,7 @@ module tb_apply;
       bit window = pu == 2 || (cu == 1 && !switching);
       bit discard = cu == 1 && switching;
       bit switch_req = cu == 0 && in.ctrlupd_req && in.ctrlupd_fsp != in.live_fsp;
-      bit do_commit = in.commit && in.bus_held;
+      bit do_commit = in.commit && in.bus_owned;
       bit trk_step = 0;
       bit drop_rd = 0;
       bit drop_wr = 0;
@@ -1058,6 +1066,7 @@ module tb_apply;
     in.commit        = commit;
     in.commit_data   = commit_data;
     in.bus_held      = bus_held;
+    in.bus_owned     = bus_owned;
     in.seq_busy      = seq_busy;
     in.lp_active     = lp_active;
     in.trk_valid     = trk_valid;
@@ -1106,7 +1115,7 @@ module tb_apply;
       if (cfg_error) cfg_errors++;
       if (remeasure_req) remeasures++;
       if (retrain_req) retrains++;
-      if (commit && bus_held) commits_done++;
+      if (commit && bus_owned) commits_done++;
       if (ovr_hist[OVR_DELAY-1].en && bus_held) overrides_seen++;
 
       res_queue.push_back(model.result(res_sel));
