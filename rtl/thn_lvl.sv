@@ -33,6 +33,7 @@ module thn_lvl
 
   // STEP
   logic       own;
+  logic       own_r;  // own in the previous cycle, for the commit outputs
   logic       start;
   logic       ca_r;
   rank_t      rank_r;
@@ -52,6 +53,16 @@ module thn_lvl
       ca_r        <= i_step.kind == STEP_CA_TRAIN;
       rank_r      <= i_step.rank;
       lane_mask_r <= i_step.lane_mask;
+    end
+  end
+
+  // The commit fans out to every code of the lane, so it is gated by a flop
+  // and not by the step decode. A step is never committed in its first cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_r <= 1'b0;
+    end else begin
+      own_r <= own;
     end
   end
 
@@ -158,7 +169,7 @@ module thn_lvl
 
   always_comb begin
     o_commit_data = '0;
-    if (own && commit) begin
+    if (own_r && commit) begin
       o_commit_data.target    = ca_r ? TGT_CA : TGT_WCK;
       o_commit_data.rank      = rank_r;
       o_commit_data.lane_mask = lane_mask_r;
@@ -168,7 +179,7 @@ module thn_lvl
 
   assign o_point_req  = own && point_req;
   assign o_point_tag  = own ? point_tag : '0;
-  assign o_commit     = own && commit;
+  assign o_commit     = own_r && commit;
   assign o_step_done  = own && done;
   assign o_step_ok    = own && ok;
   assign o_step_cause = own ? cause : '0;
@@ -183,6 +194,10 @@ module thn_lvl
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  thn_lvl_commit_in_own_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> own && own_r)
+  else $error("thn_lvl: commit outside a step of this unit or in its first cycle");
+
   thn_lvl_rank_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> int'(i_step.rank) < NUM_RANKS)
   else $error("thn_lvl: step for rank %0d in a %0d-rank build", i_step.rank, NUM_RANKS);
