@@ -98,7 +98,8 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools
 and runs `make lint`, `make elab`, `make test`, `make formal` and
-`make mutants`. A test listed in `dv/known_issues.list` is run and
+`make mutants`. Testbench builds go through ccache, kept in the build
+folder, so the planted test bugs reuse the objects of the unchanged files. A test listed in `dv/known_issues.list` is run and
 reported, and its failure does not fail `make test`.
 
 ## Measured results
@@ -108,92 +109,78 @@ specification's.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests | 114 of 120 passed in the last full run (28 unit, 92 top-level on both builds). One of the six failures, `top_fsp_retrain_abort_min`, came from the test's expected codes and passes since its fix, run on its own. The five others are listed under Known issues | every test passes | `make test` |
+| Tests | 117 of 122 passed in the last full run (28 unit, 94 top-level on both builds). The five failures are listed under Known issues | every test passes | `make test` |
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 99,122 core cycles on the default build (both ranks), 49,744 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
-| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.15 fine steps on the default build (9,210,816 checks), 3.50 on the minimal build (4,521,240 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 96.34%, 98.41%, 98.11%, 98.41%. Minimal build 97.60%, 99.11%, 98.83%, 99.11% | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.25 fine steps on the default build (9,197,280 checks), 3.50 on the minimal build (4,520,808 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
+| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 96.22%, 98.28%, 97.99%, 98.28%. Minimal build 97.52%, 99.04%, 98.76%, 99.04% | at least 97% each | `top_track_drift`, `top_track_drift_min` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
 | Planted test bugs | 36 rows: 28 killed, 5 proved equivalent by eqy, 2 waived with reasons, 1 surviving (listed under Known issues) | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI run on a clean clone | 44 minutes (lint 44 s, elab 90 s, test 1,137 s, formal 72 s, mutants 1,310 s), on a machine shared with other jobs | about 30 minutes | `.ci/run` |
+| CI run on a clean clone | 32 minutes (lint 41 s, elab 84 s, test 951 s, formal 71 s, mutants 766 s), on a machine shared with other jobs | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
 
 Synthesis runs the OpenROAD flow on ASAP7 with the SRAM macros in place.
-The top is synthesized with every module above the platform's keep size
-left in place, so the report gives cells and area per unit. Setup slack is
-taken at the slow corner before placement, with ideal clocks and no wire
-load, on data paths only (the reset nets are not yet buffered). The
-figures below were taken on the RTL before the last changes to `thn_seq`
-(MRR capture and clock gating), `thn_drift` and the split of
-`thn_regs_core`, `thn_eye_ctrl` and `thn_patgen`, and have not been rerun
-since.
+Setup slack is taken at the slow corner before placement, with ideal
+clocks and no wire load, on data paths only (the reset nets are not yet
+buffered). The whole block is synthesized with every module above the
+platform's keep size left in place, so the report gives cells and area per
+unit.
 
 | Unit | Default cells | Default um2 | Minimal cells | Minimal um2 |
 |---|---:|---:|---:|---:|
-| `thn_apply` | 164,859 | 21,134 | 69,015 | 8,604 |
-| `thn_eye` | 126,384 | 16,829 | 100,737 | 13,239 |
-| `thn_drift` | 59,641 | 7,266 | 10,844 | 1,421 |
-| `thn_patgen` | 54,331 | 6,967 | 55,910 | 7,151 |
-| `thn_cmp` | 27,143 | 3,923 | 27,143 | 3,923 |
-| `thn_regs` (core half) | 15,363 | 1,997 | 15,466 | 2,012 |
-| `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,463 | 4,350 | 13,126 | 4,326 |
-| `thn_lvl` | 13,283 | 1,549 | 13,201 | 1,543 |
-| `thn_gate` | 13,079 | 1,549 | 13,180 | 1,565 |
-| `thn_seq` submodules (with two 128x64 SRAMs, 688 um2) | 6,082 | 1,472 | 5,919 | 1,454 |
-| top level with `thn_pm`, `thn_seq`, `thn_regs_apb` | 4,017 | 456 | 4,381 | 501 |
-| Total | 497,645 | 67,492 | 328,922 | 45,738 |
+| `thn_apply` | 171,101 | 21,669 | 69,869 | 8,690 |
+| `thn_eye` | 133,625 | 17,565 | 107,812 | 14,002 |
+| `thn_patgen` | 61,930 | 8,010 | 62,759 | 8,094 |
+| `thn_drift` | 57,436 | 7,034 | 11,742 | 1,522 |
+| `thn_cmp` | 27,118 | 3,923 | 27,118 | 3,923 |
+| `thn_regs` (core half) | 15,267 | 1,990 | 15,267 | 1,990 |
+| `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,441 | 4,350 | 13,106 | 4,324 |
+| `thn_lvl` | 13,394 | 1,563 | 12,870 | 1,510 |
+| `thn_gate` | 13,188 | 1,566 | 12,664 | 1,513 |
+| `thn_seq` (with two 128x64 SRAMs, 688 um2) | 11,519 | 2,202 | 11,458 | 2,190 |
+| top level with `thn_pm` and `thn_regs_apb` | 3,086 | 304 | 3,086 | 304 |
+| Total | 521,105 | 70,176 | 347,751 | 48,060 |
 
 Kept modules also stop constants and unused outputs at their ports, so the
-counts above are upper bounds. Synthesized flat, `thn_eye` has 111,527
-cells (15,496 um2) in the default build and 61,054 cells (8,626 um2) in the
-minimal build, and `thn_cmp` has 27,072 cells (3,923 um2). After its split,
-`thn_patgen` has 55,482 cells (7,116 um2) flat, one `thn_patgen_lane` on
-its own has 7,809 cells (1,009 um2), and `thn_patgen` with its lanes as
-black boxes has 689 cells (88 um2).
+counts above are upper bounds.
 
 | Netlist | Worst setup slack, core clock | Worst setup slack, APB clock | Measured by |
 |---|---|---|---|
-| `thn_top`, default, units kept | -973.5 ps | +3,796.5 ps | `make synth` |
-| `thn_top`, minimal, units kept | -1,154.3 ps | +3,764.4 ps | `make synth THN_BUILD=min` |
-| `thn_eye` whole, flat | +795.7 ps (+934.8 ps register to register) | no APB clock | `make synth THN_UNIT=thn_eye` |
-| `thn_eye` whole, minimal, flat | +855.2 ps | no APB clock | `make synth THN_UNIT=thn_eye THN_BUILD=min` |
-| `thn_cmp` partition, flat | +1,030.2 ps (+1,145.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_cmp` |
-| `thn_patgen_lane` partition, flat | +515.8 ps (+789.1 ps register to register) | no APB clock | `make synth THN_UNIT=thn_patgen_lane` |
-| `thn_patgen` without its lanes | +1,096.1 ps | no APB clock | `make synth THN_UNIT=thn_patgen SYNTH_BLACKBOXES=thn_patgen_lane`, then `syn/sta_synth.tcl` |
-| `thn_patgen`, flat | +314.9 ps (+706.9 ps register to register) | no APB clock | `make synth THN_UNIT=thn_patgen` |
-| `thn_drift_filter` partition, flat | +812.1 ps | no APB clock | `make synth THN_UNIT=thn_drift_filter` |
+| `thn_top`, default, units kept | +289.8 ps | +3,786.6 ps | `make synth` |
+| `thn_top`, minimal, units kept | +302.4 ps | +3,786.6 ps | `make synth THN_BUILD=min` |
 
-In the figures above, every endpoint of the top under 150 ps of slack
-lies in `thn_eye`, on a path through a net that left `thn_eye_ctrl` and
-fanned out to the 72 `thn_eye_pin` instances (216 to 578 loads) from a
-single gate. A kept module is mapped without the load beyond its ports, so
-these nets have no buffers in that netlist. The same logic synthesized
-flat as the `thn_eye` partition is buffered and meets timing with 934.8 ps
-to spare on 12 logic levels, so the top's negative figure comes from the
-netlist and not from the logic depth. The tracker commands of
-`thn_eye_ctrl` now leave it from registers and reach the nine pins of each
-lane through a register of that lane. The top has not been resynthesized
-since. Synthesized alone, `thn_eye_ctrl` drives each of its 84 output bits
-toward the pins straight from a flop, with no path from an input, and has
-+840.0 ps of slack. `thn_eye_pin` alone has +888.7 ps. The partition
-figures are the ones to sign off before placement. Paths that grow after
-placement keep at least 300 ps of margin here: the trial-code broadcast
-(+1,319.4 ps), the code output registers (+1,293.2 ps) and the
-sequence-table SRAM outputs (+1,452.7 ps) on the default top, and the
-1,152-bit compare (+1,166.8 ps) in the `thn_cmp` partition.
+Both runs were taken on the RTL before the last two changes to the commit
+path and have not been rerun since. In the minimal build the worst path
+ran from `i_trn_gnt` through the bus-held flag and the commit gate into
+the read codes of a lane (+302.4 ps), and the next from the step register
+of `thn_seq` through the step decode of `thn_lvl` and `thn_gate` into the
+same codes (+313.2 ps, +504.4 ps in the default build). Commits are now
+gated by a bus-owned flag and a registered step flag, both flops, so
+neither `i_trn_gnt` nor the step decode reaches the codes. The worst path
+of the default build remains, from the step register of `thn_seq` through
+the pattern decode of `thn_patgen` into the expected data of a lane
+(+289.8 ps, +411.0 ps in the minimal build). It crosses three partitions
+and is the path to watch after placement.
+
+Paths that grow after placement keep at least 300 ps of margin on the
+default top: the trial-code broadcast (+1,346.7 ps), the code output
+registers (+1,293.2 ps), the sequence-table SRAM outputs (+1,452.7 ps) and
+the inputs of the 1,152-bit compare (+1,038.3 ps). The thn_eye_ctrl
+commands reach the 72 `thn_eye_pin` instances through a register in
+`thn_eye_ctrl` and one per lane, which removed the -973.5 ps of the
+previous whole-block run.
+
+### Partition
 
 Layout runs partition by partition from `syn/config.mk` and
-`syn/constraint.sdc`, in the default build. `THN_UNIT` names the module.
-The constraints create the core clock on `i_clk` and the APB clock on
-`i_pclk` wherever the port exists, and give every port minimum and maximum
-delays on its clock. We chose partitions by module over reduced sizes
-because the minimal build still leaves `thn_eye` (61,054 cells flat) and
-`thn_patgen` (55,910) past 40,000 cells, since their lane and pin counts
-are package constants.
+`syn/constraint.sdc`, in the default build, and `THN_UNIT` names the
+module. We chose partitions by module over reduced sizes because the
+minimal build still leaves `thn_eye` and `thn_patgen` past 40,000 cells,
+since their lane and pin counts are package constants.
 
 A module under 40,000 cells is a leaf and is laid out whole, with every
 module below it. A larger module is a parent: its own logic and the nets
@@ -211,13 +198,13 @@ to M7, parents up to M8, `thn_top` up to M9).
 | `thn_drift` | `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | |
 | `thn_patgen` | `thn_patgen_lane` (8 instances) | |
 
-The children of each parent are listed in `syn/config.mk`. With
-`THN_MACROS=1` the flow builds every child from `syn/block.mk`, which
+With `THN_MACROS=1` the flow builds every child from `syn/block.mk`, which
 reads the same config under the child's name, and then the parent. The
 synthesis of a parent alone takes its children as black boxes and does not
-lay them out, so its cell count is the parent's own logic. Its slack covers
-only the paths that do not reach a child, because a black box has no
-timing.
+lay them out, so its cell count is the parent's own logic, and its slack
+covers only the paths that do not reach a child. `syn/blackbox.tcl`
+removes the parameter overrides from the black-box instances, which the
+OpenROAD netlist reader rejects.
 
 | Command | Result |
 |---|---|
@@ -226,67 +213,54 @@ timing.
 | `make pnr THN_UNIT=<leaf> BUILD_ROOT=<dir>` | layout of a leaf |
 | `make pnr THN_UNIT=<parent> THN_MACROS=1 BUILD_ROOT=<dir>` | layout of every child, then of the parent (`THN_UNIT=thn_top` lays out the whole tree) |
 
-The partitions measure as follows in the default build, at the slow corner
-before placement as above. The own logic of `thn_apply` is taken from the
-top with the units kept, because its lanes do not exist yet.
+Every partition of the default build is under 40,000 cells. Each row was
+measured by `make synth THN_UNIT=<partition>`, with `THN_MACROS=1` for a
+parent's own logic, at the slow corner before placement.
 
-| Partition | Cells | um2 | Worst setup slack | Measured by |
-|---|---:|---:|---:|---|
-| `thn_cmp` | 27,072 | 3,923 | +1,030.2 ps | `make synth THN_UNIT=thn_cmp` |
-| `thn_regs` | 15,616 | 2,042 | +993.2 ps | `make synth THN_UNIT=thn_regs` |
-| `thn_fsp` (with the 256x256 SRAM) | 13,463 | 4,350 | +1,034.9 ps | `make synth THN_UNIT=thn_fsp` |
-| `thn_lvl` | 12,850 | 1,514 | +779.6 ps | `make synth THN_UNIT=thn_lvl` |
-| `thn_gate` | 7,124 | 798 | +745.5 ps | `make synth THN_UNIT=thn_gate` |
-| `thn_seq` (with two 128x64 SRAMs) | 10,585 | 2,090 | +677.8 ps | `make synth THN_UNIT=thn_seq` |
-| `thn_pm` (in `thn_top`) | 103 | 14 | +658.8 ps | `make synth THN_UNIT=thn_pm` |
-| `thn_eye`, own logic | 11,342 | 1,151 | +1,341.1 ps | `make synth THN_UNIT=thn_eye THN_MACROS=1` |
-| `thn_eye_span` | 19,927 | 3,112 | +889.3 ps | `make synth THN_UNIT=thn_eye_span` |
-| `thn_eye_center` | 18,943 | 2,565 | +830.3 ps | `make synth THN_UNIT=thn_eye_center` |
-| `thn_eye_ctrl` | 4,708 | | +840.0 ps | `make synth THN_UNIT=thn_eye_ctrl` |
-| `thn_eye_pin` (one of 72) | 1,081 | | +888.7 ps | `make synth THN_UNIT=thn_eye_pin` |
-| `thn_apply`, own logic | 8,415 and `thn_apply_store` outside its lanes | | | `make synth`, units kept |
-| `thn_apply_res` | 14,971 | 1,723 | +788.3 ps | `make synth THN_UNIT=thn_apply_res` |
-| `thn_apply_row` | 15,900 | 1,519 | +1,036.1 ps | `make synth THN_UNIT=thn_apply_row` |
-| `thn_apply_ovr` | 1,807 | 621 | +1,293.2 ps | `make synth THN_UNIT=thn_apply_ovr` |
-| `thn_drift`, own logic | 1,060 | 108 | +966.0 ps | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
-| `thn_drift_filter` | 33,847 | | +812.1 ps | `make synth THN_UNIT=thn_drift_filter` |
-| `thn_drift_osc` | 17,569 | 2,273 | +786.7 ps | `make synth THN_UNIT=thn_drift_osc` |
-| `thn_drift_queue` | 4,954 | 639 | +934.6 ps | `make synth THN_UNIT=thn_drift_queue` |
+| Partition | Cells | um2 | Worst setup slack |
+|---|---:|---:|---:|
+| `thn_top`, own logic | 2,808 | 251 | +1,184.8 ps |
+| `thn_cmp` | 27,072 | 3,923 | +1,030.2 ps |
+| `thn_regs` | 15,616 | 2,042 | +993.2 ps |
+| `thn_fsp` (with the 256x256 SRAM) | 13,463 | 4,350 | +1,034.9 ps |
+| `thn_lvl` | 12,760 | 1,507 | +786.4 ps |
+| `thn_gate` | 7,058 | 794 | +782.8 ps |
+| `thn_seq` (with two 128x64 SRAMs) | 10,634 | 2,098 | +706.1 ps |
+| `thn_eye`, own logic | 12,473 | 1,390 | +1,341.1 ps |
+| `thn_eye_span` | 19,927 | 3,112 | +889.3 ps |
+| `thn_eye_center` | 18,943 | 2,565 | +830.3 ps |
+| `thn_eye_ctrl` | 4,708 | 598 | +840.0 ps |
+| `thn_eye_pin` (one of 72) | 1,081 | 140 | +888.7 ps |
+| `thn_apply`, own logic | 12,049 | 1,510 | +1,010.9 ps |
+| `thn_apply_res` | 14,971 | 1,723 | +788.3 ps |
+| `thn_apply_row` | 15,900 | 1,519 | +1,036.1 ps |
+| `thn_apply_ovr` | 1,807 | 621 | +1,293.2 ps |
+| `thn_apply_lane` (one of 8) | 16,941 | 2,146 | +793.7 ps |
+| `thn_drift`, own logic | 1,466 | 191 | +954.1 ps |
+| `thn_drift_filter` | 33,847 | 3,962 | +812.1 ps |
+| `thn_drift_osc` | 17,569 | 2,273 | +786.7 ps |
+| `thn_drift_queue` | 4,954 | 639 | +934.6 ps |
+| `thn_patgen`, own logic | 689 | 88 | +1,096.1 ps |
+| `thn_patgen_lane` (one of 8) | 7,809 | 1,009 | +515.8 ps |
 
-| `thn_apply_lane` (one of 8) | 16,941 | 2,146 | +793.7 ps | `make synth THN_UNIT=thn_apply_lane` |
-| `thn_patgen`, own logic | 689 | 88 | | `make synth THN_UNIT=thn_patgen THN_MACROS=1` |
-| `thn_patgen_lane` (one of 8) | 7,809 | 1,009 | +515.8 ps | `make synth THN_UNIT=thn_patgen_lane` |
+The rows of `thn_lvl` and `thn_gate` were taken on the present RTL, and
+in `thn_lvl` no path runs from `i_step` to `o_commit`. The others were
+taken before the last change to the commit path, which adds two flops to
+the own logic of `thn_top`, changes one input of `thn_apply` and touches
+no other partition.
 
-`thn_apply_store` holds one `thn_apply_lane` per lane with the codes,
-windows, tracking steps and code output registers of that lane in both
-ranks. Synthesized flat, a lane has 16,941 cells (2,146 um2) and +793.7 ps
-of worst slack (`make synth THN_UNIT=thn_apply_lane`), and 5,409 cells
-(688 um2) with +685.5 ps in the minimal build (`THN_BUILD=min`). The store
-keeps the commit and load decode, the OR of the lane requests, the
-applied-step record and the CA codes, 830 cells (132 um2) with the lanes as
-black boxes (`make synth THN_UNIT=thn_apply_store SYNTH_BLACKBOXES=thn_apply_lane`,
-whose netlist the timing step cannot yet read).
-
-The worst path of `thn_patgen` runs from the pattern field of `i_step`
-through the decode in `thn_patgen` and the beat logic of a lane into its
-write-data register (+314.9 ps flat, 21 cells). It crosses the lane
-boundary, so it is timed whole only in the flat run. The lane partition
-times its part behind the usual input delay, and its own worst path starts
-at the seed (+515.8 ps). It cannot be registered without moving the
-pattern change one cycle later at the ports. With the lanes as black boxes
-the flow stops after Yosys, because OpenSTA cannot read the parameter
-overrides written on the black-box instances. That figure was taken by
-`syn/sta_synth.tcl` on the netlist with the overrides removed.
-
-`thn_drift_filter` is 2,438 cells under the limit. Its worst path runs
-combinationally from `i_enable` to `o_busy`, so it spends both port budgets.
-
-A child is laid out on its own with its default parameters. Every parent
-passes the defaults in the default build, but in the minimal build `thn_eye`
-sizes `thn_eye_span` and `thn_eye_center` by lanes, so the tree holds for
-the default build only. `thn_top` can cross a parent on M9 alone, and most
-of its nets run in the channels between the macros.
-
+Ports are timed against virtual clocks. Each carries, as source latency,
+the clock tree latency expected at the neighbouring partition's flops
+(`THN_TREE_LATENCY` in `syn/config.mk`), and the real clock carries the
+same figure while it is ideal. Every port gets a fifth of its period as
+its maximum external delay, 5% of the period as the minimum input delay
+and -2% as the minimum output delay. The figure is one value at every
+corner while the trees are not, so it is set between the partition's
+fast-corner tree and its slow-corner tree less the minimum input delay:
+90 ps for `thn_cmp`, whose tree measured 162 to 180 ps at the slow corner
+and 89 to 100 ps at the fast corner, and 40 ps for the others. The only
+timing exception is the asynchronous group of the core and APB clocks,
+whose bridge holds its data across a four-phase handshake.
 
 ## Known issues
 
@@ -295,8 +269,8 @@ Every failing test and open planted test bug is listed with its reason in
 `make mutants` and does not fail them.
 
 Targets missed:
-- Tracking accuracy. `top_track_drift` keeps every applied read center within 2.15 fine steps of the true center and `top_track_drift_min` within 3.50, against 2. In the default build the in-band filters take a step that jitter asked for now and then, and the code then waits up to the batching age for the step back. Holding a filter while its step is pending brought the default build to 2.07 but slowed the loop enough to fail `top_track_ui_cross`, so it was taken out. In the minimal build the trained lane code can start 2 fine steps off the lane center (per-lane codes, jitter of 3 steps), and oscillator tracking follows only the change from that point. `top_track_remeasure` (2.23), `top_track_remeasure_min` (4.77) and `top_track_ui_cross_min` (3.96) fail for the same reasons, on ramps four to five times faster than the specification's.
-- Clock enables. The thn_seq clock enable of the default build is low in 96.34% of cycles in `top_track_drift`, against 97%. Oscillator rounds cost about 182 sequencer cycles each (the 36 frames of the test's table with their spacing), and the 29 re-measures of the run about 2,800 each. The minimal build meets the target.
+- Tracking accuracy. `top_track_drift` keeps every applied read center within 2.25 fine steps of the true center and `top_track_drift_min` within 3.50, against 2. In the default build the in-band filters take a step that jitter asked for now and then, and the code then waits up to the batching age for the step back. Holding a filter while its step is pending brought the default build to 2.07 in an earlier run but slowed the loop enough to fail `top_track_ui_cross`, so it was taken out. In the minimal build the trained lane code can start 2 fine steps off the lane center (per-lane codes, jitter of 3 steps), and oscillator tracking follows only the change from that point. `top_track_remeasure` (2.89), `top_track_remeasure_min` (4.77) and `top_track_ui_cross_min` (3.96) fail for the same reasons, on ramps four to five times faster than the specification's.
+- Clock enables. The thn_seq clock enable of the default build is low in 96.22% of cycles in `top_track_drift`, against 97%. Oscillator rounds cost about 190 sequencer cycles each (the 36 frames of the test's table with their spacing), and the 30 re-measures of the run about 2,800 each. The minimal build meets the target.
 
 Open planted test bug (beyond the two waived rows):
 - M035 in `thn_fsp` survives `fsp_unit`. It changes the reset value of the
@@ -306,28 +280,36 @@ Open planted test bug (beyond the two waived rows):
   ports, so eqy cannot prove it at the unit, and `fsp_unit` checks those
   outputs only when they are loaded.
 
+Layout:
+- No partition has been laid out to the end. `make pnr THN_UNIT=thn_cmp`
+  reached detailed routing with +527.4 ps of setup slack after global
+  routing and its hold violations repaired (3,017 buffers on the outputs,
+  under an earlier tree-latency figure of 250 ps), with 7,420 routing
+  violations after the first detailed-routing pass, and was not carried to
+  completion. `thn_eye_pin`, laid out from `syn/block.mk` as the first child
+  of `make pnr THN_UNIT=thn_eye THN_MACROS=1`, completed in 16 minutes with
+  +798.1 ps of setup slack and no routing violations, but failed hold at
+  the fast corner on 51 outputs by up to 9.7 ps under the earlier figure
+  of 150 ps. The present figures (90 ps and 40 ps) have not been tried in
+  a layout.
+- No parent of the partition tree has been laid out, so the step where a
+  parent reads its children's abstracts is untested, and the nets that
+  join the children are timed only in a flat or whole-block synthesis.
+- The partition tree holds for the default build only. A child is laid out
+  with its default parameters, and in the minimal build `thn_eye` sizes
+  `thn_eye_span` and `thn_eye_center` by lanes.
+
 Other limits:
-- Layout (`make pnr`) has not run to completion. The first partition
-  tried, `make pnr THN_UNIT=thn_cmp CORE_UTILIZATION=30`, places (worst
-  slack +631 ps in timing-driven placement) but stops in clock-tree
-  synthesis: hold repair on the read-data inputs reaches the buffer limit
-  after 6,498 buffers with -63 ps left, because the minimum input delay of
-  `syn/constraint.sdc` does not cover the clock-tree insertion delay. At
-  the default 40% utilization its 4,760 pins do not fit on the die edge.
-  `thn_eye_pin`, laid out from `syn/block.mk` as the first child of
-  `make pnr THN_UNIT=thn_eye THN_MACROS=1`, completes in 16 minutes with
-  +798.1 ps of setup slack, no routing violations and its LEF and two
-  timing models written (20.4 um square). Its outputs fail hold at the
-  fast corner on 51 endpoints, by up to 9.7 ps, because its own clock tree
-  (about 52 ps) is far shorter than the 150 ps assumed for the neighbour.
-  No parent of the partition tree has
-  been laid out, so the nets that join the children of `thn_eye`,
-  `thn_drift`, `thn_apply` and `thn_patgen` are timed only in a flat synthesis of the
-  whole unit.
-- The whole-block synthesis with the units kept shows negative core slack
-  (see Synthesis and layout partition). The commits now reach the in-band
-  filters through registers in `thn_drift`, so every filter input is a
-  flop, but the whole block has not been synthesized again since. The
-  commit decode still reaches `thn_drift_queue` and `thn_drift_osc`
-  without a register.
+- The worst path before placement runs from the step register of
+  `thn_seq` through the pattern decode of `thn_patgen` into a lane
+  (+289.8 ps) and crosses three partitions. Registering the decode would
+  move a pattern change one cycle later at the generator's ports, which
+  was not done. The commit decode of `thn_drift` still reaches
+  `thn_drift_queue` and `thn_drift_osc` without a register.
+- The whole-block syntheses predate the last two changes to the commit
+  path (see Synthesis and layout partition).
+- The new top-level test of a PHY-update grant during a bus borrow
+  (`top_phyupd_during_borrow`) saw every window under an oscillator
+  sub-sequence and none under a re-measure, so the trial-code clause of
+  that case is not exercised.
 - Coverage collection and the coverage target are not in CI yet.
