@@ -126,17 +126,11 @@ module thn_seq_mrr
     end
   end
 
-  logic [DEPTH-1:0] passed;
-
-  always_comb begin
-    for (int slot = 0; slot < DEPTH; slot++) begin
-      automatic logic [TIME_W-1:0] since = lag_r - value_r[slot].deadline;
-      passed[slot] = !since[TIME_W-1];
-    end
-  end
+  logic [TIME_W-1:0] head_since;  // lagged time less the head's deadline
 
   assign head = value_r[head_r];
-  assign head_late = count_r != '0 && !head.got && !match[head_r] && passed[head_r];
+  assign head_since = lag_r - head.deadline;
+  assign head_late = count_r != '0 && !head.got && !match[head_r] && !head_since[TIME_W-1];
 
   always_comb begin
     value_nxt     = value_r;
