@@ -11,21 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*thn_seq_walk.sv" -match "*'i_cfg'*"
 // reserved fields go to the frame and issue stages.
 lint_off -rule UNUSEDSIGNAL -file "*thn_seq_walk.sv" -match "*'i_entry'*"
 
-// Inputs and signals for units not built yet: the in-band and oscillator tracking unit
-// (edge bits, read rank, MRR destination, sub-sequence done, re-measure), the gate
-// training unit (preamble detect) and the set-point store (always-on reset, lock state,
-// collapse threshold and wakeup depth for the retention save).
-lint_off -rule UNUSEDPARAM -file "*thn_top.sv" -match "*'INBAND_TRACKING'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'i_rd_rank'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'i_rd_early'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'i_rd_late'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'i_preamble'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'aon_rst_n'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'lock'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'mrr_dst'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'sub_done'*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'remeasure_req'*"
-
 // The power manager reads only the collapse threshold of the configuration.
 lint_off -rule UNUSEDSIGNAL -file "*thn_pm.sv" -match "*'i_cfg'*"
 
