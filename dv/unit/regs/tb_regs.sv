@@ -656,12 +656,18 @@ module tb_regs;
     repeat (300) random_access(1'b1);
   endtask
 
-  // The long run carries the counter's low half into its high half.
+  // The long runs carry the counter's low half into its high half, the
+  // second one twice, so that the high half counts past 1.
   task automatic test_train_cycles(bit long_run);
     seq_auto = 1'b1;
     for (int round = 0; round < 4; round++) begin
-      run_length = (long_run && round == 0) ? $urandom_range(65536, 70000) :
-          $urandom_range(1, 2000);
+      if (long_run && round == 0) begin
+        run_length = $urandom_range(65536, 70000);
+      end else if (long_run && round == 1) begin
+        run_length = $urandom_range(131072, 135000);
+      end else begin
+        run_length = $urandom_range(1, 2000);
+      end
       wr(A_CTRL, 32'h1);
       wait (!run_active);
       @(posedge clk);
