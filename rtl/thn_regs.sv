@@ -160,4 +160,73 @@ module thn_regs
       .o_intr            (o_intr)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Transfers through the bridge. Every access the APB half accepts gets
+  // the next number, and the core half records the number of the access
+  // it takes. Edges of each clock are counted while a reset is low.
+  localparam int SYNC_STAGES = 2;
+  localparam logic [4:0] DONE_BOUND = 5'd14;
+
+  // The two numbers start equal and follow no reset, because neither
+  // domain's reset may clear the other's.
+  // verilator lint_off PROCASSINIT
+  logic [2:0] apb_num_r = '0;
+  logic [2:0] core_num_r = '0;
+  // verilator lint_on PROCASSINIT
+  logic       apb_take;
+  logic       core_take;
+  logic [2:0] core_low_p_r;
+  logic [2:0] apb_low_c_r;
+  logic [3:0] core_edges_r;
+  logic [3:0] core_edges_p_r;
+  logic [4:0] done_wait_r;
+
+  assign apb_take  = u_apb.capture && u_apb.prst_n;
+  assign core_take = u_core.capture && i_rst_n;
+
+  always_ff @(posedge i_pclk) begin
+    if (apb_take) begin
+      apb_num_r <= apb_num_r + 1'b1;
+    end
+    core_low_p_r   <= i_rst_n ? '0 : core_low_p_r + 3'(core_low_p_r != '1);
+    core_edges_p_r <= core_edges_r;
+    if (!u_apb.prst_n || !i_rst_n || u_apb.state_r != u_apb.A_BRIDGE) begin
+      done_wait_r <= '0;
+    end else if (core_edges_r != core_edges_p_r && !o_tbl_req && done_wait_r != '1) begin
+      done_wait_r <= done_wait_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (core_take) begin
+      core_num_r <= apb_num_r;
+    end
+    apb_low_c_r  <= i_presetn ? '0 : apb_low_c_r + 3'(apb_low_c_r != '1);
+    core_edges_r <= core_edges_r + 1'b1;
+  end
+
+  thn_regs_core_takes_once :
+  assert property (@(posedge i_clk) core_take |-> core_num_r != apb_num_r)
+  else $error("thn_regs: the core took an access twice or one never accepted");
+
+  thn_regs_okay_was_taken :
+  assert property (@(posedge i_pclk) o_pready && !o_pslverr |-> core_num_r == apb_num_r)
+  else $error("thn_regs: access completed without error but not taken by the core");
+
+  thn_regs_no_accept_core_reset :
+  assert property (@(posedge i_pclk) apb_take |-> int'(core_low_p_r) <= SYNC_STAGES)
+  else $error("thn_regs: access accepted with the core in reset");
+
+  thn_regs_no_take_apb_reset :
+  assert property (@(posedge i_clk) core_take |-> int'(apb_low_c_r) <= SYNC_STAGES)
+  else $error("thn_regs: access taken with the APB side in reset");
+
+  // APB cycles in which the core clock ran, outside a table access, from
+  // the accepted access to PREADY
+  thn_regs_done_bound :
+  assert property (@(posedge i_pclk) disable iff (!u_apb.prst_n) done_wait_r <= DONE_BOUND)
+  else $error("thn_regs: access not completed within %0d cycles", DONE_BOUND);
+`endif
+
 endmodule
