@@ -44,7 +44,7 @@ model:
 	$(MAKE) -C dv/model
 
 formal:
-	$(MAKE) -C formal
+	$(MAKE) -C formal -j $(JOBS)
 
 # Mutant builds share the compiler cache of the test builds.
 mutants:

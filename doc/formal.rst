@@ -1,20 +1,69 @@
-Formal proof of thn_apply
-=========================
+Formal proofs
+=============
 
-We prove the update rules of thn_apply with SymbiYosys. The harness
-(``formal/thn_apply_fv.sv``) instantiates the unit, drives its inputs
-freely within the controller's handshake rules, and states every property
-as an immediate assertion. ``make formal`` runs the proof and fails when
-a property fails, when the induction does not close, or when the run
-exceeds 20 minutes.
+We prove with SymbiYosys the rules that simulation misses most easily:
+the update rules of thn_apply, the atomic SAVE and the switch bound of
+thn_fsp, the clock-domain bridge of thn_regs and the bus rules of
+thn_seq. Each unit has a harness in ``formal/`` that instantiates it at a
+small size, drives its inputs freely within the rules of its neighbours,
+and states every property as an immediate assertion. Every property is
+also written as a concurrent assertion at the end of the unit, so that
+Verilator checks it in every simulation.
+
+``make formal`` runs every proof below and fails when a property fails,
+when an induction does not close, or when a proof runs longer than 20
+minutes. A bounded proof checks every input sequence up to its depth from
+reset and no further.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Kind
+     - Engine
+     - Run time
+   * - ``thn_apply``, update rules
+     - full, k-induction of depth 4
+     - smtbmc yices
+     - 266 s
+   * - ``thn_fsp_atomic``, atomic SAVE
+     - full, k-induction of depth 4
+     - smtbmc yices
+     - 16 s
+   * - ``thn_fsp_bound``, switch bound
+     - bounded, 72 cycles
+     - smtbmc yices
+     - 712 s
+   * - ``thn_regs``, bridge transfers, resets and completion bound
+     - bounded, 50 solver steps
+     - smtbmc yices
+     - about 700 s, taken as the first 50 steps of a longer run
+   * - ``thn_seq_bound``, frames and exit sub-sequences
+     - bounded, 22 cycles
+     - smtbmc yices
+     - 306 s
+   * - ``thn_seq_reach``, release after an abort reached
+     - cover, 22 cycles
+     - smtbmc yices
+     - 27 s
+
+The run times were taken on a machine shared with other jobs, under a
+load of about 30 on 8 cores, and ``make formal`` was not run end to end. ``make formal`` runs the proofs in parallel, as many
+at once as ``JOBS`` allows.
+
+thn_apply
+---------
+
+The harness (``formal/thn_apply_fv.sv``) runs the unit at one rank with
+two tracked pins.
 
 Setup
------
+~~~~~
 
 * Size: one rank, per-bit deskew on.
 * Engine: smtbmc with yices, k-induction of depth 4. Both the base case
   and the induction step pass, so the result is a full proof, not a
-  bounded one. The run takes about 2 minutes.
+  bounded one.
 * Reset is applied in the first cycle only. The properties are checked
   from the third cycle, once the harness history registers are filled.
 
@@ -41,7 +90,7 @@ Inputs are free except for the following.
   the cycle before, which the harness gives to ``i_bus_owned``.
 
 Properties
-----------
+~~~~~~~~~~
 
 The same rules are checked in simulation by concurrent assertions in the
 RTL. The harness keeps its own copy of the absolute window edges of pins
@@ -96,7 +145,7 @@ RTL assertion checks the window in the margin form that the store uses.
      - ``thn_apply_phyupd_raise``, ``thn_ctrl_nothing_on_hold``
 
 Induction invariants
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 Induction closes with a few invariants of the reachable state, which are
 proved along with the properties.
@@ -114,8 +163,179 @@ proved along with the properties.
   at most 254.
 
 Not covered
------------
+~~~~~~~~~~~
 
 The result readout, the row readout and row loads, the override path,
 the minimal build, the second rank and a guard band that changes under
 traffic are left to the unit testbench.
+
+thn_fsp
+-------
+
+The harness (``formal/thn_fsp_fv.sv``) runs the store at one rank, so a
+set point has 16 live rows. The SRAM is replaced by a stand-in whose read
+data is free in every cycle, so the proofs hold for any content, and the
+harness watches the SRAM's enable, write and address.
+
+Atomic SAVE
+~~~~~~~~~~~
+
+Every input is free, including ``i_rst_n`` and ``i_aon_rst_n`` in every
+cycle after the first, so a switch, a collapse save, a reload, a core
+reset or an always-on reset can meet a SAVE or a write-back at any cycle.
+The harness keeps a record of the rows of the spare bank written since
+the store last left its idle state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Property
+     - Assertion in the RTL
+   * - No SRAM write reaches the bank of a valid set point.
+     - ``thn_fsp_valid_rows_kept``, ``thn_fsp_no_write_to_live_bank``
+   * - The bank of a set point and its valid bit change only in the cycle
+       after a rename of that set point, apart from an always-on reset,
+       which clears the valid bits.
+     - ``thn_fsp_bank_moves_on_rename``
+   * - A rename takes a spare bank in which the same operation has written
+       every live row.
+     - ``thn_fsp_rename_full_spare``
+
+Together these give the rule of the specification: the rows that can be
+read for a set point are always either all of its old rows with the old
+valid bit or all of the new rows with the valid bit set. Induction
+closes with these invariants, proved along with the properties: the four
+banks and the spare are a permutation of banks 0 to 4, a SAVE or
+write-back writes only the spare and a collapse save only banks 5 and 6,
+the write record holds exactly the rows below the count while the spare
+is filled, and an operation cut by an always-on reset runs with every
+valid bit clear.
+
+Switch bound
+~~~~~~~~~~~~
+
+The switch request follows thn_apply: it is held with a stable target
+until ``o_swap_done``, dropped after it, and not raised during a restore.
+A collapse save is not requested while a switch waits, which the power
+manager ensures, but one already running delays the switch. No reset
+falls inside the measured interval.
+
+* ``o_swap_done`` follows the rise of ``i_swap_req`` within 3 * R + 16
+  cycles, where R = 2 * ``NUM_RANKS`` * 8 is the number of live rows (64
+  cycles here, 112 in the default build). The worst case is a collapse
+  save that has just begun when the request rises (R + 9 cycles), then
+  the write-back and the load (2 * R + 6). The assertion in the RTL is
+  ``thn_fsp_swap_bound``, which leaves a restore out of the count.
+
+Not covered
+~~~~~~~~~~~
+
+The data of the rows (the stand-in returns free data), the minimal build,
+the second rank and the content of a restore are left to ``fsp_unit`` and
+the ``top_fsp_`` tests.
+
+thn_regs
+--------
+
+The harness (``formal/thn_regs_fv.sv``) runs the whole register slave,
+both halves of the bridge and the register file, with ``i_clk`` and
+``i_pclk`` as two free clocks (sby ``multiclock on``). A solver step may
+raise either clock, both or neither, so every phase relation of the two
+clocks is covered. Every control input passes through a flop of its own
+clock in the harness, so it changes only at an edge of that clock, as it
+would from a flop of that domain.
+
+Inputs are free except for the following.
+
+* Each reset is held low for at least 4 edges of both clocks, and both
+  start in reset.
+* A core edge falls between every two APB edges, so the core clock is at
+  least as fast as the APB clock. The specification's clocks (575 MHz and
+  at most 200 MHz) meet this with room to spare. Without this rule the
+  bridge fails, see Findings below.
+* The APB master follows APB4: a transfer opens with a setup cycle, and
+  its access cycle holds every signal until PREADY.
+* The table answers a request once, and only while it is raised.
+
+Every access the APB half accepts gets the next number, and the core half
+records the number of the access it takes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Property
+     - Assertion in the RTL
+   * - The core takes an access only once, and only one that the APB half
+       accepted and the core has not taken before.
+     - ``thn_regs_core_takes_once``
+   * - An access that completes without PSLVERR was taken by the core, and
+       it was the access just accepted.
+     - ``thn_regs_okay_was_taken``
+   * - The APB half accepts no access once the core reset has been low for
+       3 APB edges, and the core takes none once the APB reset has been
+       low for 3 core edges (the two synchronizer stages and the edge that
+       samples them).
+     - ``thn_regs_no_accept_core_reset``, ``thn_regs_no_take_apb_reset``
+   * - Without a reset, PREADY follows an accepted access within 14 APB
+       cycles, counting only the APB cycles in which the core clock ran
+       and no table access waited for the sequencer.
+     - ``thn_regs_done_bound``
+
+The proof is bounded at 50 solver steps, which holds at
+least one complete access with a reset of either side around it. The
+pdr engine did not close a full proof in 15 minutes, and the invariants
+for k-induction across the two synchronizer paths were not written.
+
+Findings
+~~~~~~~~
+
+With the APB clock faster than the core clock, which the specification
+does not allow, the bridge loses its once-only rule. A core reset during
+an access lets the APB half give up on it (PSLVERR) after the cut wait,
+while its request is still in the core's synchronizer. After the reset
+the core takes that request with the command of the next access, and
+the same access is then taken a second time. pdr found this trace at
+step 80 before the clock rule was added. The ``regs_unit`` testbench
+runs the APB clock faster than the core clock at one of its five ratios
+(1,306 ps against 1,739 ps), and it passed with the assertions in place.
+
+thn_seq
+-------
+
+The harness (``formal/thn_seq_fv.sv``) runs the sequencer at one rank.
+The table SRAM is replaced by the same free-data stand-in as in thn_fsp,
+so every fetch returns a free entry and every table content is covered.
+Inputs are free except for the following.
+
+* The controller grants only a raised request, holds the grant while the
+  request stays up, and drops it at any time after the request.
+* The set-point store answers only a save or reload request.
+* A search unit asks for a point only while the point stage is idle, and
+  never in the cycle in which it reports its step done or asks for a Vref
+  set. The point stage takes the request in that cycle while the walk
+  leaves the search state, and it would then send the point's frames
+  after the bus is released. thn_eye, thn_lvl and thn_gate are not
+  proved to keep this rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Property
+     - Assertion in the RTL
+   * - A CA frame, a write burst or a raw capture request leaves only while
+       ``o_trn_req`` and ``i_trn_gnt`` are both high.
+     - ``thn_seq_frame_granted``, ``thn_seq_data_in_search``
+   * - After an abort in a search step that has an exit sub-sequence (any
+       step but a re-measure), ``o_trn_req`` falls only after the exit
+       sub-sequence has started and the walk has left it.
+     - ``thn_seq_ctrl_exit_before_release``
+   * - The walk leaves an exit sub-sequence only at its END entry, on an
+       exit failure, on an MRR timeout or on an illegal entry.
+     - ``thn_seq_ctrl_exit_left_at_end``
+
+The proof is bounded at 22 cycles. A cover check (task ``reach``)
+reaches a release after an aborted search step and its exit sub-sequence
+14 cycles after reset, so the depth holds at least one such run.

@@ -3,12 +3,26 @@ PROOF_TIMEOUT ?= 1200
 
 export TMPDIR := /tmp
 
-.PHONY: all clean
+# Each proof is an sby file and one of its tasks
+PROOFS := thn_apply thn_fsp_atomic thn_fsp_bound thn_regs thn_seq_bound thn_seq_reach
+
+file_thn_apply := thn_apply.sby
+file_thn_fsp_atomic := thn_fsp.sby atomic
+file_thn_fsp_bound := thn_fsp.sby bound
+file_thn_regs := thn_regs.sby
+file_thn_seq_bound := thn_seq.sby bound
+file_thn_seq_reach := thn_seq.sby reach
+
+.PHONY: all clean $(PROOFS)
+
+all: $(PROOFS)
 
 # sby exits non-zero on a failed or unknown proof, and timeout on a proof that does not finish.
-all:
-	mkdir -p $(BUILD_DIR)
-	timeout $(PROOF_TIMEOUT) sby -f -d $(BUILD_DIR)/thn_apply thn_apply.sby
+$(PROOFS):
+	@mkdir -p $(BUILD_DIR)
+	@timeout $(PROOF_TIMEOUT) sby -f -d $(BUILD_DIR)/$@ $(file_$@) > $(BUILD_DIR)/$@.log 2>&1 \
+	  || { tail -5 $(BUILD_DIR)/$@.log; echo "$@ failed"; exit 1; }
+	@echo "$@: $$(grep -o 'DONE.*' $(BUILD_DIR)/$@.log), $$(grep -o 'Elapsed clock[^(]*([^)]*)[^(]*([0-9][0-9]*)' $(BUILD_DIR)/$@.log | grep -o '[0-9]*)$$' | tr -d ')') s"
 
 clean:
 	rm -rf $(BUILD_DIR)
