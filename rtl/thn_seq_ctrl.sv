@@ -428,6 +428,45 @@ module thn_seq_ctrl
 
   thn_seq_ctrl_save_without_bus_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) presave_r |-> !trn_req_r);
+
+  // Exit sub-sequence before release. An abort in a search step that has
+  // an exit lets the bus go only after the exit sub-sequence has run, and
+  // the walk leaves an exit only at its END, on a failure or on an illegal
+  // entry.
+  logic aborted_step_r;
+  logic exit_started_r;
+  logic exit_closed_r;
+  logic leaves_exit;
+  logic exit_cause;
+
+  assign leaves_exit = o_in_exit && state_r != SEQ_RELEASE && walk_state_nxt == SEQ_RELEASE;
+  assign exit_cause = (state_r == SEQ_DECODE && i_entry.kind == STEP_END) || i_exit_fail
+      || o_err || i_mrr_timeout;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == SEQ_IDLE) begin
+      aborted_step_r <= 1'b0;
+      exit_started_r <= 1'b0;
+      exit_closed_r  <= 1'b0;
+    end else begin
+      if (abort_in && o_search_active && !o_in_exit && !step.remeasure) begin
+        aborted_step_r <= 1'b1;
+      end
+      if (aborted_step_r && o_in_exit) begin
+        exit_started_r <= 1'b1;
+      end
+      if (exit_started_r && leaves_exit) begin
+        exit_closed_r <= 1'b1;
+      end
+    end
+  end
+
+  thn_seq_ctrl_exit_before_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    trn_req_q && !trn_req_r && aborted_step_r |-> exit_closed_r);
+
+  thn_seq_ctrl_exit_left_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaves_exit |-> exit_cause);
 `endif
 
 endmodule
