@@ -611,6 +611,65 @@ module thn_fsp
     o_row_load && op_r == OP_SWAP |-> valid_r[target_r])
   else $error("thn_fsp: rows of an untrained set point loaded");
 
+  // Atomic SAVE. The rows of a valid set point are never written, its bank
+  // and valid bit change only by a rename, and a rename takes a spare bank
+  // that the same operation has filled.
+  localparam int LIVE_ROW_W = $clog2(NUM_LIVE_ROWS);
+
+  logic [NUM_LIVE_ROWS-1:0] spare_written_r;
+  logic [              7:0] swap_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_aon_rst_n || state_r == S_IDLE) begin
+      spare_written_r <= '0;
+    end else if (ram_ce && ram_we && ram_addr[RAM_ADDR_W-1-:BANK_W] == spare_r
+                 && int'(ram_addr[OFFSET_W-1:0]) < NUM_LIVE_ROWS) begin
+      spare_written_r[ram_addr[LIVE_ROW_W-1:0]] <= 1'b1;
+    end
+  end
+
+  for (genvar fsp = 0; fsp < NUM_FSP; fsp++) begin : g_atomic
+    thn_fsp_valid_rows_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(ram_ce && ram_we && valid_r[fsp] && ram_addr[RAM_ADDR_W-1-:BANK_W] == bank_r[fsp]))
+    else $error("thn_fsp: rows of valid set point %0d written", fsp);
+
+    thn_fsp_bank_moves_on_rename :
+    assert property (@(posedge i_clk) disable iff (!i_aon_rst_n) $past(
+        i_aon_rst_n
+    ) && ($changed(
+        bank_r[fsp]
+    ) || $rose(
+        valid_r[fsp]
+    )) |-> $past(
+        rename && i_rst_n
+    ) && $past(
+        live_fsp_r
+    ) == fsp_t'(fsp))
+    else $error("thn_fsp: bank of set point %0d changed outside a rename", fsp);
+  end
+
+  thn_fsp_rename_full_spare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_aon_rst_n)
+    rename |-> &spare_written_r)
+  else $error("thn_fsp: spare bank renamed before every row was written");
+
+  // Switch bound, from the request to its done. A restore holds switches
+  // off and is not counted.
+  localparam logic [7:0] SWAP_BOUND = 8'(16 + 3 * NUM_LIVE_ROWS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_swap_req || o_swap_done || hold_r) begin
+      swap_wait_r <= '0;
+    end else if (swap_wait_r != '1) begin
+      swap_wait_r <= swap_wait_r + 1'b1;
+    end
+  end
+
+  thn_fsp_swap_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_wait_r <= SWAP_BOUND)
+  else $error("thn_fsp: switch not done within %0d cycles of its request", SWAP_BOUND);
+
   thn_fsp_hold_until_restored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
       o_hold
