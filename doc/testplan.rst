@@ -172,10 +172,12 @@ cover it. A test marked "planned" does not exist yet.
        lock, an APB access in every cycle of the restore, the oscillator
        baseline checked through the steps it owes after the restore. Each
        reset alone in traffic and in the middle of a save, the APB clock
-       stopping during a save.
+       stopping during a save. In the store alone, the loaded-row and
+       baseline outputs of thn_fsp read zero in a core reset, before the
+       first load after it.
      - ``top_fsp_switch``, ``top_fsp_switch_all_codes``, ``top_fsp_collapse``,
        ``top_fsp_collapse_all_codes``, ``top_fsp_collapse_clock_stop``,
-       ``top_fsp_resets``
+       ``top_fsp_resets``, ``fsp_unit``
    * - tracking
      - Drift of one fine step per 20,000 cycles with jitter of 3 steps:
        every applied read center within 2 steps of the true center over 5

@@ -425,6 +425,9 @@ module tb_fsp #(
   task automatic core_reset(int cycles = 4);
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
+    if (row_load_data.code != '0 || base_value != '0 || base_valid) begin
+      fail("loaded-row outputs not zero in reset");
+    end
     reset_units();
     save_req = 1'b0;
     reload_req = 1'b0;
