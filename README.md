@@ -90,7 +90,7 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | `make lint` | Verilator `-Wall` and slang on the default and minimal builds |
 | `make test` | every self-checking unit and top-level test in `dv/tests.list` |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and undriven or multiply driven nets |
-| `make formal` | the SymbiYosys proofs of `thn_apply` |
+| `make formal` | the SymbiYosys proofs of `thn_apply`, `thn_fsp`, `thn_regs` and `thn_seq` (see `doc/formal.rst`) |
 | `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against its unit test |
 | `make mutant-proofs` | the eqy proofs of the planted test bugs marked equivalent (outside CI) |
 | `make model` | the Murphi handshake models (needs the `rumur` package, outside CI) |
@@ -117,6 +117,10 @@ specification's.
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
+| Atomic SAVE of thn_fsp under any reset or request | full proof by k-induction (depth 4) at one rank | proved | `make formal` |
+| Switch of thn_fsp, request to done | at most 64 cycles at one rank (3 * rows + 16, 112 in the default build), bounded proof to 72 cycles | 200 cycles from the grant | `make formal` |
+| Register bridge with both clocks free: no access lost, taken twice or taken in reset, PREADY within 14 APB cycles | bounded proof to 50 solver steps, with the core clock at least as fast as the APB clock | proved | `make formal` |
+| Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
 | Planted test bugs | 36 rows: 28 killed, 5 proved equivalent by eqy, 2 waived with reasons, 1 surviving (listed under Known issues) | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI run on a clean clone | 32 minutes (lint 41 s, elab 84 s, test 951 s, formal 71 s, mutants 766 s), on a machine shared with other jobs | about 30 minutes | `.ci/run` |
@@ -265,21 +269,24 @@ whose bridge holds its data across a four-phase handshake.
 
 ## Known issues
 
-Every failing test and open planted test bug is listed with its reason in
-`dv/known_issues.list`. It is run and reported by `make test` and
-`make mutants` and does not fail them.
+Every failing test is listed with its reason in `dv/known_issues.list`.
+It is run and reported by `make test` and does not fail it. A planted
+test bug that survives fails `make mutants` unless it is proved
+equivalent or is one of the two waived rows.
 
 Targets missed:
 - Tracking accuracy. `top_track_drift` keeps every applied read center within 2.25 fine steps of the true center and `top_track_drift_min` within 3.50, against 2. In the default build the in-band filters take a step that jitter asked for now and then, and the code then waits up to the batching age for the step back. Holding a filter while its step is pending brought the default build to 2.07 in an earlier run but slowed the loop enough to fail `top_track_ui_cross`, so it was taken out. In the minimal build the trained lane code can start 2 fine steps off the lane center (per-lane codes, jitter of 3 steps), and oscillator tracking follows only the change from that point. `top_track_remeasure` (2.89), `top_track_remeasure_min` (4.77) and `top_track_ui_cross_min` (3.96) fail for the same reasons, on ramps four to five times faster than the specification's.
 - Clock enables. The thn_seq clock enable of the default build is low in 96.22% of cycles in `top_track_drift`, against 97%. Oscillator rounds cost about 190 sequencer cycles each (the 36 frames of the test's table with their spacing), and the 30 re-measures of the run about 2,800 each. The minimal build meets the target.
 
-Open planted test bug (beyond the two waived rows):
-- M035 in `thn_fsp` survives `fsp_unit`. It changes the reset value of the
-  code-row hold register, which reaches the row-load and baseline outputs
-  only between loads, where no consumer samples them, because every load
-  reads the code row before the window row. It differs at the unit's
-  ports, so eqy cannot prove it at the unit, and `fsp_unit` checks those
-  outputs only when they are loaded.
+Open planted test bug:
+- M045 in `thn_lvl` survives `lvl_unit`. It inverts the condition that
+  loads the rank, lane mask and CA flag at the start of a step, so they
+  follow the step input in every other cycle and hold the previous step
+  for one cycle after the start. The sequencer holds its step for the
+  whole step, so the fault looks equivalent in use, but an eqy proof
+  inside a view that holds the step from its start did not close (the
+  override and commit partitions were reported not equivalent) and the
+  reason was not found. `make mutants` fails on it.
 
 Layout:
 - No partition has been laid out to the end. `make pnr THN_UNIT=thn_cmp`
@@ -301,6 +308,19 @@ Layout:
   `thn_eye_span` and `thn_eye_center` by lanes.
 
 Other limits:
+- The proofs of the register bridge, the switch bound and the sequencer
+  are bounded, not full (see `doc/formal.rst`). The bridge is proved only
+  with the core clock at least as fast as the APB clock, as the
+  specification's clocks are. With a faster APB clock a core reset during
+  an access can leave its request in the core's synchronizer after the
+  APB side has completed it with PSLVERR, and the core then takes an
+  access twice. `regs_unit` runs one of its ratios with the APB clock
+  faster than the core clock.
+- The sequencer relies on the search units never raising a point request
+  in the cycle in which they report the step done or ask for a Vref set.
+  Otherwise the point is taken as the walk leaves the search and its
+  frames follow the release of the bus. The proof assumes this rule, and
+  it has not been proved for thn_eye, thn_lvl or thn_gate.
 - The worst path before placement runs from the step register of
   `thn_seq` through the pattern decode of `thn_patgen` into a lane
   (+289.8 ps) and crosses three partitions. Registering the decode would
