@@ -119,6 +119,24 @@ module thn_patgen
           data_mask: i_cfg.dmi_mode == DMI_MASK
       };
 
+  // DECODE REGISTER
+  // The decode is registered so that the step register of thn_seq does not
+  // reach the lane generators in the same cycle. The step changes with
+  // i_step_start and its first point starts several cycles later, so the
+  // registered mode is in place before any beat uses it.
+  pat_mode_t mode_r;
+  logic      capture_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r    <= '0;
+      capture_r <= 1'b0;
+    end else begin
+      mode_r    <= mode;
+      capture_r <= is_capture;
+    end
+  end
+
   // STATIC PART OF THE BEAT
   // RDC, fixed and mask patterns depend only on configuration.
   lane_data_t rdc_data;
@@ -133,13 +151,13 @@ module thn_patgen
         {PINS_PER_LANE{i_cfg.fixed_pattern[ui]}} ^ i_cfg.fixed_invert;
 
     always_comb begin
-      if (is_address) begin
+      if (mode_r.address) begin
         exp_mask[FIRST+:PINS_PER_LANE] = ADDRESS_MASK[FIRST+:PINS_PER_LANE];
-      end else if (is_rdc) begin
+      end else if (mode_r.rdc) begin
         exp_mask[FIRST+:PINS_PER_LANE] = '1;
-      end else if (!is_known) begin
+      end else if (!mode_r.known) begin
         exp_mask[FIRST+:PINS_PER_LANE] = '0;
-      end else if (i_cfg.dmi_mode == DMI_MASK) begin
+      end else if (mode_r.data_mask) begin
         exp_mask[FIRST+:PINS_PER_LANE] = {1'b0, {DQ_PINS{!i_cfg.dm_pattern[ui]}}};
       end else begin
         exp_mask[FIRST+:PINS_PER_LANE] = '1;
@@ -152,13 +170,13 @@ module thn_patgen
   lane_mask_t exp_advance;
 
   assign wr_advance  = i_wr_burst;
-  assign exp_advance = i_rd_valid & (is_capture ? i_rd_capture : ~i_rd_capture);
+  assign exp_advance = i_rd_valid & (capture_r ? i_rd_capture : ~i_rd_capture);
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     thn_patgen_lane u_lane (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_mode       (mode),
+        .i_mode       (mode_r),
         .i_seed       (i_cfg.prbs_seed[lane]),
         .i_rdc_data   (rdc_data),
         .i_fixed_data (fixed_data),
@@ -185,7 +203,7 @@ module thn_patgen
 
   always_comb begin
     frame_index_nxt = frame_index_r;
-    if (i_step_start || !is_address) begin
+    if (i_step_start || !mode_r.address) begin
       frame_index_nxt = '0;
     end else if (i_ca_next) begin
       frame_index_nxt = (frame_index_r == last_burst) ? '0 : frame_index_r + beat_t'(1);
@@ -228,6 +246,10 @@ module thn_patgen
       i_wr_burst
   ))
   else $error("thn_patgen: o_wr_en is not i_wr_burst delayed by one cycle");
+
+  thn_patgen_mode_settled_at_point :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_start |-> mode_r == mode && capture_r == is_capture)
+  else $error("thn_patgen: a point starts before the decode of its step is registered");
 `endif
 
 endmodule

@@ -390,6 +390,9 @@ module tb_patgen;
 
       if (trial % 7 == 3) reset_dut($urandom_range(1, 3));
 
+      // The step starts a cycle ahead of its first point, as in thn_seq
+      cycle(1'b0, '0, '0, '0, 1'b1);
+
       // First point, sometimes with beats in the same cycle as the start
       start = 1'b1;
       for (int i = 0; i < length; i++) begin
