@@ -96,5 +96,8 @@ export PLACE_DENSITY = 0.55
 # trees are not, so it sits between the partition's own fast-corner tree
 # (outputs fail hold above it) and its slow-corner tree less the input delay
 # (inputs fail hold below that). The thn_cmp tree measured 162 to 180 ps slow
-# and 89 to 100 ps fast, and the thn_eye_pin tree about 52 ps slow.
+# and 89 to 100 ps fast. The thn_eye_pin tree of the routed layout measured
+# 110 to 128 ps slow and 52 to 61 ps fast. 40 ps is below the fast tree and
+# within the slow tree less the 87 ps input delay (23 to 41 ps), and hold was
+# met at both corners without hold buffers.
 export THN_TREE_LATENCY ?= $(if $(filter thn_cmp,$(THN_UNIT)),90,40)
