@@ -13,7 +13,7 @@ export TMPDIR := /tmp
 ORFS = $(MAKE) -C $(BUILD_ROOT) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD_ROOT)
 
-.PHONY: lint elab test model formal synth pnr mutants mutant-proofs format format-check clean
+.PHONY: lint elab test model formal synth pnr gls mutants mutant-proofs format format-check clean
 
 lint:
 	@status=0; for build in $(BUILDS); do \
@@ -62,6 +62,11 @@ synth pnr: $(FLOW_HOME)/Makefile
 	$(if $(filter synth,$@),THN_NETLIST=$(THN_NETLIST) \
 	  THN_SDC=$(CURDIR)/syn/constraint.sdc sta -no_splash -exit syn/sta_synth.tcl \
 	  | tee $(BUILD_ROOT)/sta_synth.txt | grep -A3 -E "^(worst slack|tns)")
+
+# Gate-level runs take the netlist of make synth on the default build.
+GLS_NETLIST ?= $(BUILD_ROOT)/results/asap7/thn_top_default/base/1_2_yosys.v
+gls: $(FLOW_HOME)/Makefile
+	dv/gls/run $(GLS_NETLIST) $(BUILD_DIR)
 
 $(FLOW_HOME)/Makefile:
 	@echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1
