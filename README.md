@@ -95,6 +95,7 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | `make mutant-proofs` | the eqy proofs of the planted test bugs marked equivalent (outside CI) |
 | `make model` | the Murphi handshake models (needs the `rumur` package, outside CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI), see Synthesis and layout partition |
+| `make gls` | the synthesized netlist of the default build, reset from X in Icarus and `top_smoke` in Verilator (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools
 and runs `make lint`, `make elab`, `make test`, `make formal` and
@@ -162,10 +163,13 @@ of `thn_seq` through the step decode of `thn_lvl` and `thn_gate` into the
 same codes (+313.2 ps, +504.4 ps in the default build). Commits are now
 gated by a bus-owned flag and a registered step flag, both flops, so
 neither `i_trn_gnt` nor the step decode reaches the codes. The worst path
-of the default build remains, from the step register of `thn_seq` through
-the pattern decode of `thn_patgen` into the expected data of a lane
-(+289.8 ps, +411.0 ps in the minimal build). It crosses three partitions
-and is the path to watch after placement.
+of the default build ran from the step register of `thn_seq` through the
+pattern decode of `thn_patgen` into the expected data of a lane
+(+289.8 ps, +411.0 ps in the minimal build) and crossed three partitions.
+The decode is now registered in `thn_patgen`. A step's first point starts
+several cycles after its step register changes, so the registered pattern
+is in place before the first beat, and training takes as many cycles as
+before (99,122 in `top_train_all`, 49,744 in `top_train_all_min`).
 
 Paths that grow after placement keep at least 300 ps of margin on the
 default top: the trial-code broadcast (+1,346.7 ps), the code output
@@ -263,6 +267,23 @@ and 89 to 100 ps at the fast corner, and 40 ps for the others. The only
 timing exception is the asynchronous group of the core and APB clocks,
 whose bridge holds its data across a four-phase handshake.
 
+`syn/report.py` prints one row per laid-out partition from the flow's
+final report and router violation report, and takes routed nets, slack
+and clock tree latency at each corner from the final database, because the
+flow reports slack only at the worst corner. It fails on a missing report,
+an unparsed line, an open net, a violation or a negative slack.
+
+| Partition | Cells | um2 | Utilization | Routed nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Tree WC | Tree BC |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|
+| `thn_eye_pin` | 1,375 | 159.0 | 46% | 1,330 of 1,330 | 0 | +806.6 ps | +39.7 ps | +1,110.0 ps | +36.2 ps | 110 to 128 ps | 52 to 61 ps |
+
+The row was measured by `syn/report.py` on the layout of
+`make pnr THN_UNIT=thn_eye_pin`, taken on the RTL before the pattern
+decode was registered, which does not touch `thn_eye_pin`. Its tree
+agrees with the 40 ps figure, which is below the fast tree and within the
+slow tree less the input delay (23 to 41 ps), and hold was met at both
+corners with no hold buffer.
+
 ## Known issues
 
 Every failing test and open planted test bug is listed with its reason in
@@ -282,17 +303,20 @@ Open planted test bug (beyond the two waived rows):
   outputs only when they are loaded.
 
 Layout:
-- No partition has been laid out to the end. `make pnr THN_UNIT=thn_cmp`
-  reached detailed routing with +527.4 ps of setup slack after global
-  routing and its hold violations repaired (3,017 buffers on the outputs,
-  under an earlier tree-latency figure of 250 ps), with 7,420 routing
-  violations after the first detailed-routing pass, and was not carried to
-  completion. `thn_eye_pin`, laid out from `syn/block.mk` as the first child
-  of `make pnr THN_UNIT=thn_eye THN_MACROS=1`, completed in 16 minutes with
-  +798.1 ps of setup slack and no routing violations, but failed hold at
-  the fast corner on 51 outputs by up to 9.7 ps under the earlier figure
-  of 150 ps. The present figures (90 ps and 40 ps) have not been tried in
-  a layout.
+- Only `thn_eye_pin` has been laid out to the end under the present
+  figures (see Partition).
+- `make pnr THN_UNIT=thn_apply_ovr` stopped in clock tree synthesis. Hold
+  repair found 789 endpoints failing by up to 51.8 ps, at the code and
+  Vref registers that take the override inputs straight from the ports,
+  and reached the buffer limit after 794 buffers with -50.2 ps left. The
+  capture tree of its 1,661 clock sinks is later than the 40 ps figure and
+  the 87 ps input delay allow for. The run wrote no clock tree database,
+  so the tree was not measured.
+- `make pnr THN_UNIT=thn_gate` stopped in pin placement. Its 3,596 ports
+  need a die perimeter of 345 um, and the 40% utilization gives 186 um.
+- `thn_cmp` was still being laid out when these notes were written. An
+  earlier run under a 250 ps figure needed 3,017 hold buffers on the
+  outputs.
 - No parent of the partition tree has been laid out, so the step where a
   parent reads its children's abstracts is untested, and the nets that
   join the children are timed only in a flat or whole-block synthesis.
@@ -301,12 +325,8 @@ Layout:
   `thn_eye_span` and `thn_eye_center` by lanes.
 
 Other limits:
-- The worst path before placement runs from the step register of
-  `thn_seq` through the pattern decode of `thn_patgen` into a lane
-  (+289.8 ps) and crosses three partitions. Registering the decode would
-  move a pattern change one cycle later at the generator's ports, which
-  was not done. The commit decode of `thn_drift` still reaches
-  `thn_drift_queue` and `thn_drift_osc` without a register.
+- The commit decode of `thn_drift` still reaches `thn_drift_queue` and
+  `thn_drift_osc` without a register.
 - The whole-block syntheses predate the last two changes to the commit
   path and the MRR deadline compare (see Synthesis and layout partition).
 - The new top-level test of a PHY-update grant during a bus borrow
@@ -314,3 +334,9 @@ Other limits:
   sub-sequence and none under a re-measure, so the trial-code clause of
   that case is not exercised.
 - Coverage collection and the coverage target are not in CI yet.
+- `top_smoke` has not been run on the whole-block netlist. The Verilator
+  build of the `thn_gate` netlist (7,058 cells, cell models included) took
+  242 s with two jobs, 19 s of it in Verilator with 151 MB allocated and
+  218 s in the C++ compile. Scaled linearly to the 521,105 cells of the
+  block, Verilator would need about 11 GB, more than the 8 GB free on the
+  machine it was measured on, and the compile about four and a half hours.
