@@ -155,8 +155,8 @@ counts above are upper bounds.
 | `thn_top`, minimal, units kept | +302.4 ps | +3,786.6 ps | `make synth THN_BUILD=min` |
 
 Both runs were taken on the RTL before the last two changes to the commit
-path and the head-only deadline compare of the MRR capture, and have not
-been rerun since. In the minimal build the worst path
+path, the head-only deadline compare of the MRR capture and the registered
+pattern decode, and have not been rerun since. In the minimal build the worst path
 ran from `i_trn_gnt` through the bus-held flag and the commit gate into
 the read codes of a lane (+302.4 ps), and the next from the step register
 of `thn_seq` through the step decode of `thn_lvl` and `thn_gate` into the
@@ -328,7 +328,10 @@ Other limits:
 - The commit decode of `thn_drift` still reaches `thn_drift_queue` and
   `thn_drift_osc` without a register.
 - The whole-block syntheses predate the last two changes to the commit
-  path and the MRR deadline compare (see Synthesis and layout partition).
+  path, the MRR deadline compare and the registered pattern decode (see
+  Synthesis and layout partition). The rerun of the default build is
+  outstanding, and `make gls` has not been run, because it takes that
+  netlist.
 - The new top-level test of a PHY-update grant during a bus borrow
   (`top_phyupd_during_borrow`) saw every window under an oscillator
   sub-sequence and none under a re-measure, so the trial-code clause of
