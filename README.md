@@ -314,9 +314,16 @@ Layout:
   so the tree was not measured.
 - `make pnr THN_UNIT=thn_gate` stopped in pin placement. Its 3,596 ports
   need a die perimeter of 345 um, and the 40% utilization gives 186 um.
-- `thn_cmp` was still being laid out when these notes were written. An
-  earlier run under a 250 ps figure needed 3,017 hold buffers on the
-  outputs.
+- `make pnr THN_UNIT=thn_cmp` under the 90 ps figure found 1,326 hold
+  endpoints failing by up to 90.9 ps after clock tree synthesis, nearly
+  all at the input registers of the read data, and repaired them with
+  3,224 hold buffers. Its tree at that stage, timed on placement
+  parasitics, measured 267 to 325 ps at the slow corner and 178 to 228 ps
+  at the fast corner (rising edges), far from the 162 to 180 ps and 89 to
+  100 ps the figure was chosen on. No single figure then fits the rule
+  above, because the slow tree less the input delay (180 to 238 ps) is
+  later than the fast tree. The layout had not finished routing when these
+  notes were written.
 - No parent of the partition tree has been laid out, so the step where a
   parent reads its children's abstracts is untested, and the nets that
   join the children are timed only in a flat or whole-block synthesis.
