@@ -95,6 +95,7 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | `make mutant-proofs` | the eqy proofs of the planted test bugs marked equivalent (outside CI) |
 | `make model` | the Murphi handshake models (needs the `rumur` package, outside CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI), see Synthesis and layout partition |
+| `make gls` | the synthesized netlist of the default build, reset from X in Icarus and `top_smoke` in Verilator (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools
 and runs `make lint`, `make elab`, `make test`, `make formal` and
@@ -158,18 +159,21 @@ counts above are upper bounds.
 | `thn_top`, minimal, units kept | +302.4 ps | +3,786.6 ps | `make synth THN_BUILD=min` |
 
 Both runs were taken on the RTL before the last two changes to the commit
-path and the head-only deadline compare of the MRR capture, and have not
-been rerun since. In the minimal build the worst path
+path, the head-only deadline compare of the MRR capture and the registered
+pattern decode, and have not been rerun since. In the minimal build the worst path
 ran from `i_trn_gnt` through the bus-held flag and the commit gate into
 the read codes of a lane (+302.4 ps), and the next from the step register
 of `thn_seq` through the step decode of `thn_lvl` and `thn_gate` into the
 same codes (+313.2 ps, +504.4 ps in the default build). Commits are now
 gated by a bus-owned flag and a registered step flag, both flops, so
 neither `i_trn_gnt` nor the step decode reaches the codes. The worst path
-of the default build remains, from the step register of `thn_seq` through
-the pattern decode of `thn_patgen` into the expected data of a lane
-(+289.8 ps, +411.0 ps in the minimal build). It crosses three partitions
-and is the path to watch after placement.
+of the default build ran from the step register of `thn_seq` through the
+pattern decode of `thn_patgen` into the expected data of a lane
+(+289.8 ps, +411.0 ps in the minimal build) and crossed three partitions.
+The decode is now registered in `thn_patgen`. A step's first point starts
+several cycles after its step register changes, so the registered pattern
+is in place before the first beat, and training takes as many cycles as
+before (99,122 in `top_train_all`, 49,744 in `top_train_all_min`).
 
 Paths that grow after placement keep at least 300 ps of margin on the
 default top: the trial-code broadcast (+1,346.7 ps), the code output
@@ -267,6 +271,23 @@ and 89 to 100 ps at the fast corner, and 40 ps for the others. The only
 timing exception is the asynchronous group of the core and APB clocks,
 whose bridge holds its data across a four-phase handshake.
 
+`syn/report.py` prints one row per laid-out partition from the flow's
+final report and router violation report, and takes routed nets, slack
+and clock tree latency at each corner from the final database, because the
+flow reports slack only at the worst corner. It fails on a missing report,
+an unparsed line, an open net, a violation or a negative slack.
+
+| Partition | Cells | um2 | Utilization | Routed nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Tree WC | Tree BC |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|
+| `thn_eye_pin` | 1,375 | 159.0 | 46% | 1,330 of 1,330 | 0 | +806.6 ps | +39.7 ps | +1,110.0 ps | +36.2 ps | 110 to 128 ps | 52 to 61 ps |
+
+The row was measured by `syn/report.py` on the layout of
+`make pnr THN_UNIT=thn_eye_pin`, taken on the RTL before the pattern
+decode was registered, which does not touch `thn_eye_pin`. Its tree
+agrees with the 40 ps figure, which is below the fast tree and within the
+slow tree less the input delay (23 to 41 ps), and hold was met at both
+corners with no hold buffer.
+
 ## Known issues
 
 Every failing test is listed with its reason in `dv/known_issues.list`.
@@ -289,17 +310,27 @@ Open planted test bug:
   reason was not found. `make mutants` fails on it.
 
 Layout:
-- No partition has been laid out to the end. `make pnr THN_UNIT=thn_cmp`
-  reached detailed routing with +527.4 ps of setup slack after global
-  routing and its hold violations repaired (3,017 buffers on the outputs,
-  under an earlier tree-latency figure of 250 ps), with 7,420 routing
-  violations after the first detailed-routing pass, and was not carried to
-  completion. `thn_eye_pin`, laid out from `syn/block.mk` as the first child
-  of `make pnr THN_UNIT=thn_eye THN_MACROS=1`, completed in 16 minutes with
-  +798.1 ps of setup slack and no routing violations, but failed hold at
-  the fast corner on 51 outputs by up to 9.7 ps under the earlier figure
-  of 150 ps. The present figures (90 ps and 40 ps) have not been tried in
-  a layout.
+- Only `thn_eye_pin` has been laid out to the end under the present
+  figures (see Partition).
+- `make pnr THN_UNIT=thn_apply_ovr` stopped in clock tree synthesis. Hold
+  repair found 789 endpoints failing by up to 51.8 ps, at the code and
+  Vref registers that take the override inputs straight from the ports,
+  and reached the buffer limit after 794 buffers with -50.2 ps left. The
+  capture tree of its 1,661 clock sinks is later than the 40 ps figure and
+  the 87 ps input delay allow for. The run wrote no clock tree database,
+  so the tree was not measured.
+- `make pnr THN_UNIT=thn_gate` stopped in pin placement. Its 3,596 ports
+  need a die perimeter of 345 um, and the 40% utilization gives 186 um.
+- `make pnr THN_UNIT=thn_cmp` under the 90 ps figure found 1,326 hold
+  endpoints failing by up to 90.9 ps after clock tree synthesis, nearly
+  all at the input registers of the read data, and repaired them with
+  3,224 hold buffers. Its tree at that stage, timed on placement
+  parasitics, measured 267 to 325 ps at the slow corner and 178 to 228 ps
+  at the fast corner (rising edges), far from the 162 to 180 ps and 89 to
+  100 ps the figure was chosen on. No single figure then fits the rule
+  above, because the slow tree less the input delay (180 to 238 ps) is
+  later than the fast tree. The layout had not finished routing when these
+  notes were written.
 - No parent of the partition tree has been laid out, so the step where a
   parent reads its children's abstracts is untested, and the nets that
   join the children are timed only in a flat or whole-block synthesis.
@@ -327,10 +358,21 @@ Other limits:
   move a pattern change one cycle later at the generator's ports, which
   was not done. The commit decode of `thn_drift` still reaches
   `thn_drift_queue` and `thn_drift_osc` without a register.
+- The commit decode of `thn_drift` still reaches `thn_drift_queue` and
+  `thn_drift_osc` without a register.
 - The whole-block syntheses predate the last two changes to the commit
-  path and the MRR deadline compare (see Synthesis and layout partition).
+  path, the MRR deadline compare and the registered pattern decode (see
+  Synthesis and layout partition). The rerun of the default build is
+  outstanding, and `make gls` has not been run, because it takes that
+  netlist.
 - The new top-level test of a PHY-update grant during a bus borrow
   (`top_phyupd_during_borrow`) saw every window under an oscillator
   sub-sequence and none under a re-measure, so the trial-code clause of
   that case is not exercised.
 - Coverage collection and the coverage target are not in CI yet.
+- `top_smoke` has not been run on the whole-block netlist. The Verilator
+  build of the `thn_gate` netlist (7,058 cells, cell models included) took
+  242 s with two jobs, 19 s of it in Verilator with 151 MB allocated and
+  218 s in the C++ compile. Scaled linearly to the 521,105 cells of the
+  block, Verilator would need about 11 GB, more than the 8 GB free on the
+  machine it was measured on, and the compile about four and a half hours.
