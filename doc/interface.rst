@@ -419,6 +419,11 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
      - FIXED_CFG
      - RW, locked
      - [15:0] fixed pattern [0], [24:16] fixed invert mask [0]
+   * - 0x04C
+     - NUDGE_CFG
+     - RW, locked
+     - [23:0] periodic re-measure interval in core cycles, 0 is off [0],
+       [27:24] nudge distance in fine steps [1]
    * - 0x060 + 4n
      - PRBS_SEED n
      - RW, locked
@@ -1359,8 +1364,10 @@ set-point switch and the restore after a power collapse.
 
 Pending steps
    Tracking keeps one pending step per read and write code (up, down or
-   none). A new step for a code replaces its pending one. The steps come
-   from drift tracking. A commit of a code, a set-point switch and a
+   none). A new step in the direction of the pending one leaves it
+   pending. A new step against it cancels it, so the code has no pending
+   step and the window leaves the code where it is. A new step for a code
+   with none becomes pending. The steps come from drift tracking. A commit of a code, a set-point switch and a
    reload of the code's row clear its pending step. A re-measure commit
    keeps it.
 
@@ -1461,8 +1468,13 @@ the update windows apply (see Live codes and updates). Tracking runs on
 the ungated clock, and STATUS.busy is not raised by it except while one
 of its sub-sequences runs.
 
-Settings come from TRACK_CFG, OSC_CFG, OSC_THR and SUBSEQ, through the
-configuration shadow like every other register.
+Settings come from TRACK_CFG, OSC_CFG, OSC_THR, NUDGE_CFG and SUBSEQ,
+through the configuration shadow like every other register. Every read
+code is owned by exactly one loop. With in-band tracking built and
+enabled, the read codes belong to the filters, and the DQO oscillators and
+the nudge make no read steps. Otherwise the read codes are tracked by the
+DQO oscillators and the nudge. The write codes always belong to the DQI
+oscillators.
 
 Step requests
 ~~~~~~~~~~~~~
@@ -1470,8 +1482,11 @@ Step requests
 A step names one rank, one kind (read or write) and, per pin, up, down or
 nothing. Steps are queued per rank and kind, and one rank and kind is
 passed to the pending steps per cycle, taking the queued ranks and kinds
-in turn. A new step for a code replaces the one queued for it, as it does
-among the pending steps. Without per-bit deskew a lane's step is made on
+in turn. A new step in the direction of the one queued for a code leaves
+it queued, and a new step against it removes both, so nothing is passed
+for that code. The pending steps follow the same rule (see Live codes and
+updates), so a step that its own filter reverses before the window is
+cancelled rather than undone in a second window. Without per-bit deskew a lane's step is made on
 all nine pins of the lane. A set-point switch empties the queue. A commit
 of read or write codes (a re-measure commit excepted) removes the queued
 steps of that kind for the lanes and rank it wrote.
@@ -1587,6 +1602,10 @@ Owed steps
    therefore owes one step per whole threshold its count moved, and they
    are made one per window at most.
 
+   While a nudge step of one of the 18 codes is outstanding (see Nudge),
+   the oscillator makes no new step, so the two never pull one code at
+   once. The step follows once the nudge step has been applied or dropped.
+
    A step dropped at the guard band or discarded by a switch stays owed.
    The codes that an update window found pending and dropped are asked
    for once more right after that window. If a window drops them again,
@@ -1608,11 +1627,14 @@ Re-measure and retrain requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Re-measure
-   A read step dropped at the guard band asks for the re-measure
-   sub-sequence (SUBSEQ bits 22:16). It is asked for under the same
-   conditions as a round's sub-sequence and before a round's sub-sequence
-   due in the same cycle. Further drops before it ends add nothing. A
-   switch forgets a re-measure not yet asked for.
+   A read step dropped at the guard band, or the periodic re-measure timer
+   (see Nudge), asks for the re-measure sub-sequence (SUBSEQ bits 22:16).
+   It is asked for under the same conditions as a round's sub-sequence
+   and before a round's sub-sequence due in the same cycle. Further
+   requests before it ends add nothing. A re-measure that is queued and
+   not yet asked for is forgotten on a set-point switch, a read commit
+   that is not a re-measure commit, a load of stored rows (a reload or a
+   restore after a power collapse) and a core reset.
 
 Retrain event
    A tracked oscillator whose new count is more than the retrain
@@ -1622,6 +1644,200 @@ Retrain event
    Retrain) under the same conditions as a sub-sequence request, after any
    re-measure or round sub-sequence due in the same cycle. A switch
    forgets a retrain not yet started.
+
+Nudge
+~~~~~
+
+The DQO oscillators follow the change of the read eye since their
+baseline, but not the error the read code started with. The nudge removes
+that static error. It works on the untracked read codes, which are every
+read code when in-band tracking is not built or is disabled (TRACK_CFG
+bit 0) and none otherwise. A code here is a pin's read code with per-bit
+deskew and a lane's read code without it, where the lane's pin 0 stands
+for the lane.
+
+Periodic re-measure
+   NUDGE_CFG bits 23:0 give the interval I in core cycles, and 0 turns the
+   timer off. While I is not 0 and oscillator tracking is enabled, the
+   timer counts core cycles. When it reaches I, a re-measure is queued as
+   if a read step had been dropped at the guard band, and the timer
+   restarts at 0. The timer also restarts at 0 when I is 0, when
+   oscillator tracking is disabled, at the end of every re-measure
+   sub-sequence, on a set-point switch, on a read commit that is not a
+   re-measure commit, on a load of stored rows and on a core reset.
+
+Debt after a re-measure
+   In the cycle after a re-measure commit of rank r and a lane mask, every
+   untracked read code of rank r in those lanes gets a new nudge debt,
+   which replaces its old one. Let a and b be the code's left and right
+   distances in that cycle (the values written by the commit), p its
+   pending step (+1 up, -1 down, 0 none) and o the step its oscillator
+   still owes it in that cycle: +1 or -1 when the DQO oscillator of the
+   code's channel and rank has a step in flight that has neither moved
+   the code nor is pending for it, and 0 otherwise. Then
+
+   * e = (b - a) / 2, rounded toward zero, is the re-measured window's
+     center relative to the code. A center half a step from a code
+     therefore counts as on the code.
+   * d = e - p - o is the offset from the center that no step already
+     made or owed removes.
+   * With the nudge distance D (NUDGE_CFG bits 27:24), the debt is
+     d - D when d > D, d + D when d < -D, and 0 otherwise. It is held
+     saturated to -31 to +31.
+
+   Codes outside the commit's rank and lanes keep their debt.
+
+Steps
+   A code with a debt other than 0 asks for one step toward the center
+   (up for a positive debt) through the step queue, in a cycle in which
+   it has no pending step, no nudge step outstanding, and its oscillator
+   has no step in flight. The step is outstanding from that cycle until
+   the first update window after it has become pending. If the window
+   moves the code, the step is charged: the debt moves one toward 0. If
+   the window drops it (code range end or guard band), the debt becomes 0
+   and no more steps are asked for until the next re-measure, which the
+   dropped step asks for. A clear below also ends an outstanding step
+   without a charge. A code therefore ends exactly D steps from the
+   re-measured center, once its debt is paid, unless another loop moved
+   it in the meantime.
+
+Clears
+   The nudge debt of a code becomes 0, and an outstanding nudge step ends,
+   on a set-point switch (all codes), on a read commit that is not a
+   re-measure commit (the codes of its rank and lanes), on a load of a
+   lane's stored rows (that rank and lane, on a reload or a restore) and
+   on a core reset. While in-band tracking is enabled every debt is held
+   at 0 and no nudge step is asked for.
+
+Example
+   D = 1, a code at 150 with a re-measured window from 140 to 166 (a = 10,
+   b = 16) and no pending or owed step: e = 3, d = 3 and the debt is +2.
+   Two steps up follow, one per window, and the code ends at 152, one
+   below the center 153. Had the code's oscillator owed a step up that
+   was still queued, o = +1, d = 2 and the debt +1, so the code ends at
+   152 all the same. With a = 11 and b = 16 (center 152.5), e = 2 and
+   d = 2, and the debt is +1.
+
+Error budget
+~~~~~~~~~~~~
+
+The tracking target is that every applied read code stays within 2 fine
+steps of its pin's true center while the eye drifts by one fine step per
+20,000 cycles, with edge jitter of up to 3 fine steps. We split the 2
+steps into four terms, and the recommended settings below are chosen so
+that the terms add up to less than 2. The figures assume the traffic of
+the target (random reads in half the cycles, spread over four channels
+and two ranks), which gives each pin and rank at least one read beat per
+16 cycles (beat rate 1/16). With the jitter uniform over plus and minus
+J = 3 steps, a beat whose code sits x steps after the true center gives
+an early bit with probability (J - x) / 2J and a late bit with
+probability (J + x) / 2J, so its mean contribution to a filter sum is
+-x / J and its variance about 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Term
+     - In-band (default build)
+     - Oscillator and nudge (minimal build)
+     - Source
+   * - Trained center error
+     - 0
+     - 0.5
+     - The filter removes it. Without in-band tracking, the trained center
+       (edges voted over the bursts of a point, center rounded to the
+       nearest code) and the re-measured center are within half a step.
+   * - Dither around a fractional center
+     - 1.0
+     - 0.94
+     - One wrong-way filter step (below). An oscillator steps once its
+       count has moved one threshold, which is 15/16 of a step.
+   * - Lag behind the ramp
+     - 0.18
+     - 0.33
+     - Filter lag and batching age, or round interval, run time and
+       batching age, at one step per 20,000 cycles.
+   * - Rounding to a code
+     - 0.5
+     - 0
+     - A code sits up to half a step from a fractional center. In the
+       minimal build it is part of the center term.
+   * - Sum
+     - 1.68
+     - 1.77
+     -
+
+In-band filter
+   A filter step needs T net counts. From a code half a step from the
+   center (the worst code the loop settles on), a step the wrong way has
+   probability about exp(-2 (0.5 / J) T) = exp(-T / 3). T = 32 makes it
+   about 2 x 10^-5 per step, so the dither term is one wrong-way step and
+   a second one before the first is undone is not counted. A wrong step
+   pending when the filter reverses it is cancelled, and one already
+   applied is undone after T + H counts at 0.5 per beat, 72 beats or about
+   1,150 cycles, inside the batching age. The lag is the offset at which
+   the filter gathers T counts in the time the center moves one step,
+   J x T x 16 / 20,000 = 0.08, plus the batching age, 2,048 / 20,000 =
+   0.10. A first-order loop holds the budget, so no rate path is built.
+   The hysteresis H only keeps a code whose center lies near a half step
+   from stepping back and forth, and a larger H would delay the undoing of
+   a wrong step, so it stays small.
+
+Oscillator and nudge
+   With the step threshold equal to the oscillator's counts per fine step
+   (8 in the reference DRAM), one oscillator step is one fine step of
+   mean drift. Between rounds the eye moves by (interval + run time) /
+   20,000 and the step then waits up to the batching age, so an interval
+   of 4,096 cycles gives (4,096 + 512 + 2,048) / 20,000 = 0.33. The
+   interval of 8,192 of the reset value gives 0.54 and a sum of 1.98,
+   which has no margin. The nudge distance of 1 leaves the code within one
+   step of the re-measured center, so the nudge does not chase the
+   fraction of a step that the oscillator has not yet owed. The periodic
+   re-measure only has to catch static error, so its interval is long.
+
+Recommended settings
+   .. list-table::
+      :header-rows: 1
+      :widths: 40 20 40
+
+      * - Setting
+        - Value
+        - Register
+      * - Early/late threshold T
+        - 32
+        - TRACK_CFG bits 23:16
+      * - Hysteresis H
+        - 4
+        - TRACK_CFG bits 31:24
+      * - Guard band
+        - 4
+        - TRACK_CFG bits 13:8
+      * - Batching age
+        - 2,048
+        - UPD_CFG bits 31:16
+      * - Oscillator interval
+        - 4,096 (minimal build), 8,192 (default build)
+        - OSC_CFG bits 15:0
+      * - Oscillator run time
+        - 512
+        - OSC_CFG bits 31:16
+      * - Oscillator step threshold
+        - counts per fine step (8)
+        - OSC_THR bits 7:0
+      * - Periodic re-measure interval
+        - 250,000
+        - NUDGE_CFG bits 23:0
+      * - Nudge distance
+        - 1
+        - NUDGE_CFG bits 27:24
+
+   In the default build the DQO oscillators make no read steps, so the
+   oscillator interval serves only the write codes and keeps its reset
+   value. A re-measure of both ranks takes about 1,500 cycles. With a
+   window of 40 steps and a guard band of 4, a pin can drift about 11
+   steps between guard-band re-measures, so the target ramp needs about 23
+   of them in 5,000,000 cycles, and the periodic interval adds 20.
 
 Set points and retention
 ------------------------
@@ -1868,7 +2084,8 @@ Requests that meet
    * - abort during a SAVE entry or the save before a retrain
      - the save completes, then the sequence stops
    * - two steps for one code before a window
-     - the later one replaces the earlier one
+     - the same direction leaves one step pending, opposite directions
+       cancel and the window leaves the code unchanged
    * - APB write to a locked register or the table
      - PSLVERR, no effect, everything else unaffected
    * - APB access to the table while a sequence runs
