@@ -213,6 +213,8 @@ package thn_pkg;
     tbl_idx_t                    remeasure_idx;
     tbl_idx_t                    osc_read_idx;
     tbl_idx_t                    osc_start_idx;
+    logic [3:0]                  nudge_dist;       // fine steps left to the re-measured center
+    logic [23:0]                 nudge_interval;   // periodic re-measure, 0 is off
     logic [11:0]                 osc_retrain_thr;
     logic [7:0]                  osc_step_thr;
     logic [15:0]                 osc_run;
@@ -481,6 +483,7 @@ package thn_pkg;
   localparam logic [11:0] REG_RDC_CFG = 12'h040;
   localparam logic [11:0] REG_PAT_CFG = 12'h044;
   localparam logic [11:0] REG_FIXED_CFG = 12'h048;
+  localparam logic [11:0] REG_NUDGE_CFG = 12'h04C;
   localparam logic [11:0] REG_PRBS_SEED0 = 12'h060;  // eight words, one per lane
   localparam logic [11:0] REG_PROFILE0 = 12'h080;  // four profiles of 16 bytes
   localparam logic [11:0] REG_RES_SEL = 12'h100;

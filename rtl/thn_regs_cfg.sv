@@ -41,6 +41,7 @@ module thn_regs_cfg
     cfg.osc_run         = 16'd512;
     cfg.osc_step_thr    = 8'd8;
     cfg.osc_retrain_thr = 12'd64;
+    cfg.nudge_dist      = 4'd1;
     cfg.collapse_thr    = 4'd8;
     cfg.rdc_pattern     = 16'h5A3C;
     for (int kind = 0; kind < 4; kind++) begin
@@ -147,6 +148,10 @@ module thn_regs_cfg
           image[15:0]  = cfg.fixed_pattern;
           image[24:16] = cfg.fixed_invert;
         end
+        REG_NUDGE_CFG: begin
+          image[23:0]  = cfg.nudge_interval;
+          image[27:24] = cfg.nudge_dist;
+        end
         default: image = '0;
       endcase
     end
@@ -229,7 +234,11 @@ module thn_regs_cfg
           result.fixed_pattern = value[15:0];
           result.fixed_invert  = value[24:16];
         end
-        default: result = cfg;
+        REG_NUDGE_CFG: begin
+          result.nudge_interval = value[23:0];
+          result.nudge_dist     = value[27:24];
+        end
+        default:    result = cfg;
       endcase
     end
     return result;
@@ -250,7 +259,8 @@ module thn_regs_cfg
       end else begin
         case (i_addr)
           REG_SEQ_CFG, REG_SUBSEQ, REG_UPD_CFG, REG_UPD_BOUND, REG_TRACK_CFG, REG_OSC_CFG,
-              REG_OSC_THR, REG_LP_CFG, REG_RDC_CFG, REG_PAT_CFG, REG_FIXED_CFG:
+              REG_OSC_THR, REG_LP_CFG, REG_RDC_CFG, REG_PAT_CFG, REG_FIXED_CFG,
+              REG_NUDGE_CFG:
           o_hit = 1'b1;
           default: o_hit = 1'b0;
         endcase

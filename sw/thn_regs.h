@@ -160,6 +160,14 @@
 #define THN_FIXED_CFG_FIXED_INVERT_MASK 0x1FFu
 #define THN_FIXED_CFG_FIXED_INVERT_SHIFT 16
 
+/* Periodic re-measure and nudge */
+#define THN_NUDGE_CFG_OFFSET 0x04Cu
+#define THN_NUDGE_CFG_RESET 0x01000000u
+#define THN_NUDGE_CFG_INTERVAL_MASK 0xFFFFFFu
+#define THN_NUDGE_CFG_INTERVAL_SHIFT 0
+#define THN_NUDGE_CFG_DISTANCE_MASK 0xFu
+#define THN_NUDGE_CFG_DISTANCE_SHIFT 24
+
 /* PRBS seeds, one word per lane */
 #define THN_PRBS_SEED_OFFSET(lane) (0x060u + 4u * (lane))
 #define THN_PRBS_SEED_RESET(lane) (0x5EED0u + (lane))
