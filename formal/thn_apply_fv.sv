@@ -61,6 +61,8 @@ module thn_apply_fv
   span_t        [0:0][    NUM_PINS-1:0] live_rd_left;
   span_t        [0:0][    NUM_PINS-1:0] live_rd_right;
   vref_t        [0:0][   NUM_LANES-1:0] live_rd_vref;
+  logic         [0:0][    NUM_PINS-1:0] live_rd_pend_up;
+  logic         [0:0][    NUM_PINS-1:0] live_rd_pend_down;
   lane_state_t                          row;
   logic                                 upd_busy;
   logic                                 remeasure_req;
@@ -113,7 +115,6 @@ module thn_apply_fv
       .i_commit       (i_commit),
       .i_commit_data  (commit_data),
       .i_bus_held     (i_bus_held),
-      .i_bus_owned    (bus_owned),
       .i_seq_busy     (i_seq_busy),
       .i_lp_active    (i_lp_active),
       .i_hold         (i_hold),
@@ -129,6 +130,8 @@ module thn_apply_fv
       .o_live_rd_left (live_rd_left),
       .o_live_rd_right(live_rd_right),
       .o_live_rd_vref (live_rd_vref),
+      .o_live_rd_pend_up  (live_rd_pend_up),
+      .o_live_rd_pend_down(live_rd_pend_down),
       .o_phyupd_req   (phyupd_req),
       .o_phyupd_type  (phyupd_type),
       .i_phyupd_ack   (i_phyupd_ack),

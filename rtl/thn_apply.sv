@@ -14,7 +14,6 @@ module thn_apply
     input logic      i_commit,
     input commit_t   i_commit_data,
     input logic      i_bus_held,
-    input logic      i_bus_owned,    // held in this and the previous cycle
     input logic      i_seq_busy,
     input logic      i_lp_active,
     input logic      i_hold,         // restore after a power collapse in progress
@@ -34,6 +33,8 @@ module thn_apply
     output span_t [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_left,
     output span_t [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_right,
     output vref_t [NUM_RANKS-1:0][NUM_LANES-1:0] o_live_rd_vref,
+    output logic  [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_pend_up,
+    output logic  [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_pend_down,
 
     // PHY update
     output logic       o_phyupd_req,
@@ -100,9 +101,9 @@ module thn_apply
   code_t  [NUM_RANKS-1:0][    NUM_LANES-1:0]                  live_wck_code;
   code_t  [NUM_RANKS-1:0][ NUM_CHANNELS-1:0]                  live_ca_code;
 
-  // A commit counts only while training holds the bus. The flag without
-  // i_trn_gnt in it is used, because the commit fans out to every code.
-  assign commit = i_commit && i_bus_owned;
+  // The commit arrives gated by the bus-owned flag of the top level, made of
+  // flops only, because it fans out to every code.
+  assign commit = i_commit;
 
   // HANDSHAKES
   thn_apply_ctrl u_ctrl (
@@ -152,46 +153,48 @@ module thn_apply
       .NUM_RANKS     (NUM_RANKS),
       .PER_BIT_DESKEW(PER_BIT_DESKEW)
   ) u_store (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_guard          (i_cfg.guard),
-      .i_commit         (commit),
-      .i_commit_data    (i_commit_data),
-      .i_trk_valid      (i_trk_valid),
-      .i_trk_rank       (i_trk_rank),
-      .i_trk_wr         (i_trk_wr),
-      .i_trk_up         (i_trk_up),
-      .i_trk_down       (i_trk_down),
-      .o_trk_step       (trk_step),
-      .i_window_nxt     (window_nxt),
-      .i_discard_nxt    (discard_nxt),
-      .o_remeasure_req  (o_remeasure_req),
-      .o_retrain_req    (o_retrain_req),
-      .o_trk_applied    (o_trk_applied),
-      .i_row_load       (i_row_load),
-      .i_row_load_sel   (i_row_load_sel),
-      .i_row_load_data  (i_row_load_data),
-      .i_ovr_hit        (ovr_hit),
-      .i_ovr_code       (ovr_code),
-      .i_ovr_vref       (ovr_vref),
-      .o_rd_code        (o_rd_code),
-      .o_wr_code        (o_wr_code),
-      .o_rd_vref        (o_rd_vref),
-      .o_gate_code      (o_gate_code),
-      .o_rd_lat         (o_rd_lat),
-      .o_wck_code       (o_wck_code),
-      .o_ca_code        (o_ca_code),
-      .o_wr_vref        (o_wr_vref),
-      .o_live_code      (live_code),
-      .o_live_left      (live_left),
-      .o_live_right     (live_right),
-      .o_live_rd_shift  (live_rd_shift),
-      .o_live_two_region(live_two_region),
-      .o_live_rd_vref   (live_rd_vref),
-      .o_live_gate_code (live_gate_code),
-      .o_live_rd_lat    (live_rd_lat),
-      .o_live_wck_code  (live_wck_code),
-      .o_live_ca_code   (live_ca_code)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_guard            (i_cfg.guard),
+      .i_commit           (commit),
+      .i_commit_data      (i_commit_data),
+      .i_trk_valid        (i_trk_valid),
+      .i_trk_rank         (i_trk_rank),
+      .i_trk_wr           (i_trk_wr),
+      .i_trk_up           (i_trk_up),
+      .i_trk_down         (i_trk_down),
+      .o_trk_step         (trk_step),
+      .i_window_nxt       (window_nxt),
+      .i_discard_nxt      (discard_nxt),
+      .o_remeasure_req    (o_remeasure_req),
+      .o_retrain_req      (o_retrain_req),
+      .o_trk_applied      (o_trk_applied),
+      .i_row_load         (i_row_load),
+      .i_row_load_sel     (i_row_load_sel),
+      .i_row_load_data    (i_row_load_data),
+      .i_ovr_hit          (ovr_hit),
+      .i_ovr_code         (ovr_code),
+      .i_ovr_vref         (ovr_vref),
+      .o_rd_code          (o_rd_code),
+      .o_wr_code          (o_wr_code),
+      .o_rd_vref          (o_rd_vref),
+      .o_gate_code        (o_gate_code),
+      .o_rd_lat           (o_rd_lat),
+      .o_wck_code         (o_wck_code),
+      .o_ca_code          (o_ca_code),
+      .o_wr_vref          (o_wr_vref),
+      .o_live_code        (live_code),
+      .o_live_left        (live_left),
+      .o_live_right       (live_right),
+      .o_live_rd_shift    (live_rd_shift),
+      .o_live_rd_pend_up  (o_live_rd_pend_up),
+      .o_live_rd_pend_down(o_live_rd_pend_down),
+      .o_live_two_region  (live_two_region),
+      .o_live_rd_vref     (live_rd_vref),
+      .o_live_gate_code   (live_gate_code),
+      .o_live_rd_lat      (live_rd_lat),
+      .o_live_wck_code    (live_wck_code),
+      .o_live_ca_code     (live_ca_code)
   );
 
   // LIVE READ STATE

@@ -150,15 +150,26 @@ module thn_apply_code
   end
 
   // PENDING STEP
-  // A windows-only commit keeps the code, so its pending step stays for the next window.
+  // A windows-only commit keeps the code, so its pending step stays for the
+  // next window. A step against the pending one cancels it, unless the
+  // window of the same cycle takes the pending one.
+  logic consumed;
+  logic reverse;
+
+  assign consumed = i_window && !i_commit_win;
+  assign reverse  = !consumed && ((i_trk_up && pend_down_r) || (i_trk_down && pend_up_r));
+
   always_comb begin
     if (i_load || i_commit || i_discard) begin
+      pend_up_nxt   = 1'b0;
+      pend_down_nxt = 1'b0;
+    end else if (i_trk_hit && reverse) begin
       pend_up_nxt   = 1'b0;
       pend_down_nxt = 1'b0;
     end else if (i_trk_hit && (i_trk_up || i_trk_down)) begin
       pend_up_nxt   = i_trk_up && !i_trk_down;
       pend_down_nxt = i_trk_down && !i_trk_up;
-    end else if (i_window && !i_commit_win) begin
+    end else if (consumed) begin
       pend_up_nxt   = 1'b0;
       pend_down_nxt = 1'b0;
     end else begin

@@ -62,7 +62,9 @@ module thn_apply_lane
     output vref_t  [NUM_RANKS-1:0]                                       o_live_rd_vref,
     output code_t  [NUM_RANKS-1:0]                                       o_live_gate_code,
     output rdlat_t [NUM_RANKS-1:0]                                       o_live_rd_lat,
-    output code_t  [NUM_RANKS-1:0]                                       o_live_wck_code
+    output code_t  [NUM_RANKS-1:0]                                       o_live_wck_code,
+    output logic   [NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    o_live_rd_pend_up,
+    output logic   [NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    o_live_rd_pend_down
 );
 
   // SIZES
@@ -363,6 +365,8 @@ module thn_apply_lane
           i_ovr_code[pin] : code_nxt[rank][KIND_WR][INDEX];
       assign o_live_code[rank][KIND_RD][pin] = code[rank][KIND_RD][INDEX];
       assign o_live_code[rank][KIND_WR][pin] = code[rank][KIND_WR][INDEX];
+      assign o_live_rd_pend_up[rank][pin] = pend_up[rank][KIND_RD][INDEX];
+      assign o_live_rd_pend_down[rank][pin] = pend_down[rank][KIND_RD][INDEX];
     end
 
     assign port_rd_vref_nxt[rank] = i_ovr_hit[rank][TGT_RD] ? i_ovr_vref : rd_vref_nxt[rank];

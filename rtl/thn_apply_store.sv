@@ -55,6 +55,8 @@ module thn_apply_store
     output span_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0] o_live_left,
     output span_t  [NUM_RANKS-1:0][   NUM_KINDS-1:0][NUM_PINS-1:0] o_live_right,
     output span_t  [NUM_RANKS-1:0][    NUM_PINS-1:0]               o_live_rd_shift,
+    output logic   [NUM_RANKS-1:0][    NUM_PINS-1:0]               o_live_rd_pend_up,
+    output logic   [NUM_RANKS-1:0][    NUM_PINS-1:0]               o_live_rd_pend_down,
     output logic   [NUM_RANKS-1:0][    NUM_PINS-1:0]               o_live_two_region,
     output vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]               o_live_rd_vref,
     output code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0]               o_live_gate_code,
@@ -109,6 +111,8 @@ module thn_apply_store
   span_t  [NUM_LANES-1:0][NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] lane_live_left;
   span_t  [NUM_LANES-1:0][NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] lane_live_right;
   span_t  [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_live_rd_shift;
+  logic   [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_rd_pend_up;
+  logic   [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_rd_pend_down;
   logic   [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_live_two_region;
   vref_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_rd_vref;
   vref_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_wr_vref;
@@ -168,23 +172,27 @@ module thn_apply_store
         .o_live_rd_vref     (lane_live_rd_vref[lane]),
         .o_live_gate_code   (lane_live_gate_code[lane]),
         .o_live_rd_lat      (lane_live_rd_lat[lane]),
-        .o_live_wck_code    (lane_live_wck_code[lane])
+        .o_live_wck_code    (lane_live_wck_code[lane]),
+        .o_live_rd_pend_up  (lane_rd_pend_up[lane]),
+        .o_live_rd_pend_down(lane_rd_pend_down[lane])
     );
 
     for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
-      assign o_rd_code[rank][FIRST_PIN+:PINS_PER_LANE]         = lane_rd_code[lane][rank];
-      assign o_wr_code[rank][FIRST_PIN+:PINS_PER_LANE]         = lane_wr_code[lane][rank];
-      assign o_rd_vref[rank][lane]                             = lane_rd_vref[lane][rank];
-      assign o_gate_code[rank][lane]                           = lane_gate_code[lane][rank];
-      assign o_rd_lat[rank][lane]                              = lane_rd_lat[lane][rank];
-      assign o_wck_code[rank][lane]                            = lane_wck_code[lane][rank];
-      assign o_wr_vref[rank][lane]                             = lane_wr_vref[lane][rank];
-      assign o_live_rd_shift[rank][FIRST_PIN+:PINS_PER_LANE]   = lane_live_rd_shift[lane][rank];
-      assign o_live_two_region[rank][FIRST_PIN+:PINS_PER_LANE] = lane_live_two_region[lane][rank];
-      assign o_live_rd_vref[rank][lane]                        = lane_live_rd_vref[lane][rank];
-      assign o_live_gate_code[rank][lane]                      = lane_live_gate_code[lane][rank];
-      assign o_live_rd_lat[rank][lane]                         = lane_live_rd_lat[lane][rank];
-      assign o_live_wck_code[rank][lane]                       = lane_live_wck_code[lane][rank];
+      assign o_rd_code[rank][FIRST_PIN+:PINS_PER_LANE]           = lane_rd_code[lane][rank];
+      assign o_wr_code[rank][FIRST_PIN+:PINS_PER_LANE]           = lane_wr_code[lane][rank];
+      assign o_rd_vref[rank][lane]                               = lane_rd_vref[lane][rank];
+      assign o_gate_code[rank][lane]                             = lane_gate_code[lane][rank];
+      assign o_rd_lat[rank][lane]                                = lane_rd_lat[lane][rank];
+      assign o_wck_code[rank][lane]                              = lane_wck_code[lane][rank];
+      assign o_wr_vref[rank][lane]                               = lane_wr_vref[lane][rank];
+      assign o_live_rd_shift[rank][FIRST_PIN+:PINS_PER_LANE]     = lane_live_rd_shift[lane][rank];
+      assign o_live_rd_pend_up[rank][FIRST_PIN+:PINS_PER_LANE]   = lane_rd_pend_up[lane][rank];
+      assign o_live_rd_pend_down[rank][FIRST_PIN+:PINS_PER_LANE] = lane_rd_pend_down[lane][rank];
+      assign o_live_two_region[rank][FIRST_PIN+:PINS_PER_LANE]   = lane_live_two_region[lane][rank];
+      assign o_live_rd_vref[rank][lane]                          = lane_live_rd_vref[lane][rank];
+      assign o_live_gate_code[rank][lane]                        = lane_live_gate_code[lane][rank];
+      assign o_live_rd_lat[rank][lane]                           = lane_live_rd_lat[lane][rank];
+      assign o_live_wck_code[rank][lane]                         = lane_live_wck_code[lane][rank];
 
       for (genvar kind = 0; kind < NUM_KINDS; kind++) begin : g_kind
         assign o_live_code[rank][kind][FIRST_PIN+:PINS_PER_LANE] = lane_live_code[lane][rank][kind];

@@ -48,9 +48,15 @@ module thn_drift
     input  logic         i_remeasure_req,
     input  logic         i_retrain_req,
 
-    // Commits of trained codes
+    // Commits of trained codes, taken only while the bus is owned
     input logic    i_commit,
     input commit_t i_commit_data,
+
+    // Live read windows and pending steps of thn_apply
+    input span_t [NUM_RANKS-1:0][NUM_PINS-1:0] i_live_rd_left,
+    input span_t [NUM_RANKS-1:0][NUM_PINS-1:0] i_live_rd_right,
+    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_live_rd_pend_up,
+    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_live_rd_pend_down,
 
     // Baselines
     output osc_t     [NUM_RANKS-1:0][NUM_LANES-1:0] o_osc_base,
@@ -66,6 +72,7 @@ module thn_drift
   localparam int KIND_RD = 0;
   localparam int KIND_WR = 1;
   localparam int TIMER_W = 16;
+  localparam int PERIOD_W = 24;
 
   // Round states
   localparam logic [1:0] RND_IDLE = 2'd0;
@@ -75,11 +82,16 @@ module thn_drift
 
   // COMMITS
   logic                                     commit;
+  logic                                     remeasure_commit;
+  logic                                     rd_commit;  // a read commit that is not a re-measure
   logic      [NUM_RANKS-1:0][NUM_LANES-1:0] forget;
   logic      [NUM_RANKS-1:0][NUM_LANES-1:0] rd_clear_lane;  // read commit or row load
   pin_mask_t [NUM_RANKS-1:0][          1:0] queue_clear;
 
-  assign commit = i_commit && i_bus_held && !i_commit_data.win_only;
+  assign commit = i_commit && !i_commit_data.win_only;
+  assign remeasure_commit = i_commit && i_commit_data.win_only
+      && target_e'(i_commit_data.target) == TGT_RD;
+  assign rd_commit = commit && target_e'(i_commit_data.target) == TGT_RD;
 
   always_comb begin
     forget        = '0;
@@ -110,29 +122,48 @@ module thn_drift
   assign osc_on    = i_cfg.osc_en;
 
   // ROUNDS AND SUB-SEQUENCE REQUESTS
-  logic     [        1:0] round_r;
-  logic     [        1:0] round_nxt;
-  logic     [TIMER_W-1:0] timer_r;
-  logic     [TIMER_W-1:0] timer_nxt;
-  logic                   cancel_r;  // round cancelled, waiting for its sub-sequence
-  logic                   cancel_nxt;
-  logic                   remeasure_r;  // re-measure waiting for the bus
-  logic                   remeasure_nxt;
-  logic                   retrain_r;  // retrain start waiting for an idle sequencer
-  logic                   retrain_nxt;
-  logic                   sub_req_r;
-  logic                   sub_req_nxt;
-  tbl_idx_t               sub_idx_r;
-  tbl_idx_t               sub_idx_nxt;
-  logic                   sub_remeasure_r;
-  logic                   sub_remeasure_nxt;
-  logic                   retrain_start_r;
-  logic                   retrain_start_nxt;
-  logic                   retrain_event_r;
-  logic                   osc_retrain;
-  logic                   free;
-  logic                   cancel;
-  logic                   take;
+  logic     [         1:0] round_r;
+  logic     [         1:0] round_nxt;
+  logic     [ TIMER_W-1:0] timer_r;
+  logic     [ TIMER_W-1:0] timer_nxt;
+  logic                    cancel_r;  // round cancelled, waiting for its sub-sequence
+  logic                    cancel_nxt;
+  logic                    remeasure_r;  // re-measure waiting for the bus
+  logic                    remeasure_nxt;
+  logic                    retrain_r;  // retrain start waiting for an idle sequencer
+  logic                    retrain_nxt;
+  logic                    sub_req_r;
+  logic                    sub_req_nxt;
+  tbl_idx_t                sub_idx_r;
+  tbl_idx_t                sub_idx_nxt;
+  logic                    sub_remeasure_r;
+  logic                    sub_remeasure_nxt;
+  logic                    retrain_start_r;
+  logic                    retrain_start_nxt;
+  logic                    retrain_event_r;
+  logic                    osc_retrain;
+  logic                    free;
+  logic                    cancel;
+  logic                    take;
+  logic     [PERIOD_W-1:0] period_r;  // cycles since the last re-measure
+  logic     [PERIOD_W-1:0] period_nxt;
+  logic                    period_due;
+  logic                    remeasure_end;
+  logic                    remeasure_clear;  // forgets a queued re-measure
+
+  // PERIODIC RE-MEASURE
+  assign remeasure_end = sub_req_r && i_sub_done && sub_remeasure_r;
+  assign remeasure_clear = i_switch || rd_commit || i_base_load;
+  assign period_due = i_cfg.nudge_interval != '0 && period_r == i_cfg.nudge_interval;
+
+  always_comb begin
+    if (i_cfg.nudge_interval == '0 || !osc_on || remeasure_end || i_switch || rd_commit
+        || i_base_load || period_due) begin
+      period_nxt = '0;
+    end else begin
+      period_nxt = period_r + 1'b1;
+    end
+  end
 
   assign free   = !sub_req_r && !i_seq_busy && !i_bus_held && !i_lp_active && !i_switch;
   assign cancel = i_switch || i_lp_active || !osc_on;
@@ -142,7 +173,7 @@ module thn_drift
     round_nxt         = round_r;
     timer_nxt         = timer_r;
     cancel_nxt        = cancel_r;
-    remeasure_nxt     = (remeasure_r || i_remeasure_req) && !i_switch;
+    remeasure_nxt     = (remeasure_r || i_remeasure_req || period_due) && !remeasure_clear;
     retrain_nxt       = retrain_r && !i_switch;
     sub_req_nxt       = sub_req_r;
     sub_idx_nxt       = sub_idx_r;
@@ -158,7 +189,7 @@ module thn_drift
       sub_req_nxt       = 1'b0;
       sub_remeasure_nxt = 1'b0;
       if (sub_remeasure_r) begin
-        remeasure_nxt = i_remeasure_req;
+        remeasure_nxt = (i_remeasure_req || period_due) && !remeasure_clear;
       end else if (round_r == RND_START && !cancel_r && !cancel) begin
         round_nxt = RND_RUN;
         timer_nxt = '0;
@@ -216,6 +247,7 @@ module thn_drift
     if (!i_rst_n) begin
       round_r         <= RND_IDLE;
       timer_r         <= '0;
+      period_r        <= '0;
       cancel_r        <= 1'b0;
       remeasure_r     <= 1'b0;
       retrain_r       <= 1'b0;
@@ -227,6 +259,7 @@ module thn_drift
     end else begin
       round_r         <= round_nxt;
       timer_r         <= timer_nxt;
+      period_r        <= period_nxt;
       cancel_r        <= cancel_nxt;
       remeasure_r     <= remeasure_nxt;
       retrain_r       <= retrain_nxt;
@@ -245,10 +278,14 @@ module thn_drift
   assign o_retrain_event = retrain_event_r;
 
   // OSCILLATOR COUNTS AND OWED STEPS
-  pin_mask_t [NUM_RANKS-1:0][1:0] osc_up;
-  pin_mask_t [NUM_RANKS-1:0][1:0] osc_down;
-  pin_mask_t [NUM_RANKS-1:0][1:0] sent;
-  logic                           osc_busy;
+  pin_mask_t [NUM_RANKS-1:0][          1:0] osc_up;
+  pin_mask_t [NUM_RANKS-1:0][          1:0] osc_down;
+  pin_mask_t [NUM_RANKS-1:0][          1:0] sent;
+  logic                                     osc_busy;
+  pin_mask_t [NUM_RANKS-1:0]                owe_up;
+  pin_mask_t [NUM_RANKS-1:0]                owe_down;
+  pin_mask_t [NUM_RANKS-1:0]                osc_rd_busy;
+  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] osc_hold;
 
   always_comb begin
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
@@ -280,6 +317,10 @@ module thn_drift
       .o_set_down   (osc_down),
       .i_sent       (sent),
       .i_trk_applied(i_trk_applied),
+      .o_rd_owe_up  (owe_up),
+      .o_rd_owe_down(owe_down),
+      .o_rd_busy    (osc_rd_busy),
+      .i_hold       (osc_hold),
       .o_osc_base   (o_osc_base),
       .o_osc_valid  (o_osc_valid),
       .i_base_load  (i_base_load),
@@ -362,6 +403,55 @@ module thn_drift
     assign filter_busy = 1'b0;
   end
 
+  // NUDGE
+  pin_mask_t [NUM_RANKS-1:0] nudge_up;
+  pin_mask_t [NUM_RANKS-1:0] nudge_down;
+  pin_mask_t [NUM_RANKS-1:0] nudge_sent;
+  pin_mask_t [NUM_RANKS-1:0] nudge_outstanding;
+  pin_mask_t [NUM_RANKS-1:0] owe_up_free;
+  pin_mask_t [NUM_RANKS-1:0] owe_down_free;
+  logic                      nudge_busy;
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      nudge_sent[rank]    = sent[rank][KIND_RD];
+      owe_up_free[rank]   = owe_up[rank] & ~i_live_rd_pend_up[rank] & ~i_live_rd_pend_down[rank];
+      owe_down_free[rank] = owe_down[rank] & ~i_live_rd_pend_up[rank] & ~i_live_rd_pend_down[rank];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        automatic pin_t first = pin_t'((lane / 2) * 2 * PINS_PER_LANE);
+        osc_hold[rank][lane] = lane[0] && (|nudge_outstanding[rank][first+:2*PINS_PER_LANE]);
+      end
+    end
+  end
+
+  thn_drift_nudge #(
+      .NUM_RANKS     (NUM_RANKS),
+      .PER_BIT_DESKEW(PER_BIT_DESKEW)
+  ) u_nudge (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_enable         (!inband_on),
+      .i_distance       (i_cfg.nudge_dist),
+      .i_remeasure      (remeasure_commit),
+      .i_remeasure_rank (i_commit_data.rank),
+      .i_remeasure_lanes(i_commit_data.lane_mask),
+      .i_switch         (i_switch),
+      .i_clear_lane     (rd_clear_lane),
+      .i_left           (i_live_rd_left),
+      .i_right          (i_live_rd_right),
+      .i_pend_up        (i_live_rd_pend_up),
+      .i_pend_down      (i_live_rd_pend_down),
+      .i_owe_up         (owe_up_free),
+      .i_owe_down       (owe_down_free),
+      .i_osc_busy       (osc_rd_busy),
+      .o_set_up         (nudge_up),
+      .o_set_down       (nudge_down),
+      .i_sent           (nudge_sent),
+      .i_trk_applied    (i_trk_applied),
+      .o_outstanding    (nudge_outstanding),
+      .o_busy           (nudge_busy)
+  );
+
   // STEP QUEUE
   pin_mask_t [NUM_RANKS-1:0][1:0] set_up;
   pin_mask_t [NUM_RANKS-1:0][1:0] set_down;
@@ -371,8 +461,8 @@ module thn_drift
     set_up   = osc_up;
     set_down = osc_down;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      set_up[rank][KIND_RD] |= filter_up[rank];
-      set_down[rank][KIND_RD] |= filter_down[rank];
+      set_up[rank][KIND_RD] |= filter_up[rank] | nudge_up[rank];
+      set_down[rank][KIND_RD] |= filter_down[rank] | nudge_down[rank];
     end
   end
 
@@ -393,7 +483,7 @@ module thn_drift
   );
 
   assign o_busy = round_r != RND_IDLE || remeasure_r || retrain_r || sub_req_r || osc_busy
-      || filter_busy || queue_busy;
+      || filter_busy || queue_busy || nudge_busy;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -31,6 +31,12 @@ module thn_drift_osc
     input  pin_mask_t    [NUM_RANKS-1:0][1:0] i_sent,
     input  trk_applied_t                      i_trk_applied,
 
+    // Read steps in flight for the nudge, and nudge steps that hold new ones
+    output pin_mask_t [NUM_RANKS-1:0]                o_rd_owe_up,
+    output pin_mask_t [NUM_RANKS-1:0]                o_rd_owe_down,
+    output pin_mask_t [NUM_RANKS-1:0]                o_rd_busy,
+    input  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] i_hold,
+
     // Baselines
     output osc_t     [NUM_RANKS-1:0][NUM_LANES-1:0] o_osc_base,
     output logic     [NUM_RANKS-1:0][NUM_LANES-1:0] o_osc_valid,
@@ -181,7 +187,7 @@ module thn_drift_osc
 
         // Steps owed: a count below its baseline steps the codes up
         if (track && step_on_r && base_valid_r[rank][lane] && count_valid_r[rank][lane]
-            && !stale_r[rank][lane] && !owed_r[rank][lane]
+            && !stale_r[rank][lane] && !owed_r[rank][lane] && !i_hold[rank][lane]
             && (diff >= step_pos_r || diff <= step_neg_r)) begin
           owed_nxt[rank][lane]    = 1'b1;
           owed_up_nxt[rank][lane] = diff <= step_neg_r;
@@ -317,6 +323,27 @@ module thn_drift_osc
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           diff_r[rank][lane] <= {1'b0, count_r[rank][lane]} - {1'b0, base_r[rank][lane]};
         end
+      end
+    end
+  end
+
+  // READ STEPS IN FLIGHT
+  // A step that starts in this cycle counts as busy already, so the nudge
+  // never asks for a step of the same code in the same cycle.
+  always_comb begin
+    o_rd_owe_up   = '0;
+    o_rd_owe_down = '0;
+    o_rd_busy     = '0;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+        automatic int   lane = 2 * chan + 1;
+        automatic logic out = owed_r[rank][lane] && i_rd_track;
+        o_rd_owe_up[rank][chan*CHAN_PINS+:CHAN_PINS] =
+            remain_r[rank][lane] & {CHAN_PINS{out && owed_up_r[rank][lane]}};
+        o_rd_owe_down[rank][chan*CHAN_PINS+:CHAN_PINS] =
+            remain_r[rank][lane] & {CHAN_PINS{out && !owed_up_r[rank][lane]}};
+        o_rd_busy[rank][chan*CHAN_PINS+:CHAN_PINS] =
+            {CHAN_PINS{owed_r[rank][lane] || owed_nxt[rank][lane]}};
       end
     end
   end

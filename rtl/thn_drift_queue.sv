@@ -58,8 +58,9 @@ module thn_drift_queue
     pick = found_above ? above : lowest;
   end
 
-  // A clear wins over a step of the same cycle, and a new step replaces the
-  // one queued for the same code, as it does in thn_apply.
+  // A clear wins over a step of the same cycle. A new step against the one
+  // queued for the same code removes both, as it cancels a pending step in
+  // thn_apply.
   always_comb begin
     up_nxt   = up_r;
     down_nxt = down_r;
@@ -72,11 +73,13 @@ module thn_drift_queue
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int kind = 0; kind < 2; kind++) begin
         automatic int group = rank * 2 + kind;
-        automatic pin_mask_t new_up = i_set_up[rank][kind] & ~i_clear[rank][kind];
-        automatic pin_mask_t new_down = i_set_down[rank][kind] & ~i_clear[rank][kind];
-        automatic pin_mask_t keep = ~(new_up | new_down | i_clear[rank][kind]);
-        up_nxt[group]   = (up_nxt[group] & keep) | new_up;
-        down_nxt[group] = (down_nxt[group] & keep) | new_down;
+        automatic pin_mask_t both = i_set_up[rank][kind] & i_set_down[rank][kind];
+        automatic pin_mask_t new_up = i_set_up[rank][kind] & ~both & ~i_clear[rank][kind];
+        automatic pin_mask_t new_down = i_set_down[rank][kind] & ~both & ~i_clear[rank][kind];
+        automatic pin_mask_t queued_up = up_nxt[group] & ~i_clear[rank][kind];
+        automatic pin_mask_t queued_down = down_nxt[group] & ~i_clear[rank][kind];
+        up_nxt[group]   = (queued_up & ~new_down) | (new_up & ~queued_down);
+        down_nxt[group] = (queued_down & ~new_up) | (new_down & ~queued_up);
       end
     end
     for (int group = 0; group < NUM_GROUPS; group++) begin

@@ -48,6 +48,8 @@ module tb_apply;
   span_t        [NUM_RANKS-1:0][    NUM_PINS-1:0] live_rd_left;
   span_t        [NUM_RANKS-1:0][    NUM_PINS-1:0] live_rd_right;
   vref_t        [NUM_RANKS-1:0][   NUM_LANES-1:0] live_rd_vref;
+  logic         [NUM_RANKS-1:0][    NUM_PINS-1:0] live_rd_pend_up;
+  logic         [NUM_RANKS-1:0][    NUM_PINS-1:0] live_rd_pend_down;
   fsp_t                                           live_fsp;
   logic         [  NUM_FSP-1:0]                   fsp_valid;
   logic                                           swap_req;
@@ -78,10 +80,9 @@ module tb_apply;
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
       .i_override     (override),
-      .i_commit       (commit),
+      .i_commit       (commit && bus_owned),
       .i_commit_data  (commit_data),
       .i_bus_held     (bus_held),
-      .i_bus_owned    (bus_owned),
       .i_seq_busy     (seq_busy),
       .i_lp_active    (lp_active),
       .i_hold         (hold),
@@ -97,6 +98,8 @@ module tb_apply;
       .o_live_rd_left (live_rd_left),
       .o_live_rd_right(live_rd_right),
       .o_live_rd_vref (live_rd_vref),
+      .o_live_rd_pend_up  (live_rd_pend_up),
+      .o_live_rd_pend_down(live_rd_pend_down),
       .o_phyupd_req   (phyupd_req),
       .o_phyupd_type  (phyupd_type),
       .i_phyupd_ack   (phyupd_ack),
@@ -128,7 +131,7 @@ module tb_apply;
       .o_cfg_error    (cfg_error)
   );
 
-  // The design counts a commit only once the bus has been held for a cycle
+  // The top level passes a commit only once the bus has been held for a cycle
   always_ff @(posedge clk) bus_held_prev <= bus_held;
   assign bus_owned = bus_held && bus_held_prev;
 
@@ -361,10 +364,16 @@ module tb_apply;
               end
             end
             if (trk_hit && (up != down)) trk_step = 1;
+            // A step against a pending one that this cycle's window does not
+            // take cancels it
             if (load || hit || discard) pending[r][k][index] = STEP_NONE;
-            else if (trk_hit && (up || down))
-              pending[r][k][index] = (up && down) ? STEP_NONE : (up ? STEP_UP : STEP_DOWN);
-            else if (window && !win_hit) pending[r][k][index] = STEP_NONE;
+            else if (trk_hit && (up || down)) begin
+              bit kept = !(window && !win_hit);
+              if (up && down) pending[r][k][index] = STEP_NONE;
+              else if (kept && pending[r][k][index] == (up ? STEP_DOWN : STEP_UP))
+                pending[r][k][index] = STEP_NONE;
+              else pending[r][k][index] = up ? STEP_UP : STEP_DOWN;
+            end else if (window && !win_hit) pending[r][k][index] = STEP_NONE;
           end
         end
 
@@ -888,6 +897,10 @@ module tb_apply;
                 r, p
             ))
           fail($sformatf("live read state of pin %0d rank %0d", p, r));
+        if (live_rd_pend_up[r][p] !== (model.pending[r][KIND_RD][model.code_index(p)] == STEP_UP)
+            || live_rd_pend_down[r][p]
+            !== (model.pending[r][KIND_RD][model.code_index(p)] == STEP_DOWN))
+          fail($sformatf("pending read step of pin %0d rank %0d", p, r));
       end
       for (int l = 0; l < NUM_LANES; l++) begin
         if (int'(live_rd_vref[r][l]) != model.rd_vref[r][l]) fail("o_live_rd_vref");
@@ -1351,9 +1364,18 @@ module tb_apply;
     trk_queue.push_back('{rank: rank, wr: 0, up: '0, down: pin_mask_t'(1) << pin});
     wait_cycles(5);
     wait_idle();
+    if (model.live_code(rank, KIND_RD, pin) != count_before)
+      fail("a reversed pending step was not cancelled");
+    if (int'(rd_code[rank][pin]) != count_before) fail("port code after the cancelled step");
+
+    // The same direction twice leaves one step
+    trk_queue.push_back('{rank: rank, wr: 0, up: '0, down: pin_mask_t'(1) << pin});
+    trk_queue.push_back('{rank: rank, wr: 0, up: '0, down: pin_mask_t'(1) << pin});
+    wait_cycles(5);
+    wait_idle();
     if (model.live_code(rank, KIND_RD, pin) != count_before - 1)
-      fail("second step did not replace the first");
-    if (int'(rd_code[rank][pin]) != count_before - 1) fail("port code after the replaced step");
+      fail("two steps down before a window did not leave one");
+    if (int'(rd_code[rank][pin]) != count_before - 1) fail("port code after the repeated step");
   endtask
 
   task automatic case_saturation_and_guard();

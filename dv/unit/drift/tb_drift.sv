@@ -56,6 +56,10 @@ module tb_drift #(
   osc_t                                            base_value = '0;
   logic                                            base_valid = 1'b0;
   logic                                            busy;
+  span_t        [NUM_RANKS-1:0][     NUM_PINS-1:0] live_left = '0;
+  span_t        [NUM_RANKS-1:0][     NUM_PINS-1:0] live_right = '0;
+  logic         [NUM_RANKS-1:0][     NUM_PINS-1:0] pend_up = '0;
+  logic         [NUM_RANKS-1:0][     NUM_PINS-1:0] pend_down = '0;
 
   thn_drift #(
       .NUM_RANKS      (NUM_RANKS),
@@ -95,6 +99,10 @@ module tb_drift #(
       .i_retrain_req  (retrain_req),
       .i_commit       (commit),
       .i_commit_data  (commit_data),
+      .i_live_rd_left (live_left),
+      .i_live_rd_right(live_right),
+      .i_live_rd_pend_up  (pend_up),
+      .i_live_rd_pend_down(pend_down),
       .o_osc_base     (osc_base),
       .o_osc_valid    (osc_valid),
       .i_base_load    (base_load),
@@ -135,6 +143,7 @@ module tb_drift #(
       sum[rank][pin]      = 0;
       last_dir[rank][pin] = 0;
       expected[rank][pin].delete();
+      reset_states(rank, pin);
     end
   endfunction
 
@@ -174,37 +183,90 @@ module tb_drift #(
     end
   endfunction
 
-  // A read step seen on the port matches the newest expected step of its pin
-  // that could have been sent by now. Older ones were replaced in the queue.
-  function automatic void match_inband(input int rank, input int pin, input bit up, input int now);
-    int taken = 0;
-    bit last_up = 1'b0;
-    while (expected[rank][pin].size() > 0 && expected[rank][pin][0].beat + LAT_MIN <= now) begin
-      last_up = expected[rank][pin][0].up;
-      void'(expected[rank][pin].pop_front());
-      taken++;
-    end
-    if (taken == 0) begin
-      fail($sformatf("read step rank %0d pin %0d up %0d with no filter step due", rank, pin, up));
-    end else if (last_up != up) begin
-      fail($sformatf("read step rank %0d pin %0d in the wrong direction", rank, pin));
-    end
+  // Filter steps that meet in the queue: the same direction stays one step,
+  // the opposite direction removes both. Result 0 none, 1 up, 2 down.
+  function automatic int queued_after(input int held, input bit up);
+    if (held == 0) return up ? 1 : 2;
+    if (held == (up ? 1 : 2)) return held;
+    return 0;
   endfunction
 
-  function automatic void check_inband_late(input int now);
-    for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      for (int pin = 0; pin < NUM_PINS; pin++) begin
-        if (expected[rank][pin].size() > 0 && expected[rank][pin][0].beat + LAT_MAX < now) begin
-          fail($sformatf(
-               "filter step of rank %0d pin %0d (beat %0d) not sent",
-               rank,
-               pin,
-               expected[rank][pin][0].beat
-               ));
-          void'(expected[rank][pin].pop_front());
+  // The queue of each pin is followed as a set of possible states, because a
+  // filter step may enter it at any cycle its latency allows. A state holds
+  // the number of expected steps that have entered, the queued step and the
+  // cycles it has waited. A step seen on the port, or none while the pin's
+  // group is sent, removes the states it contradicts.
+  typedef struct {
+    int entered;
+    int held;
+    int waited;
+  } queue_state_t;
+
+  queue_state_t states[MAX_RANKS][NUM_PINS][$];
+
+  function automatic void reset_states(input int rank, input int pin);
+    states[rank][pin].delete();
+    states[rank][pin].push_back('{entered: 0, held: 0, waited: 0});
+  endfunction
+
+  function automatic void follow_queue(input int rank, input int pin, input int now);
+    queue_state_t next[$];
+    bit sent = trk_valid && !trk_wr && int'(trk_rank) == rank;
+    int seen = !sent ? 0 : (trk_up[pin] ? 1 : (trk_down[pin] ? 2 : 0));
+    int arrival = now - 1;  // cycle of the send and of the entries
+    int total = expected[rank][pin].size();
+    int drop;
+    if (!sent && expected[rank][pin].size() == 0 && states[rank][pin].size() == 1
+        && states[rank][pin][0].held == 0)
+      return;
+    foreach (states[rank][pin][index]) begin
+      automatic queue_state_t state = states[rank][pin][index];
+      automatic int held;
+      automatic int entered;
+      if (sent) begin
+        if (state.held != seen) continue;
+        state.held   = 0;
+        state.waited = 0;
+      end else if (state.held != 0) begin
+        state.waited++;
+        if (state.waited > 2 * NUM_RANKS + 1) continue;
+      end
+      held = state.held;
+      entered = state.entered;
+      // Entries of this cycle, in order, each one optional unless overdue
+      forever begin
+        automatic bit overdue = entered < total
+            && expected[rank][pin][entered].beat + LAT_MAX - 2 <= arrival;
+        if (!overdue) begin
+          automatic bit known = 1'b0;
+          foreach (next[other]) begin
+            if (next[other].entered == entered && next[other].held == held
+                && next[other].waited == (held == state.held ? state.waited : 0))
+              known = 1'b1;
+          end
+          if (!known) begin
+            next.push_back('{entered: entered, held: held,
+                             waited: (held == state.held ? state.waited : 0)});
+          end
         end
+        if (entered >= total || expected[rank][pin][entered].beat + LAT_MIN - 2 > arrival) break;
+        held = queued_after(held, expected[rank][pin][entered].up);
+        entered++;
       end
     end
+    if (next.size() == 0) begin
+      fail($sformatf("read steps of rank %0d pin %0d do not follow its filter steps (seen %0d)",
+                     rank, pin, seen));
+      expected[rank][pin].delete();
+      reset_states(rank, pin);
+      return;
+    end
+    // Steps every state has taken in leave the list
+    drop = next[0].entered;
+    foreach (next[index]) if (next[index].entered < drop) drop = next[index].entered;
+    repeat (drop) void'(expected[rank][pin].pop_front());
+    foreach (next[index]) next[index].entered -= drop;
+    states[rank][pin] = next;
   endfunction
 
   // OSCILLATOR REFERENCE MODEL
@@ -386,7 +448,10 @@ module tb_drift #(
   endfunction
 
   // APPLY MODEL
+  localparam int STEP_UNITS = 256;  // fractions of a fine step in a position
   int           pending      [MAX_RANKS][2][NUM_PINS];  // 0 none, 1 up, 2 down
+  int           position     [MAX_RANKS][NUM_PINS];  // read code minus true center, in units
+  int           net_applied  [MAX_RANKS][NUM_PINS];  // read steps applied, up minus down
   trk_applied_t applied_next;
   int           windows = 0;
 
@@ -412,6 +477,10 @@ module tb_drift #(
           if (pending[rank][kind][pin] != 0 && int'($urandom_range(99)) >= drop_percent) begin
             if (pending[rank][kind][pin] == 1) applied_next.up[rank][kind][pin] = 1'b1;
             else applied_next.down[rank][kind][pin] = 1'b1;
+            if (kind == KIND_RD) begin
+              position[rank][pin] += (pending[rank][kind][pin] == 1) ? STEP_UNITS : -STEP_UNITS;
+              net_applied[rank][pin] += (pending[rank][kind][pin] == 1) ? 1 : -1;
+            end
           end
           pending[rank][kind][pin] = 0;
         end
@@ -440,6 +509,81 @@ module tb_drift #(
                  "owed step of rank %0d lane %0d not asked again on pin %0d", rank, lane, pin));
             return;
           end
+        end
+      end
+    end
+  endfunction
+
+  // NUDGE MODEL
+  // Debts are set only while no nudge step is outstanding, so neither an
+  // outstanding step nor an owed oscillator step enters them here.
+  int         debt_model  [MAX_RANKS][NUM_PINS];
+  int         debt_base   [MAX_RANKS][NUM_PINS];  // net applied steps when the debt was set
+  int         port_steps  [MAX_RANKS][NUM_PINS];
+  int         nudge_due = -1;
+  int         nudge_rank = 0;
+  lane_mask_t nudge_lanes = '0;
+  int         nudge_steps = 0;
+  int         remeasure_ends[$];
+
+  function automatic int code_first(input int pin);
+    return PER_BIT_DESKEW ? pin : (pin / PINS_PER_LANE) * PINS_PER_LANE;
+  endfunction
+
+  function automatic void model_nudge_debt();
+    int distance = int'(cfg.nudge_dist);
+    for (int pin = 0; pin < NUM_PINS; pin += (PER_BIT_DESKEW ? 1 : PINS_PER_LANE)) begin
+      automatic int width_diff;
+      automatic int center;
+      automatic int made;
+      automatic int offset;
+      automatic int debt = 0;
+      if (!nudge_lanes[pin/PINS_PER_LANE]) continue;
+      width_diff = int'(live_right[nudge_rank][pin]) - int'(live_left[nudge_rank][pin]);
+      center = width_diff / 2;  // toward zero
+      made = pend_up[nudge_rank][pin] ? 1 : (pend_down[nudge_rank][pin] ? -1 : 0);
+      offset = center - made;
+      if (offset > distance) debt = offset - distance;
+      else if (offset < -distance) debt = offset + distance;
+      if (debt > 31) debt = 31;
+      if (debt < -31) debt = -31;
+      debt_model[nudge_rank][pin] = debt;
+      debt_base[nudge_rank][pin]  = net_applied[nudge_rank][pin];
+      port_steps[nudge_rank][pin] = 0;
+    end
+    nudge_due = -1;
+  endfunction
+
+  // A nudge step goes toward the center, on every pin of a lane code
+  function automatic void match_nudge(input int rank, input pin_mask_t up, input pin_mask_t down);
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      automatic int first = code_first(pin);
+      automatic int left;
+      if (!(up[pin] || down[pin])) continue;
+      if (up[first] != up[pin] || down[first] != down[pin]) begin
+        fail($sformatf("nudge step of rank %0d pin %0d differs from its code", rank, pin));
+      end
+      if (pin != first) continue;
+      left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
+      if (up[pin] ? left <= 0 : left >= 0) begin
+        fail($sformatf("nudge step of rank %0d pin %0d up %0d with %0d owed", rank, pin, up[pin],
+                       left));
+      end
+      if (pending[rank][KIND_RD][pin] != 0) begin
+        fail($sformatf("nudge step of rank %0d pin %0d while a step is pending", rank, pin));
+      end
+      port_steps[rank][pin]++;
+      nudge_steps++;
+    end
+  endfunction
+
+  function automatic void check_nudge_paid(input string label);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin += (PER_BIT_DESKEW ? 1 : PINS_PER_LANE)) begin
+        automatic int paid = net_applied[rank][pin] - debt_base[rank][pin];
+        if (paid != debt_model[rank][pin]) begin
+          fail($sformatf("%s: rank %0d pin %0d paid %0d of a debt of %0d", label, rank, pin, paid,
+                         debt_model[rank][pin]));
         end
       end
     end
@@ -480,6 +624,8 @@ module tb_drift #(
   int       next_window = 0;
   bit       lp_request = 1'b0;  // low power from the next cycle on
   int       forced_beat = 0;  // 1 early, 2 late on pin 0 of lane 0, rank 0
+  int       jitter_units = 0;  // edge bits from the code positions when not 0
+  bit       nudge_mode = 1'b0;  // read steps come from the nudge only
   bit       commit_once = 1'b0;  // one-cycle inputs of the next cycle
   bit       load_once = 1'b0;
   bit       remeasure_once = 1'b0;
@@ -505,6 +651,14 @@ module tb_drift #(
   function automatic void cycle_work(input bit do_switch);
     cycle++;
 
+    // Pending read steps as thn_apply shows them, one cycle after the port
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        pend_up[rank][pin]   = pending[rank][KIND_RD][pin] == 1;
+        pend_down[rank][pin] = pending[rank][KIND_RD][pin] == 2;
+      end
+    end
+
     // Outputs
     if (trk_valid) begin
       trace($sformatf("trk rank %0d wr %0d up %h down %h", trk_rank, trk_wr, trk_up, trk_down));
@@ -512,15 +666,19 @@ module tb_drift #(
         if (trk_up[pin] && trk_down[pin]) fail("a pin stepped both ways");
       end
       if (!trk_wr && INBAND_TRACKING && cfg.inband_en) begin
-        for (int pin = 0; pin < NUM_PINS; pin++) begin
-          if (trk_up[pin] || trk_down[pin]) match_inband(int'(trk_rank), pin, trk_up[pin], cycle);
-        end
+        // Followed below with every pin's queue
+      end else if (!trk_wr && nudge_mode) begin
+        match_nudge(int'(trk_rank), trk_up, trk_down);
       end else begin
         if (trk_up != '0) match_osc(int'(trk_rank), trk_wr ? KIND_WR : KIND_RD, trk_up, 1'b1);
         if (trk_down != '0) match_osc(int'(trk_rank), trk_wr ? KIND_WR : KIND_RD, trk_down, 1'b0);
       end
     end
-    check_inband_late(cycle);
+    if (INBAND_TRACKING && cfg.inband_en) begin
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        for (int pin = 0; pin < NUM_PINS; pin++) follow_queue(rank, pin, cycle);
+      end
+    end
     if (retrain_event) retrain_seen++;
     if (retrain_start) begin
       retrain_starts++;
@@ -607,6 +765,7 @@ module tb_drift #(
         sub_done  = 1'b1;
         serving   = 1'b0;
         last_done = cycle;
+        if (serve_rem) remeasure_ends.push_back(cycle);
         if (serve_rem) begin
           // A re-measure leaves the round alone
         end else if (round_phase == 1 && !round_cancelled && !do_switch && !lp_active
@@ -661,6 +820,21 @@ module tb_drift #(
     if (held_percent > 0 && !serving) begin
       bus_held = int'($urandom_range(99)) < held_percent;
     end
+    if (jitter_units > 0) begin
+      // Edge bits of a pin whose code sits at its position, with uniform jitter
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        rd_valid[lane]   = int'($urandom_range(99)) < beat_percent;
+        rd_capture[lane] = 1'b0;
+        rd_rank[lane]    = rank_t'($urandom_range(NUM_RANKS - 1));
+        for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+          automatic int index = lane * PINS_PER_LANE + pin;
+          automatic int noise = int'($urandom_range(2 * jitter_units)) - jitter_units;
+          automatic int offset = position[int'(rd_rank[lane])][index] + noise;
+          rd_early[lane][pin] = offset < 0;
+          rd_late[lane][pin]  = offset > 0;
+        end
+      end
+    end
     if (forced_beat != 0) begin
       rd_valid[0]    = 1'b1;
       rd_capture[0]  = 1'b0;
@@ -685,7 +859,7 @@ module tb_drift #(
     end
 
     if (base_load && INBAND_TRACKING) model_clear_lane(int'(base_sel.rank), int'(base_sel.lane));
-    if (commit && bus_held && !commit_data.win_only) begin
+    if (commit && !commit_data.win_only) begin
       automatic int rank = int'(commit_data.rank);
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         automatic bit chan_hit = commit_data.lane_mask[lane] || commit_data.lane_mask[lane^1];
@@ -706,6 +880,14 @@ module tb_drift #(
       end
     end
 
+    if (nudge_due == cycle) model_nudge_debt();
+    if (commit && commit_data.win_only && target_e'(commit_data.target) == TGT_RD) begin
+      nudge_due  = cycle + 1;
+      nudge_rank = int'(commit_data.rank);
+      nudge_lanes = commit_data.lane_mask;
+    end
+    if (do_switch || (commit && !commit_data.win_only)) nudge_due = -1;
+
     // Windows of the apply model, after the steps of this cycle's port
     if (window_gap > 0 && cycle >= next_window && !do_switch) begin
       check_reasked();
@@ -714,8 +896,8 @@ module tb_drift #(
     end
     if (trk_valid) begin
       for (int pin = 0; pin < NUM_PINS; pin++) begin
-        if (trk_up[pin]) pending[trk_rank][trk_wr][pin] = 1;
-        if (trk_down[pin]) pending[trk_rank][trk_wr][pin] = 2;
+        if (trk_up[pin]) pending[trk_rank][trk_wr][pin] = (pending[trk_rank][trk_wr][pin] == 2) ? 0 : 1;
+        if (trk_down[pin]) pending[trk_rank][trk_wr][pin] = (pending[trk_rank][trk_wr][pin] == 1) ? 0 : 2;
       end
     end
     check_osc(cycle);
@@ -770,7 +952,20 @@ module tb_drift #(
       for (int kind = 0; kind < 2; kind++) begin
         for (int pin = 0; pin < NUM_PINS; pin++) pending[rank][kind][pin] = 0;
       end
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        position[rank][pin]    = 0;
+        net_applied[rank][pin] = 0;
+        debt_model[rank][pin]  = 0;
+        debt_base[rank][pin]   = 0;
+        port_steps[rank][pin]  = 0;
+      end
     end
+    jitter_units = 0;
+    nudge_mode = 1'b0;
+    nudge_due = -1;
+    remeasure_ends.delete();
+    live_left = '0;
+    live_right = '0;
     repeat (4) step_cycle();
     rst_n = 1'b1;
     round_since = cycle;
@@ -798,6 +993,10 @@ module tb_drift #(
       for (int chunk = 0; chunk < 8; chunk++) begin
         run(200);
         if (chunk == 3) step_cycle(1'b1);
+        if (chunk == 2) begin
+          random_windows();
+          remeasure_commit(0, 8'hFF);
+        end
         if (chunk == 5) begin
           // Read commit of lanes 1 and 6, rank 0, under a held bus
           commit_once = 1'b1;
@@ -1067,6 +1266,215 @@ module tb_drift #(
     if (found != 1) fail($sformatf("%0d re-measure requests, expected 1", found));
   endtask
 
+  // Re-measure commit of read windows for one rank and a lane mask
+  task automatic remeasure_commit(input int rank, input lane_mask_t lanes);
+    commit_once = 1'b1;
+    commit_data = '0;
+    commit_data.target = 3'(TGT_RD);
+    commit_data.rank = rank_t'(rank);
+    commit_data.lane_mask = lanes;
+    commit_data.win_only = 1'b1;
+    hold_bus = 1'b1;
+    step_cycle();
+    hold_bus = 1'b0;
+  endtask
+
+  task automatic random_windows();
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        case ($urandom_range(9))
+          0: begin
+            live_left[rank][pin]  = span_t'(127);
+            live_right[rank][pin] = span_t'($urandom_range(4));
+          end
+          1: begin
+            live_left[rank][pin]  = span_t'($urandom_range(4));
+            live_right[rank][pin] = span_t'(127);
+          end
+          default: begin
+            live_left[rank][pin]  = span_t'(10 + $urandom_range(20));
+            live_right[rank][pin] = span_t'(10 + $urandom_range(20));
+          end
+        endcase
+      end
+    end
+  endtask
+
+  // Debts after re-measures, paid in full, then cut by a switch and by drops
+  task automatic case_nudge();
+    int steps_then;
+    int most;
+    $display("[cycle %0d] nudge", cycle);
+    reset_all();
+    nudge_mode  = 1'b1;
+    window_gap  = 20;
+    next_window = cycle + 20;
+    for (int round = 0; round < 4; round++) begin
+      cfg.nudge_dist = 4'(round == 0 ? 1 : $urandom_range(3));
+      random_windows();
+      remeasure_commit(round % NUM_RANKS, round == 0 ? 8'hFF : lane_mask_t'($urandom_range(1, 255)));
+      run(2200);
+      check_nudge_paid($sformatf("round %0d", round));
+    end
+    if (nudge_steps < 50) fail("too few nudge steps to mean anything");
+
+    // A switch ends every debt
+    random_windows();
+    remeasure_commit(0, 8'hFF);
+    run(150);
+    step_cycle(1'b1);
+    run(10);
+    steps_then = nudge_steps;
+    run(600);
+    if (nudge_steps != steps_then) fail("nudge steps after a switch");
+
+    // A read commit of lane 0 before the first step ends the debts of that lane
+    random_windows();
+    remeasure_commit(0, 8'hFF);
+    run(2);
+    commit_once = 1'b1;
+    commit_data.win_only = 1'b0;
+    commit_data.lane_mask = 8'h01;
+    hold_bus = 1'b1;
+    step_cycle();
+    hold_bus = 1'b0;
+    run(600);
+    for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+      if (port_steps[0][pin] != 0)
+        fail($sformatf("pin %0d stepped %0d times after the commit of its lane", pin,
+                       port_steps[0][pin]));
+    end
+    run(2000);
+
+    // A dropped step ends the debt of its code
+    drop_percent = 100;
+    random_windows();
+    remeasure_commit(0, 8'hFF);
+    run(600);
+    most = 0;
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      if (port_steps[0][pin] > most) most = port_steps[0][pin];
+    end
+    if (most != 1) fail($sformatf("a code asked for %0d nudge steps after a drop", most));
+    drop_percent = 0;
+    nudge_mode = 1'b0;
+    $display("nudge: %0d steps", nudge_steps);
+  endtask
+
+  // Periodic re-measure: a request once the interval has passed since the last one ended
+  task automatic case_periodic();
+    int interval = 300;
+    int found = 0;
+    $display("[cycle %0d] periodic re-measure", cycle);
+    reset_all();
+    cfg.osc_en = 1'b1;
+    cfg.osc_interval = 16'hFFFF;
+    cfg.nudge_interval = 24'(interval);
+    run(2500);
+    foreach (requests[index]) begin
+      if (!requests[index].remeasure) continue;
+      if (found > 0) begin
+        automatic int gap = requests[index].cycle - remeasure_ends[found-1];
+        if (gap < interval || gap > interval + 5)
+          fail($sformatf("periodic re-measure %0d cycles after the last one ended", gap));
+      end
+      found++;
+    end
+    if (found < 5) fail($sformatf("%0d periodic re-measures in 2,500 cycles", found));
+    cfg.nudge_interval = '0;
+    requests.delete();
+    run(1000);
+    foreach (requests[index]) if (requests[index].remeasure) fail("re-measure with the interval off");
+  endtask
+
+  // Recommended filter settings against jitter of 3 fine steps, pins starting
+  // at the given offset from their true centers
+  task automatic track_run(input int start, input int cycles, output int steps, output int wrong,
+                           output int worst, output int slowest);
+    int reached[MAX_RANKS][NUM_PINS];
+    int start_cycle;
+    reset_all();
+    cfg.inband_en = 1'b1;
+    cfg.el_thr    = 8'd48;
+    cfg.el_hyst   = 8'd8;
+    window_gap    = 30;
+    next_window   = cycle + 30;
+    beat_percent  = 70;
+    jitter_units  = 3 * STEP_UNITS;
+    step_cycle(1'b1);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        position[rank][pin] = start;
+        reached[rank][pin]  = -1;
+      end
+    end
+    steps = 0;
+    wrong = 0;
+    worst = 0;
+    slowest = 0;
+    start_cycle = cycle;
+    for (int index = 0; index < cycles; index++) begin
+      int previous[MAX_RANKS][NUM_PINS];
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        for (int pin = 0; pin < NUM_PINS; pin++) previous[rank][pin] = position[rank][pin];
+      end
+      step_cycle();
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        for (int pin = 0; pin < NUM_PINS; pin++) begin
+          automatic int now = position[rank][pin];
+          automatic int magnitude = now < 0 ? -now : now;
+          automatic int was = previous[rank][pin] < 0 ? -previous[rank][pin] : previous[rank][pin];
+          if (now != previous[rank][pin]) begin
+            steps++;
+            if (magnitude > was) wrong++;
+          end
+          if (magnitude > worst) worst = magnitude;
+          if (reached[rank][pin] < 0 && magnitude <= STEP_UNITS / 2) begin
+            reached[rank][pin] = cycle - start_cycle;
+            if (reached[rank][pin] > slowest) slowest = reached[rank][pin];
+          end
+        end
+      end
+    end
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (reached[rank][pin] < 0) slowest = cycles;
+      end
+    end
+    jitter_units = 0;
+    beat_percent = 0;
+    run(200);
+  endtask
+
+  task automatic case_track_offset();
+    int steps;
+    int wrong;
+    int worst;
+    int slowest;
+    $display("[cycle %0d] constant offset of one fine step", cycle);
+    track_run(STEP_UNITS, 6000, steps, wrong, worst, slowest);
+    $display("offset: %0d steps, %0d away from the center, worst error %0d/256, slowest %0d cycles",
+             steps, wrong, worst, slowest);
+    // Budget of the in-band loop: rounding plus one step of dither
+    if (worst > STEP_UNITS) fail("a code went two steps from an integer center");
+    if (slowest > 2000) fail($sformatf("a code took %0d cycles to reach its center", slowest));
+  endtask
+
+  task automatic case_track_jitter();
+    int steps;
+    int wrong;
+    int worst;
+    int slowest;
+    $display("[cycle %0d] jitter around a center half a step from the codes", cycle);
+    track_run(STEP_UNITS / 2, 60000, steps, wrong, worst, slowest);
+    $display("jitter: %0d steps, %0d wrong-way, worst error %0d/256", steps, wrong, worst);
+    if (steps < 5000) fail("too few filter steps to judge the wrong-way rate");
+    // The rate bound is the one of a pin filter. A lane filter is held to the 1.5-step bound only.
+    if (PER_BIT_DESKEW && wrong * 10000 > steps)
+      fail($sformatf("%0d wrong-way steps in %0d", wrong, steps));
+    if (worst > 3 * STEP_UNITS / 2) fail("a code went past 1.5 fine steps from its center");
+  endtask
+
   // MAIN
   initial begin
     $display("thn_drift unit test: ranks %0d, per-bit %0d, in-band %0d", NUM_RANKS, PER_BIT_DESKEW,
@@ -1075,7 +1483,11 @@ module tb_drift #(
       case_inband_random();
       case_hysteresis();
       case_clear_edge();
+      case_track_offset();
+      case_track_jitter();
     end
+    case_nudge();
+    case_periodic();
     case_osc(1'b1);
     if (INBAND_TRACKING) case_osc(1'b0);
     case_cancel();

@@ -1,0 +1,271 @@
+// Nudge debt of the untracked read codes toward their re-measured window centers.
+module thn_drift_nudge
+  import thn_pkg::*;
+#(
+    parameter int NUM_RANKS = 2,
+    parameter bit PER_BIT_DESKEW = 1'b1
+) (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_enable,   // read codes untracked by the filters
+    input logic [3:0] i_distance,
+
+    // Re-measure commit of read windows, and the events that clear debt
+    input logic                                      i_remeasure,
+    input rank_t                                     i_remeasure_rank,
+    input lane_mask_t                                i_remeasure_lanes,
+    input logic                                      i_switch,
+    input logic       [NUM_RANKS-1:0][NUM_LANES-1:0] i_clear_lane,
+
+    // Live read state of thn_apply and the oscillator's owed steps
+    input span_t [NUM_RANKS-1:0][NUM_PINS-1:0] i_left,
+    input span_t [NUM_RANKS-1:0][NUM_PINS-1:0] i_right,
+    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_pend_up,
+    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_pend_down,
+    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_up,
+    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_down,
+    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_osc_busy,
+
+    // Steps to the queue, read steps on the step port, and window results
+    output pin_mask_t    [NUM_RANKS-1:0] o_set_up,
+    output pin_mask_t    [NUM_RANKS-1:0] o_set_down,
+    input  pin_mask_t    [NUM_RANKS-1:0] i_sent,
+    input  trk_applied_t                 i_trk_applied,
+    output pin_mask_t    [NUM_RANKS-1:0] o_outstanding,
+
+    output logic o_busy
+);
+
+  localparam int KIND_RD = 0;
+  localparam int STRIDE = PER_BIT_DESKEW ? 1 : PINS_PER_LANE;
+  localparam int NUM_CODES = NUM_PINS / STRIDE;
+  localparam int DIFF_W = SPAN_W + 1;
+  localparam int DEBT_W = 6;
+  localparam logic signed [DEBT_W-1:0] DEBT_MAX = 6'sd31;
+  localparam logic signed [DEBT_W-1:0] DEBT_MIN = -6'sd31;
+  localparam logic signed [DIFF_W-1:0] DIFF_DEBT_MAX = DIFF_W'(31);
+  localparam logic signed [DIFF_W-1:0] DIFF_DEBT_MIN = -DIFF_W'(31);
+
+  // Progress of an outstanding step
+  localparam logic [1:0] STAGE_ASKED = 2'd0;  // in the queue
+  localparam logic [1:0] STAGE_SENT = 2'd1;  // on the step port last cycle
+  localparam logic [1:0] STAGE_PENDING = 2'd2;  // pending in thn_apply
+
+  // CLEARS
+  // A clear of a lane also cancels a debt still in the pipeline for it.
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] clear;
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int code = 0; code < NUM_CODES; code++) begin
+        clear[rank][code] = i_switch || !i_enable
+            || i_clear_lane[rank][(code * STRIDE) / PINS_PER_LANE];
+      end
+    end
+  end
+
+  // DEBT PIPELINE
+  // Stage 0 marks the codes of the commit. Stage 1 samples the written
+  // windows and the pending and owed steps, stage 2 forms the offset from
+  // the center, and stage 3 takes off the distance.
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] hit0_r;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] hit1_r;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] hit2_r;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] width_diff_r;  // right minus left
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][2:0] made_r;  // pending plus owed
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] offset_r;
+  logic signed [DIFF_W-1:0] distance_r;
+
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] outstanding_r;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] up_r;  // direction of the outstanding step
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] charge_r;  // charged to the present debt
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][1:0] stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit0_r       <= '0;
+      hit1_r       <= '0;
+      hit2_r       <= '0;
+      width_diff_r <= '0;
+      made_r       <= '0;
+      offset_r     <= '0;
+      distance_r   <= '0;
+    end else begin
+      distance_r <= $signed(DIFF_W'(i_distance));
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        for (int code = 0; code < NUM_CODES; code++) begin
+          automatic pin_t pin = pin_t'(code * STRIDE);
+          automatic logic signed [2:0] pend;
+          automatic logic signed [2:0] owe;
+          automatic logic signed [2:0] own;
+          automatic logic signed [DIFF_W-1:0] diff = $signed(width_diff_r[rank][code]);
+          automatic logic signed [DIFF_W-1:0] half;
+
+          hit0_r[rank][code] <= i_remeasure && i_remeasure_rank == rank_t'(rank)
+              && i_remeasure_lanes[(code*STRIDE)/PINS_PER_LANE] && !clear[rank][code];
+          hit1_r[rank][code] <= hit0_r[rank][code] && !clear[rank][code];
+          hit2_r[rank][code] <= hit1_r[rank][code] && !clear[rank][code];
+
+          // Sampled in the cycle after the commit
+          pend = i_pend_up[rank][pin] ? 3'sd1 : (i_pend_down[rank][pin] ? -3'sd1 : 3'sd0);
+          owe = i_owe_up[rank][pin] ? 3'sd1 : (i_owe_down[rank][pin] ? -3'sd1 : 3'sd0);
+          own = (outstanding_r[rank][code] && stage_r[rank][code] != STAGE_PENDING) ?
+              (up_r[rank][code] ? 3'sd1 : -3'sd1) : 3'sd0;
+          width_diff_r[rank][code] <= {1'b0, i_right[rank][pin]} - {1'b0, i_left[rank][pin]};
+          made_r[rank][code] <= $unsigned(pend + owe + own);
+
+          // Half the width difference, rounded toward zero
+          half = (diff + $signed(DIFF_W'(diff[DIFF_W-1]))) >>> 1;
+          offset_r[rank][code] <= $unsigned(half - DIFF_W'($signed(made_r[rank][code])));
+        end
+      end
+    end
+  end
+
+  // DEBT AND STEPS
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][DEBT_W-1:0] debt_r;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][DEBT_W-1:0] debt_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] outstanding_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] up_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] charge_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][1:0] stage_nxt;
+  pin_mask_t [NUM_RANKS-1:0] set_up_nxt;
+  pin_mask_t [NUM_RANKS-1:0] set_down_nxt;
+
+  always_comb begin
+    debt_nxt        = debt_r;
+    outstanding_nxt = outstanding_r;
+    up_nxt          = up_r;
+    charge_nxt      = charge_r;
+    stage_nxt       = stage_r;
+    set_up_nxt      = '0;
+    set_down_nxt    = '0;
+
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int code = 0; code < NUM_CODES; code++) begin
+        automatic pin_t pin = pin_t'(code * STRIDE);
+        automatic logic signed [DIFF_W-1:0] offset = $signed(offset_r[rank][code]);
+        automatic logic signed [DIFF_W-1:0] above = offset - distance_r;
+        automatic logic signed [DIFF_W-1:0] below = offset + distance_r;
+        automatic
+        logic
+        moved = i_trk_applied.valid && (up_r[rank][code] ?
+            i_trk_applied.up[rank][KIND_RD][pin] : i_trk_applied.down[rank][KIND_RD][pin]);
+        automatic logic pending = i_pend_up[rank][pin] || i_pend_down[rank][pin];
+
+        // Outstanding step through the queue, the port and the window
+        case (stage_r[rank][code])
+          STAGE_ASKED: begin
+            if (i_sent[rank][pin]) begin
+              stage_nxt[rank][code] = STAGE_SENT;
+            end
+          end
+          STAGE_SENT: stage_nxt[rank][code] = STAGE_PENDING;
+          default: ;
+        endcase
+        if (outstanding_r[rank][code] && stage_r[rank][code] == STAGE_PENDING
+            && i_trk_applied.valid) begin
+          outstanding_nxt[rank][code] = 1'b0;
+          if (moved && charge_r[rank][code]) begin
+            debt_nxt[rank][code] = up_r[rank][code] ? debt_r[rank][code] - 1'b1 :
+                debt_r[rank][code] + 1'b1;
+          end else if (!moved) begin
+            debt_nxt[rank][code] = '0;
+          end
+        end
+
+        // New debt after a re-measure, which replaces the old one
+        if (hit2_r[rank][code]) begin
+          charge_nxt[rank][code] = 1'b0;
+          if (above > 0) begin
+            debt_nxt[rank][code] = $unsigned(above > DIFF_DEBT_MAX ? DEBT_MAX : DEBT_W'(above));
+          end else if (below < 0) begin
+            debt_nxt[rank][code] = $unsigned(below < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(below));
+          end else begin
+            debt_nxt[rank][code] = '0;
+          end
+        end
+
+        // A step toward the center when the code is free of other steps
+        if (debt_r[rank][code] != '0 && !outstanding_r[rank][code] && !pending
+            && !i_osc_busy[rank][pin] && !hit2_r[rank][code]) begin
+          outstanding_nxt[rank][code] = 1'b1;
+          up_nxt[rank][code]          = !debt_r[rank][code][DEBT_W-1];
+          charge_nxt[rank][code]      = 1'b1;
+          stage_nxt[rank][code]       = STAGE_ASKED;
+          if (debt_r[rank][code][DEBT_W-1]) begin
+            set_down_nxt[rank][pin+:STRIDE] = '1;
+          end else begin
+            set_up_nxt[rank][pin+:STRIDE] = '1;
+          end
+        end
+
+        if (clear[rank][code]) begin
+          debt_nxt[rank][code]            = '0;
+          outstanding_nxt[rank][code]     = 1'b0;
+          set_up_nxt[rank][pin+:STRIDE]   = '0;
+          set_down_nxt[rank][pin+:STRIDE] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      debt_r        <= '0;
+      outstanding_r <= '0;
+      up_r          <= '0;
+      charge_r      <= '0;
+      stage_r       <= '0;
+      o_set_up      <= '0;
+      o_set_down    <= '0;
+    end else begin
+      debt_r        <= debt_nxt;
+      outstanding_r <= outstanding_nxt;
+      up_r          <= up_nxt;
+      charge_r      <= charge_nxt;
+      stage_r       <= stage_nxt;
+      o_set_up      <= set_up_nxt;
+      o_set_down    <= set_down_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int code = 0; code < NUM_CODES; code++) begin
+        o_outstanding[rank][code*STRIDE+:STRIDE] = {STRIDE{outstanding_r[rank][code]}};
+      end
+    end
+  end
+
+  assign o_busy = (|outstanding_r) || (|debt_r) || (|hit0_r) || (|hit1_r) || (|hit2_r);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  thn_drift_nudge_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_set_up & o_set_down) == '0)
+  else $error("thn_drift_nudge: a code was asked to step both ways");
+
+  thn_drift_nudge_debt_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $signed(
+      debt_r[0][0]
+  ) >= DEBT_MIN && $signed(
+      debt_r[0][0]
+  ) <= DEBT_MAX)
+  else $error("thn_drift_nudge: debt outside its saturation range");
+
+  thn_drift_nudge_quiet_when_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_enable |=> o_set_up == '0 && o_set_down == '0)
+  else $error("thn_drift_nudge: a step for a code an in-band filter tracks");
+
+  thn_drift_nudge_one_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    outstanding_r[0][0] |-> (o_set_up[0][0] == 1'b0 && o_set_down[0][0] == 1'b0)
+      || $rose(
+      outstanding_r[0][0]
+  ))
+  else $error("thn_drift_nudge: a second step asked for while one is outstanding");
+`endif
+
+endmodule
