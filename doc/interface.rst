@@ -1685,21 +1685,25 @@ Debt after a re-measure
      d - D when d > D, d + D when d < -D, and 0 otherwise. It is held
      saturated to -31 to +31.
 
-   Codes outside the commit's rank and lanes keep their debt.
+   Codes outside the commit's rank and lanes keep their debt. The new debt
+   is in place in the fourth cycle after the commit, and a clear below in
+   the cycles between removes it. A nudge step of the code that is
+   outstanding in the cycle after the commit and not yet pending counts in
+   o like an oscillator step. It is not charged to the new debt when it is
+   applied.
 
 Steps
    A code with a debt other than 0 asks for one step toward the center
    (up for a positive debt) through the step queue, in a cycle in which
    it has no pending step, no nudge step outstanding, and its oscillator
-   has no step in flight. The step is outstanding from that cycle until
-   the first update window after it has become pending. If the window
-   moves the code, the step is charged: the debt moves one toward 0. If
-   the window drops it (code range end or guard band), the debt becomes 0
+   has no step in flight and starts none in that cycle. The step is
+   outstanding from that cycle until the first update window after it has
+   become pending. If the window moves the code, the step is charged and
+   the debt moves one toward 0. If the window drops it (code range end or guard band), the debt becomes 0
    and no more steps are asked for until the next re-measure, which the
    dropped step asks for. A clear below also ends an outstanding step
-   without a charge. A code therefore ends exactly D steps from the
-   re-measured center, once its debt is paid, unless another loop moved
-   it in the meantime.
+   without a charge. A code whose debt is paid therefore sits D steps from
+   e, unless another loop has moved it since.
 
 Clears
    The nudge debt of a code becomes 0, and an outstanding nudge step ends,
@@ -1754,7 +1758,7 @@ probability (J + x) / 2J, so its mean contribution to a filter sum is
      - One wrong-way filter step (below). An oscillator steps once its
        count has moved one threshold, which is 15/16 of a step.
    * - Lag behind the ramp
-     - 0.18
+     - 0.22
      - 0.33
      - Filter lag and batching age, or round interval, run time and
        batching age, at one step per 20,000 cycles.
@@ -1764,25 +1768,37 @@ probability (J + x) / 2J, so its mean contribution to a filter sum is
      - A code sits up to half a step from a fractional center. In the
        minimal build it is part of the center term.
    * - Sum
-     - 1.68
+     - 1.72
      - 1.77
      -
 
 In-band filter
    A filter step needs T net counts. From a code half a step from the
    center (the worst code the loop settles on), a step the wrong way has
-   probability about exp(-2 (0.5 / J) T) = exp(-T / 3). T = 32 makes it
-   about 2 x 10^-5 per step, so the dither term is one wrong-way step and
-   a second one before the first is undone is not counted. A wrong step
-   pending when the filter reverses it is cancelled, and one already
-   applied is undone after T + H counts at 0.5 per beat, 72 beats or about
-   1,150 cycles, inside the batching age. The lag is the offset at which
-   the filter gathers T counts in the time the center moves one step,
-   J x T x 16 / 20,000 = 0.08, plus the batching age, 2,048 / 20,000 =
-   0.10. A first-order loop holds the budget, so no rate path is built.
-   The hysteresis H only keeps a code whose center lies near a half step
-   from stepping back and forth, and a larger H would delay the undoing of
-   a wrong step, so it stays small.
+   probability about exp(-2 (0.5 / J) T) = exp(-T / 3). T = 48 makes it
+   about 10^-7 per step, so the dither term is one wrong-way step and a
+   second one before the first is undone is not counted. With per-bit
+   deskew, a pin whose center lies half a step from its codes and nothing
+   but jitter, fewer than 1 in 10,000 filter steps may move a code away
+   from its center, and no code may get more than 1.5 steps from it. A
+   lane filter sums nine pins and decides about nine times faster, so the
+   beats it takes while its step waits for a window can fire a second
+   step the same way. For it only the 1.5-step bound holds. From a constant offset of
+   one step, every code must reach its center within 2,000 cycles at a
+   beat rate of 0.35 per cycle, pin and rank, and never get more than one
+   step from it.
+
+   A wrong step still pending when the filter reverses it is cancelled,
+   and one already applied is undone after T + H counts at 0.5 per beat,
+   112 beats or about 1,800 cycles, inside the batching age. Under the
+   ramp the code stays put for one step of drift (1,250 beats), and the
+   sum must gain T in that time, so the mean lag is J x T x 16 / 20,000 =
+   0.12, and the batching age adds 2,048 / 20,000 = 0.10. The sawtooth of
+   one step around that mean is the rounding term. A first-order loop
+   holds the budget, so no rate path is built. The hysteresis only keeps a
+   code whose center lies near a half step from stepping back and forth,
+   and a larger H would delay the undoing of a wrong step, so it stays at
+   a sixth of T.
 
 Oscillator and nudge
    With the step threshold equal to the oscillator's counts per fine step
@@ -1805,10 +1821,10 @@ Recommended settings
         - Value
         - Register
       * - Early/late threshold T
-        - 32
+        - 48
         - TRACK_CFG bits 23:16
       * - Hysteresis H
-        - 4
+        - 8
         - TRACK_CFG bits 31:24
       * - Guard band
         - 4
