@@ -65,11 +65,15 @@ header for software is `sw/thn_regs.h`.
   per cycle.
 - Drift tracking: in-band early/late loop filters with hysteresis per read
   pin and rank, interval-oscillator rounds through the mode-register path
-  with per-set-point baselines, guard-band re-measures of the read windows,
-  and the retrain interrupt and sub-sequence.
+  with per-set-point baselines, guard-band and periodic re-measures of the
+  read windows, a nudge that moves untracked read codes toward their
+  re-measured centers with one debt per code shared with the oscillators,
+  and the retrain interrupt and sub-sequence. An error budget with the
+  recommended tracking settings is part of the specification.
 - Live codes for both ranks with a registered trial override, one-cycle
-  commit, pending steps batched into PHY-update windows of one fine step,
-  and the PHY-update and controller-update handshakes.
+  commit, pending steps batched into PHY-update windows of one fine step (a
+  step against the pending one cancels it), and the PHY-update and
+  controller-update handshakes.
 - Four set points in a single-port set-point SRAM with an atomic SAVE
   (spare bank per set point), a switch that writes the old set point back
   and loads the new one within 200 cycles of the grant, and a retention copy
@@ -299,6 +303,25 @@ Layout:
 - The partition tree holds for the default build only. A child is laid out
   with its default parameters, and in the minimal build `thn_eye` sizes
   `thn_eye_span` and `thn_eye_center` by lanes.
+
+Tracking settings and tests:
+- The top-level tracking tests program a filter threshold of 16 and a
+  hysteresis of 4 and leave NUDGE_CFG at its reset value (periodic
+  re-measure off), so they do not run the recommended settings of the
+  specification (threshold 48, hysteresis 8, periodic re-measure every
+  250,000 cycles, oscillator interval 4,096 in the minimal build). The
+  tracking figures above were measured before the nudge and the cancel of
+  reversed steps.
+- The register checks of `regs_unit` and of the top-level smoke test still
+  take 0x04C as an unmapped address, which is now NUDGE_CFG.
+- A lane filter (in-band tracking without per-bit deskew, which no shipped
+  build uses) moved a code away from its center in 801 of 52,983 steps of
+  the jitter case of `drift_unit_lane`, because the beats it takes while
+  its step waits for a window can fire a second step the same way. No code
+  got more than 1.5 fine steps from its center.
+- The case of an oscillator step and a nudge step owed to one code at the
+  same re-measure is specified but not exercised by a unit test, which
+  sets nudge debts only while no step is outstanding.
 
 Other limits:
 - The worst path before placement runs from the step register of
