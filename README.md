@@ -116,8 +116,8 @@ specification's.
 | Tests | 117 of 122 passed in the last full run (28 unit, 94 top-level on both builds). The five failures are listed under Known issues | every test passes | `make test` |
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 99,122 core cycles on the default build (both ranks), 49,744 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
-| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.25 fine steps on the default build (9,197,280 checks), 3.50 on the minimal build (4,520,808 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 96.22%, 98.28%, 97.99%, 98.28%. Minimal build 97.52%, 99.04%, 98.76%, 99.04% | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.25 fine steps on the default build (9,197,280 checks, before the nudge and the cancel of reversed steps, whose run then timed out at 1,800 s), 3.47 on the minimal build (4,513,896 checks, with the nudge and the settings the test programs) | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
+| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 96.22%, 98.28%, 97.99%, 98.28% (before the nudge). Minimal build 97.44%, 98.95%, 98.68%, 98.95% | at least 97% each | `top_track_drift`, `top_track_drift_min` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
@@ -310,8 +310,8 @@ Tracking settings and tests:
   re-measure off), so they do not run the recommended settings of the
   specification (threshold 48, hysteresis 8, periodic re-measure every
   250,000 cycles, oscillator interval 4,096 in the minimal build). The
-  tracking figures above were measured before the nudge and the cancel of
-  reversed steps.
+  minimal-build figures above come from such a run, with 38 guard-band
+  re-measures and no periodic one.
 - The register checks of `regs_unit` and of the top-level smoke test still
   take 0x04C as an unmapped address, which is now NUDGE_CFG.
 - A lane filter (in-band tracking without per-bit deskew, which no shipped
