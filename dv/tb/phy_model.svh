@@ -83,6 +83,8 @@ class phy_model;
   longint last_due[NUM_LANES];
   int live_outstanding;
   int drop_next_reads;  // beats swallowed, for timeout cases
+  int mrr_skew_low;  // MRR answers leave this many cycles off the lane latency, drawn per beat
+  int mrr_skew_high;
 
   // STATISTICS
   int unsigned bursts_sampled;
@@ -92,6 +94,8 @@ class phy_model;
     this.vif = vif;
     this.build = build;
     jitter = 0;
+    mrr_skew_low = 0;
+    mrr_skew_high = 0;
     foreach (latency[lane]) latency[lane] = rand_range(12, 28);
     foreach (drift[rank, pin]) drift[rank][pin] = 0;
     foreach (wr_drift[rank, pin]) wr_drift[rank][pin] = 0;
@@ -222,6 +226,12 @@ class phy_model;
       end
     end
     foreach (hole_first[rank, pin]) hole_first[rank][pin].delete();
+  endfunction
+
+  // A static skew change of one lane, which the oscillators do not see
+  function void shift_lane(int rank, int lane, int steps);
+    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++)
+    center[rank][pin] += steps;
   endfunction
 
   function void set_hole(int rank, int pin, hole_e mode, int low, int high);
@@ -487,7 +497,10 @@ class phy_model;
         if (side == 1) drop_next_reads--;
         continue;
       end
-      beat.due = max_longint(cycle + latency[lane], last_due[lane] + 1);
+      // beats of a lane stay in command order whatever the skew
+      beat.due = cycle + latency[lane];
+      if (reply.kind == DRAM_MRR) beat.due += rand_range(mrr_skew_low, mrr_skew_high);
+      beat.due = max_longint(beat.due, last_due[lane] + 1);
       last_due[lane] = beat.due;
       if (live) live_outstanding++;
       queue[lane].push_back(beat);
