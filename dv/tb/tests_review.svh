@@ -4,9 +4,9 @@
 typedef code_t [MAX_RANKS-1:0][NUM_PINS-1:0] pin_codes_t;
 
 class review_tests extends extra_tests;
-  localparam logic [11:0] NUDGE_CFG_ADDRESS = 12'h04C;
-  // Trained-center term of the error budget, 1/256 fine steps
-  localparam int CENTER_BOUND = DRIFT_FRAC;
+  // Trained center against the hidden one, 1/256 fine steps. The error
+  // budget holds the trained center within half a step.
+  localparam int CENTER_BOUND = DRIFT_FRAC / 2;
 
   int nudge_interval = 40_000;
   int nudge_distance = 1;
@@ -43,14 +43,6 @@ class review_tests extends extra_tests;
   endtask
 
   // SETTINGS
-  task program_nudge(int interval, int distance);
-    logic [31:0] value = {4'b0, 4'(distance), 24'(interval)};
-    bit error;
-    env.apb.write(NUDGE_CFG_ADDRESS, value, error);
-    tb_log::check(!error, $sformatf("NUDGE_CFG write of 0x%08h got PSLVERR", value));
-    env.apb.read_expect(NUDGE_CFG_ADDRESS, value, "NUDGE_CFG");
-  endtask
-
   function void hold_phyupd();
     env.ctrl.phyupd_delay_min = 1_000_000;
     env.ctrl.phyupd_delay_max = 1_000_000;
@@ -327,11 +319,11 @@ class review_tests extends extra_tests;
   endtask
 
   // 3. T2: ONE DEBT PER CODE
-  // A channel's read delay moves 3 fine steps, so its DQO oscillator owes 3
+  // A channel's read delay moves 2 fine steps, so its DQO oscillator owes 2
   // steps up. PHY updates are held off until a re-measure has seen the
-  // codes 3 low, which the owed steps already cover. The codes must end on
+  // codes 2 low, which the owed steps already cover. The codes must end on
   // the center, and since each baseline moves one threshold per committed
-  // step, later rounds owe nothing.
+  // step, later rounds owe nothing. OWED=n sets another delay change.
   task test_track_one_debt();
     eye_result_t expected;
     pin_codes_t start;
@@ -339,7 +331,8 @@ class review_tests extends extra_tests;
     int channel = rand_range(0, NUM_CHANNELS - 1);
     int first = 2 * channel * PINS_PER_LANE;
     int last = first + 2 * PINS_PER_LANE - 1;
-    int owed = 3;
+    int owed = 2;
+    void'($value$plusargs("OWED=%d", owed));
     setup_tracking_env();
     default_eyes(0);
     level_lane(0, 2 * channel);
