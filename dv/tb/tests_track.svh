@@ -258,6 +258,7 @@ class borrow_monitor extends track_monitor;
 endclass
 
 class track_tests extends tb_train_tests;
+  localparam logic [11:0] NUDGE_CFG_ADDRESS = 12'h04C;
   track_table_t flows;
   int osc_threshold = 8;
   int retrain_threshold = 64;
@@ -361,6 +362,15 @@ class track_tests extends tb_train_tests;
     env.apb.write_ok(
         REG_TRACK_CFG, {
         8'(el_hysteresis), 8'(el_threshold), 2'b0, 6'(guard), 5'b0, retrain, oscillator, inband});
+  endtask
+
+  // Periodic re-measure interval and nudge distance
+  task program_nudge(int interval, int distance);
+    logic [31:0] value = {4'b0, 4'(distance), 24'(interval)};
+    bit error;
+    env.apb.write(NUDGE_CFG_ADDRESS, value, error);
+    tb_log::check(!error, $sformatf("NUDGE_CFG write of 0x%08h got PSLVERR", value));
+    env.apb.read_expect(NUDGE_CFG_ADDRESS, value, "NUDGE_CFG");
   endtask
 
   // Trains every rank and lane against the reference and makes the result
@@ -524,7 +534,11 @@ class track_tests extends tb_train_tests;
     train_read_eye(expected);
     if (!expected.passed) return;
     env.phy.jitter = 3;
+    // recommended settings of the error budget
+    el_threshold = 32;
+    if (!build.inband_tracking) osc_interval = 4096;
     program_tracking(build.inband_tracking, 1'b1, 1'b0);
+    program_nudge(250_000, 1);
     env.watchdog_limit = env.cycle + cycles + 400_000;
     env.ctrl.traffic_percent = 50;
     wait_osc_rounds(1);
