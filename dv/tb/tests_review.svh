@@ -48,6 +48,13 @@ class review_tests extends extra_tests;
     env.ctrl.phyupd_delay_max = 1_000_000;
   endfunction
 
+  // A pending step raises its request once it has waited the batching age
+  task wait_phyupd_request(string what);
+    longint limit = env.cycle + upd_age + 500;
+    while (env.cycle < limit && !env.vif.phyupd_req) env.wait_cycles(1);
+    tb_log::check(env.vif.phyupd_req, $sformatf("%s raised no PHY-update request", what));
+  endtask
+
   // HIDDEN CENTERS
   // Edges of the eye that a read code of a pin answers to: the pin's own eye
   // with per-bit deskew, the common window of its lane without
@@ -357,7 +364,7 @@ class review_tests extends extra_tests;
     for (int p = first; p <= last; p++) env.drift.rd_offset[0][p] = owed * DRIFT_FRAC;
     env.drift.recompute();
     wait_osc_rounds(2);
-    tb_log::check(env.vif.phyupd_req, "the owed oscillator steps raised no PHY-update request");
+    wait_phyupd_request("the owed oscillator steps");
     tb_log::check(env.vif.rd_code == start, "read codes moved while PHY updates were held off");
     wait_remeasures(1, 2 * nudge_interval, "with oscillator steps owed");
     tb_log::info($sformatf(
@@ -605,7 +612,7 @@ class review_tests extends extra_tests;
     env.eyes.save(0, env.ctrl.trained);
     tb_log::info($sformatf("rank 0 lane %0d of set point 0 moves %0d fine steps", lane, shift));
     wait_remeasures(1, 2 * nudge_interval, "after the skew change");
-    tb_log::check(env.vif.phyupd_req, "the re-measure left no nudge step pending");
+    wait_phyupd_request("the nudge debt of the re-measure");
     switch_to(1);
     void'(compare_codes(set_one, "set point 1 after a switch with nudge steps owed"));
     start = env.vif.rd_code;
@@ -622,7 +629,7 @@ class review_tests extends extra_tests;
     switch_to(0);
     void'(compare_codes(set_zero, "set point 0 after the switch back"));
     wait_remeasures(1, 2 * nudge_interval, "back on set point 0");
-    tb_log::check(env.vif.phyupd_req, "the re-measure left no nudge step pending");
+    wait_phyupd_request("the nudge debt of the re-measure");
     expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
     start_retrain();
     env.wait_sequence_end(done, failed);
