@@ -205,7 +205,7 @@ class review_tests extends extra_tests;
   // within the budget's trained-center term of the hidden center.
   task test_train_accuracy();
     eye_result_t expected;
-    int rounds = 3;
+    int rounds = build.per_bit_deskew ? 3 : 8;  // about 400 pins or 64 lanes
     int worst = 0;
     int worst_rank = 0;
     int worst_pin = 0;
