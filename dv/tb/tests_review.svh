@@ -212,7 +212,9 @@ class review_tests extends extra_tests;
     longint total = 0;
     int samples = 0;
     int outside = 0;
+    string unit = "lane";
     void'($value$plusargs("ROUNDS=%d", rounds));
+    if (build.per_bit_deskew) unit = "pin";
     setup_tracking_env();
     for (int round = 0; round < rounds; round++) begin
       default_eyes(3);
@@ -238,7 +240,7 @@ class review_tests extends extra_tests;
                             "training %0d: rank %0d %s %0d trained code %0d is %0.2f fine steps from the hidden center, bound %0.2f",
                             round,
                             r,
-                            build.per_bit_deskew ? "pin" : "lane",
+                            unit,
                             build.per_bit_deskew ? p : p / PINS_PER_LANE,
                             env.vif.rd_code[r][p],
                             real'(error) / DRIFT_FRAC,
@@ -250,11 +252,10 @@ class review_tests extends extra_tests;
       end
     end
     $display(
-        "TRAIN CENTER ERROR worst %0.2f mean %0.3f FINE STEPS (rank %0d %s %0d), %0d of %0d %s outside %0.2f, %0d training(s)",
+        "TRAIN CENTER ERROR worst %0.2f mean %0.3f FINE STEPS (rank %0d %s %0d), %0d of %0d %ss outside %0.2f, %0d training(s)",
         real'(worst) / DRIFT_FRAC, real'(total) / DRIFT_FRAC / max_int(samples, 1), worst_rank,
-        build.per_bit_deskew ? "pin" : "lane",
-        build.per_bit_deskew ? worst_pin : worst_pin / PINS_PER_LANE, outside, samples,
-        build.per_bit_deskew ? "pins" : "lanes", real'(CENTER_BOUND) / DRIFT_FRAC, rounds);
+        unit, build.per_bit_deskew ? worst_pin : worst_pin / PINS_PER_LANE, outside, samples, unit,
+        real'(CENTER_BOUND) / DRIFT_FRAC, rounds);
   endtask
 
   // 2. NUDGE
