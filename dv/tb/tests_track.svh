@@ -535,7 +535,8 @@ class track_tests extends tb_train_tests;
     if (!expected.passed) return;
     env.phy.jitter = 3;
     // recommended settings of the error budget
-    el_threshold = 32;
+    el_threshold = 48;
+    el_hysteresis = 8;
     if (!build.inband_tracking) osc_interval = 4096;
     program_tracking(build.inband_tracking, 1'b1, 1'b0);
     program_nudge(250_000, 1);
