@@ -221,6 +221,11 @@ class review_tests extends extra_tests;
       build_tracking_table();
       train_read_eye(expected);
       if (!expected.passed) return;
+      // a failed training left the old codes, and its error is already counted
+      if (!env.vif.intr[INTR_SEQ_DONE]) begin
+        tb_log::info($sformatf("training %0d did not pass, its codes are not measured", round));
+        continue;
+      end
       for (int r = 0; r < build.num_ranks; r++) begin
         for (int p = 0; p < NUM_PINS; p++) begin
           int error;
