@@ -12,6 +12,9 @@ class ctrl_model;
   int phyupd_delay_min = 2;
   int phyupd_delay_max = 40;
   bit phyupd_in_borrow = 1'b0;  // grant PHY updates only while the block holds the bus
+  bit phyupd_hold = 1'b0;  // grant no PHY update until a test forces one
+  bit force_phyupd;  // test request for one grant, as soon as the request is up
+  bit phyupd_outside_borrow = 1'b0;  // grant PHY updates only well clear of a bus borrow
   int traffic_percent = 0;
   int ctrlupd_interval = 0;  // mean cycles between offers, 0 is off
   int switch_percent = 0;  // offers that name another FSP
@@ -25,6 +28,7 @@ class ctrl_model;
   int live_fsp;
   int grant_wait;
   int phyupd_wait;
+  int cycles_since_borrow;
   int ctrlupd_timer;
   bit ctrlupd_acked;
   int ctrlupd_target;
@@ -68,6 +72,7 @@ class ctrl_model;
     lp_wait_ack = 0;
     // The live FSP is always-on state, so a core reset keeps it
     force_ctrlupd = 1'b0;
+    force_phyupd = 1'b0;
     force_lp = 1'b0;
     switching = 1'b0;
   endfunction
@@ -98,9 +103,21 @@ class ctrl_model;
       end
     end
 
+    if (vif.trn_req || vif.trn_gnt) cycles_since_borrow = 0;
+    else if (cycles_since_borrow < 1000) cycles_since_borrow++;
+
     // PHY update, never acknowledged while the own controller update waits
     if (vif.phyupd_ack && !vif.phyupd_req) begin
       vif.phyupd_ack = 1'b0;
+    end else if (vif.phyupd_req && !vif.phyupd_ack && !vif.ctrlupd_req && force_phyupd) begin
+      if (phy.live_outstanding == 0) begin
+        vif.phyupd_ack = 1'b1;
+        phyupd_wait = -1;
+        force_phyupd = 1'b0;
+      end
+    end else if (vif.phyupd_req && !vif.phyupd_ack
+                 && (phyupd_hold || (phyupd_outside_borrow && cycles_since_borrow < 8))) begin
+      phyupd_wait = -1;
     end else if (vif.phyupd_req && !vif.phyupd_ack && !vif.ctrlupd_req) begin
       // in borrow mode the delay counts from the bus grant and restarts at the next borrow
       if (phyupd_in_borrow && !(vif.trn_req && vif.trn_gnt)) begin

@@ -127,6 +127,7 @@ class ref_model;
   int off_vref;  // trial Vref of a lane outside the mask in the current row
 
   // current search
+  int certain;  // edges moved in by this much, to find the points every burst passes
   int rank;
   int bursts;
   bit lane_on[NUM_LANES];
@@ -141,6 +142,8 @@ class ref_model;
 
   function void core_reset();
     changed = 1'b0;
+    stored = 1'b0;
+    osc_reset();
     foreach (live_code[r, p]) live_code[r][p] = 0;
     foreach (live_vref[r, l]) live_vref[r][l] = 64;
     foreach (live_wr_code[r, p]) live_wr_code[r][p] = 0;
@@ -170,9 +173,10 @@ class ref_model;
   endfunction
 
   // MEASUREMENT
-  // One point with per-pin codes and per-lane Vrefs, jitter free. Lanes
-  // outside the mask in an addressed channel are compared at their live
-  // codes and count errors too.
+  // One point with per-pin codes and per-lane Vrefs, jitter free, or on the
+  // points certain to pass under a jitter of certain. Lanes outside the mask
+  // in an addressed channel are compared at their live codes and count
+  // errors too.
   function void point(int code[NUM_PINS], int vref[NUM_LANES], output bit pass[NUM_PINS]);
     result.points++;
     if (rows[rank].size() != 0) rows[rank][$].points++;
@@ -207,7 +211,25 @@ class ref_model;
           pass[pin] = 1'b0;
         end
       end
+      if (pass[pin] && certain > 0) begin
+        int left;
+        int right;
+        eye_edges(rank, pin, vref[lane], write_mode, left, right);
+        pass[pin] = code[pin] >= left + certain && code[pin] <= right - certain;
+      end
       if (!pass[pin]) result.error_count[pin] += bursts;
+    end
+  endfunction
+
+  // Jitter-free edges of a pin at a Vref
+  function void eye_edges(int r, int pin, int vref, bit write, output int left, output int right);
+    if (write) begin
+      int width = phy.write_width_at(r, pin, vref);
+      left  = phy.center_of(TIMING_WR, r, pin) - width;
+      right = phy.center_of(TIMING_WR, r, pin) + width;
+    end else begin
+      left  = phy.left_edge(r, pin, vref);
+      right = phy.right_edge(r, pin, vref);
     end
   endfunction
 
@@ -326,6 +348,8 @@ class ref_model;
       end
       result.committed[r] = 1'b1;
       changed = 1'b1;
+      stored = 1'b0;
+      osc_commit(r, lane_mask, write_mode);
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         if (!lane_on[pin/PINS_PER_LANE]) continue;
         if (write_mode) live_wr_code[r][pin] = result.code[r][pin];
@@ -538,7 +562,7 @@ class ref_model;
   endfunction
 
   // Jitter-free score of a lane at one Vref, for judging the block's choice
-  function int score_at(int r, int lane, int vref_value, bit write = 1'b0);
+  function int score_at(int r, int lane, int vref_value, bit write = 1'b0, int inset = 0);
     eye_row_t row;
     int vref[NUM_LANES];
     eye_result_t saved = result;
@@ -549,13 +573,156 @@ class ref_model;
     foreach (vref[l]) vref[l] = vref_value;
     rank = r;
     write_mode = write;
+    certain = inset;
     measure_row(vref, row);
+    certain = 0;
     write_mode = 1'b0;
     rows[r] = saved_rows;
     result = saved;
     lane_on = saved_on;
     rank = saved_rank;
     return row.score[lane];
+  endfunction
+
+  // OUTCOME UNDER JITTER
+  // Every burst sees both edges of a pin moved inward by 0 to the jitter,
+  // and a pin passes a point when more of its bursts pass than fail. So a
+  // point the jitter or more inside both edges passes, a point outside the
+  // eye fails, and only a point in between can go either way. A draw is
+  // settled when those points cannot change the outcome of an eye step: no
+  // hole, a coarse step above the jitter so that at most the end point of a
+  // run is uncertain, and every Vref row the block can end on keeps the
+  // minimum margin with each edge moved in by the jitter. The block's coarse
+  // best scores at least the best coarse row counted on certain points only,
+  // so a row that scores less than that without jitter is never taken. Each
+  // edge found then lies within the jitter inside the jitter-free edge, and a
+  // code within half the jitter, rounded up, of the reference code.
+  function bit settled(int rank_mask, int lane_mask, profile_cfg_t profile, bit write = 1'b0);
+    profile_cfg_t saved_profile = this.profile;
+    int jitter = phy.jitter;
+    int fine = (profile.vref_step > 1) ? profile.vref_step - 1 : 0;
+    int vref_last = profile.vref_start + (profile.vref_count - 1) * profile.vref_step;
+    bit ok = 1'b1;
+    if (jitter == 0) return 1'b1;
+    if (!profile_legal(profile) || profile.delay_step <= jitter) return 1'b0;
+    this.profile = profile;
+    for (int r = 0; r < build.num_ranks && ok; r++) begin
+      if (!rank_mask[r]) continue;
+      for (int lane = 0; lane < NUM_LANES && ok; lane++) begin
+        int floor_score = 0;
+        if (!lane_mask[lane]) continue;
+        for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+          if ((write ? phy.wr_hole_mode[r][pin] : phy.hole_mode[r][pin]) != HOLE_NONE) ok = 1'b0;
+        end
+        for (int row = 0; row < profile.vref_count; row++)
+        floor_score = max_int(floor_score, score_at(
+                              r, lane, profile.vref_start + row * profile.vref_step, write, jitter));
+        if (floor_score == 0) ok = 1'b0;
+        for (int vref = max_int(profile.vref_start - fine, 0);
+             vref <= min_int(vref_last + fine, 127) && ok; vref++) begin
+          if (score_at(r, lane, vref, write) < floor_score) continue;
+          ok = margin_certain(r, lane, vref, write, jitter);
+        end
+      end
+    end
+    this.profile = saved_profile;
+    return ok;
+  endfunction
+
+  // Draws eyes until every rank and lane of the masks is settled, keeping
+  // the lanes that settled in earlier draws. Returns the number of draws,
+  // or 0 when some lane did not settle within the limit.
+  function int draw_settled(int code_low, int code_high, int width_low, int width_high,
+                            int vref_low, int vref_high, profile_cfg_t profile, int rank_mask,
+                            int lane_mask, bit write, int limit = 200);
+    bit done[MAX_RANKS][NUM_LANES];
+    int center[MAX_RANKS][NUM_PINS];
+    int half_width[MAX_RANKS][NUM_PINS];
+    int vref_best[MAX_RANKS][NUM_LANES];
+    int vref_slope[MAX_RANKS][NUM_LANES];
+    int missing;
+    foreach (done[r, l]) done[r][l] = !(r < build.num_ranks && rank_mask[r] && lane_mask[l]);
+    for (int draw = 1; draw <= limit; draw++) begin
+      if (write) phy.randomize_write_eyes(code_low, code_high, width_low, width_high, vref_low,
+                                          vref_high);
+      else phy.randomize_eyes(code_low, code_high, width_low, width_high, vref_low, vref_high);
+      missing = 0;
+      foreach (done[r, l]) begin
+        if (done[r][l] && draw > 1) begin
+          for (int p = l * PINS_PER_LANE; p < (l + 1) * PINS_PER_LANE; p++) begin
+            if (write) begin
+              phy.wr_center[r][p] = center[r][p];
+              phy.wr_half_width[r][p] = half_width[r][p];
+            end else begin
+              phy.center[r][p] = center[r][p];
+              phy.half_width[r][p] = half_width[r][p];
+            end
+          end
+          if (write) begin
+            phy.wvref_best[r][l]  = vref_best[r][l];
+            phy.wvref_slope[r][l] = vref_slope[r][l];
+          end else begin
+            phy.vref_best[r][l]  = vref_best[r][l];
+            phy.vref_slope[r][l] = vref_slope[r][l];
+          end
+        end
+      end
+      foreach (done[r, l]) begin
+        // lanes outside the masks keep their first draw
+        if (done[r][l]) begin
+          if (draw == 1) save_lane(r, l, write, center, half_width, vref_best, vref_slope);
+          continue;
+        end
+        if (settled(1 << r, 1 << l, profile, write)) begin
+          done[r][l] = 1'b1;
+          save_lane(r, l, write, center, half_width, vref_best, vref_slope);
+        end else begin
+          missing++;
+        end
+      end
+      if (missing == 0) return draw;
+    end
+    return 0;
+  endfunction
+
+  function void save_lane(int r, int l, bit write, ref int center[MAX_RANKS][NUM_PINS],
+                          ref int half_width[MAX_RANKS][NUM_PINS],
+                          ref int vref_best[MAX_RANKS][NUM_LANES],
+                          ref int vref_slope[MAX_RANKS][NUM_LANES]);
+    for (int p = l * PINS_PER_LANE; p < (l + 1) * PINS_PER_LANE; p++) begin
+      center[r][p] = write ? phy.wr_center[r][p] : phy.center[r][p];
+      half_width[r][p] = write ? phy.wr_half_width[r][p] : phy.half_width[r][p];
+    end
+    vref_best[r][l]  = write ? phy.wvref_best[r][l] : phy.vref_best[r][l];
+    vref_slope[r][l] = write ? phy.wvref_slope[r][l] : phy.vref_slope[r][l];
+  endfunction
+
+  // The widest edges the block can find at a Vref keep the minimum margin
+  // and hold a coarse point, without per-bit deskew for the lane window
+  function bit margin_certain(int r, int lane, int vref, bit write, int jitter);
+    int first = delay_at(0);
+    int last = delay_at(profile.delay_count - 1);
+    int lane_left = first;
+    int lane_right = last;
+    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+      int left;
+      int right;
+      eye_edges(r, pin, vref, write, left, right);
+      left  = max_int(left + jitter, first);
+      right = min_int(right - jitter, last);
+      if (build.per_bit_deskew && !window_certain(left, right)) return 1'b0;
+      lane_left  = max_int(lane_left, left);
+      lane_right = min_int(lane_right, right);
+    end
+    return build.per_bit_deskew || window_certain(lane_left, lane_right);
+  endfunction
+
+  function bit window_certain(int left, int right);
+    bit coarse_inside = 1'b0;
+    if (right < left || (right - left) / 2 < profile.min_margin) return 1'b0;
+    for (int position = 0; position < profile.delay_count; position++)
+    if (delay_at(position) >= left && delay_at(position) <= right) coarse_inside = 1'b1;
+    return coarse_inside;
   endfunction
 
   // A prediction of a step that is aborted must not move the live set
@@ -599,6 +766,7 @@ class ref_model;
   int live_fsp;
   bit fsp_valid[NUM_FSP];
   bit changed;  // a commit changed the live set since its rows were loaded or saved
+  bit stored;  // the live set is the live FSP's rows, tracking aside (FSP_STATUS bit 9)
   int fsp_code[NUM_FSP][MAX_RANKS][NUM_PINS];
   int fsp_vref[NUM_FSP][MAX_RANKS][NUM_LANES];
   int fsp_ca[NUM_FSP][MAX_RANKS][NUM_CHANNELS];
@@ -612,6 +780,8 @@ class ref_model;
     live_fsp = fsp;
     fsp_valid[fsp] = 1'b1;
     changed = 1'b0;
+    stored = 1'b1;
+    osc_save(fsp);
     fsp_code[fsp] = live_code;
     fsp_vref[fsp] = live_vref;
     fsp_ca[fsp] = live_ca;
@@ -624,9 +794,20 @@ class ref_model;
 
   // A switch to a trained set point loads its rows into the live set, and
   // a switch to an untrained one keeps the live set
+  // The old set point first gets the live set back, tracking steps
+  // included, when it is valid and the live set is stored.
   function void switch_fsp(int fsp);
+    if (fsp != live_fsp && fsp_valid[live_fsp] && stored) save_fsp(live_fsp);
+    osc_switch();
     live_fsp = fsp;
     if (fsp_valid[fsp]) load_fsp(fsp);
+    else stored = 1'b0;
+  endfunction
+
+  // A retrain saves the live set into a valid live FSP before it borrows
+  // the bus, so a failed or aborted retrain reloads the tracked codes
+  function void retrain_save();
+    if (fsp_valid[live_fsp]) save_fsp(live_fsp);
   endfunction
 
   // A search step that fails or is aborted reloads the live set point when
@@ -637,6 +818,8 @@ class ref_model;
 
   function void load_fsp(int fsp);
     changed = 1'b0;
+    stored = 1'b1;
+    osc_load(fsp);
     live_code = fsp_code[fsp];
     live_vref = fsp_vref[fsp];
     live_ca = fsp_ca[fsp];
@@ -645,6 +828,210 @@ class ref_model;
     live_lat = fsp_lat[fsp];
     live_wr_code = fsp_wr_code[fsp];
     live_wvref = fsp_wvref[fsp];
+  endfunction
+
+  // OSCILLATOR TRACKING
+  // Each oscillator as the Owed steps rules give it: baseline and valid bit,
+  // last count, and the step in flight with the codes it has moved. The
+  // reference follows an oscillator only while it knows its state, which
+  // starts where its baseline is known to be invalid (core reset, a commit
+  // of its codes). A count that a cut round may or may not have delivered,
+  // or a count taken before the settings were given, makes it unknown again.
+  localparam int OSC_CODES = 2 * PINS_PER_LANE;
+  bit osc_configured;
+  bit dqo_tracked;  // in-band tracking not built or disabled
+  int osc_threshold;
+  bit osc_known[MAX_RANKS][NUM_LANES];
+  bit osc_valid[MAX_RANKS][NUM_LANES];
+  int osc_base[MAX_RANKS][NUM_LANES];
+  int osc_count[MAX_RANKS][NUM_LANES];
+  int osc_flight[MAX_RANKS][NUM_LANES];  // step in flight, +1 up, -1 down, 0 none
+  bit osc_moved[MAX_RANKS][NUM_LANES][OSC_CODES];
+  int osc_low[MAX_RANKS][NUM_CHANNELS][2];  // last low byte of the read sub-sequence
+  bit osc_cut[MAX_RANKS][NUM_CHANNELS];  // a cancel since the round started
+  bit osc_open[MAX_RANKS][NUM_CHANNELS];  // a cancel may or may not have been taken
+  int fsp_osc_base[NUM_FSP][MAX_RANKS][NUM_LANES];
+  bit fsp_osc_valid[NUM_FSP][MAX_RANKS][NUM_LANES];
+  bit fsp_osc_known[NUM_FSP][MAX_RANKS][NUM_LANES];
+  int unsigned osc_steps_checked;
+  int unsigned osc_counts_taken;
+  bit training_due;  // a predicted search step, whose reads are not a re-measure
+
+  function void osc_reset();
+    foreach (osc_known[r, l]) begin
+      osc_known[r][l] = 1'b1;
+      osc_valid[r][l] = 1'b0;
+      osc_forget(r, l);
+    end
+    foreach (osc_cut[r, c]) begin
+      osc_cut[r][c]  = 1'b0;
+      osc_open[r][c] = 1'b0;
+    end
+  endfunction
+
+  function void osc_forget(int r, int l);
+    osc_count[r][l]  = -1;
+    osc_flight[r][l] = 0;
+    foreach (osc_moved[r][l][k]) osc_moved[r][l][k] = 1'b0;
+  endfunction
+
+  // Settings of OSC_THR and TRACK_CFG as the test programmed them
+  function void follow_oscillators(bit inband_on, int threshold);
+    osc_configured = 1'b1;
+    dqo_tracked = !(build.inband_tracking && inband_on);
+    osc_threshold = threshold;
+  endfunction
+
+  // A commit of read codes invalidates the DQO baselines of its rank for
+  // every channel with a lane in the mask, of write codes the DQI ones
+  function void osc_commit(int r, int lane_mask, bit write);
+    training_due = 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      int l = 2 * c + (write ? 0 : 1);
+      if (!lane_mask[2*c] && !lane_mask[2*c+1]) continue;
+      osc_known[r][l] = 1'b1;
+      osc_valid[r][l] = 1'b0;
+      osc_forget(r, l);
+    end
+  endfunction
+
+  function void osc_save(int fsp);
+    fsp_osc_base[fsp]  = osc_base;
+    fsp_osc_valid[fsp] = osc_valid;
+    fsp_osc_known[fsp] = osc_known;
+  endfunction
+
+  function void osc_load(int fsp);
+    osc_base  = fsp_osc_base[fsp];
+    osc_valid = fsp_osc_valid[fsp];
+    osc_known = fsp_osc_known[fsp];
+    foreach (osc_known[r, l]) osc_forget(r, l);
+  endfunction
+
+  // A switch forgets every count and step in flight and cancels a round
+  function void osc_switch();
+    foreach (osc_known[r, l]) osc_forget(r, l);
+    foreach (osc_cut[r, c]) osc_cut[r][c] = 1'b1;
+  endfunction
+
+  // A restore brings the baselines back as they were, without counts or
+  // steps in flight
+  function void osc_restore();
+    foreach (osc_known[r, l]) osc_forget(r, l);
+  endfunction
+
+  function void osc_unknown();
+    foreach (osc_known[r, l]) osc_known[r][l] = 1'b0;
+  endfunction
+
+  // Low power acknowledged cancels a round. A request that is up but not
+  // yet acknowledged may be taken as accepted, so its round is left open.
+  function void osc_cycle(bit lp_req, bit lp_ack, bit released);
+    if (released) training_due = 1'b0;
+    foreach (osc_cut[r, c]) begin
+      if (lp_ack) osc_cut[r][c] = 1'b1;
+      else if (lp_req) osc_open[r][c] = 1'b1;
+    end
+  endfunction
+
+  // Frames of the oscillator sub-sequences as the DRAM model answers them
+  function void dram_command(int r, int c, ca_frame_t frame, logic [7:0] value);
+    int address;
+    int kind;
+    if (lp5x_command(frame) == LP5X_MPC_OSC) begin
+      osc_cut[r][c]  = 1'b0;
+      osc_open[r][c] = 1'b0;
+      return;
+    end
+    // A re-measure may be followed by nudge steps on the read codes that the
+    // DQO oscillators track, which this reference does not model.
+    if (lp5x_command(frame) == LP5X_RDC && !training_due && dqo_tracked) begin
+      for (int l = 1; l < NUM_LANES; l += 2) osc_known[r][l] = 1'b0;
+      return;
+    end
+    if (lp5x_command(frame) != LP5X_MRR) return;
+    address = lp5x_address(frame);
+    kind = (address inside {LP5X_MR_OSC_DQO_LO, LP5X_MR_OSC_DQO_HI}) ? 1 : 0;
+    if (address inside {LP5X_MR_OSC_DQI_LO, LP5X_MR_OSC_DQO_LO}) osc_low[r][c][kind] = value;
+    if (address inside {LP5X_MR_OSC_DQI_HI, LP5X_MR_OSC_DQO_HI})
+      osc_count_seen(r, 2 * c + kind, {value, 8'(osc_low[r][c][kind])}, osc_cut[r][c],
+                     osc_open[r][c]);
+  endfunction
+
+  function void osc_count_seen(int r, int l, int count, bit cut, bit open);
+    if (r >= build.num_ranks || cut) return;
+    if (open) begin
+      osc_known[r][l] = 1'b0;
+      return;
+    end
+    osc_counts_taken++;
+    if (!osc_valid[r][l]) begin
+      osc_valid[r][l] = 1'b1;
+      osc_base[r][l]  = count;
+      osc_forget(r, l);
+      return;
+    end
+    if (!osc_configured) osc_known[r][l] = 1'b0;
+    osc_count[r][l] = count;
+    osc_next_step(r, l);
+  endfunction
+
+  function bit osc_tracked(int l);
+    return (l % 2 == 0) || dqo_tracked;
+  endfunction
+
+  function void osc_next_step(int r, int l);
+    int d;
+    if (osc_flight[r][l] != 0 || osc_count[r][l] < 0 || osc_threshold == 0 || !osc_tracked(l))
+      return;
+    d = osc_count[r][l] - osc_base[r][l];
+    if (d <= -osc_threshold) osc_flight[r][l] = 1;
+    else if (d >= osc_threshold) osc_flight[r][l] = -1;
+    foreach (osc_moved[r][l][k]) osc_moved[r][l][k] = 1'b0;
+  endfunction
+
+  // Steps in flight that the known oscillators still owe
+  function int osc_owed();
+    int owed = 0;
+    for (int r = 0; r < build.num_ranks; r++)
+    for (int l = 0; l < NUM_LANES; l++) if (osc_known[r][l] && osc_flight[r][l] != 0) owed++;
+    return owed;
+  endfunction
+
+  // An applied tracking step of one code. The live set follows it. When the
+  // code's oscillator is tracked and known, the step must be the one it has
+  // in flight and must not move the code twice. Returns an error message,
+  // empty when the step is allowed.
+  function string tracking_step(bit write, int r, int pin, int direction);
+    int c = pin / (2 * PINS_PER_LANE);
+    int l = 2 * c + (write ? 0 : 1);
+    int k = pin % OSC_CODES;
+    string why = "";
+    if (write) live_wr_code[r][pin] += direction;
+    else live_code[r][pin] += direction;
+    if (!osc_configured || !osc_known[r][l] || !osc_tracked(l)) return "";
+    osc_steps_checked++;
+    if (osc_flight[r][l] != direction) begin
+      why = $sformatf(
+          "%s code rank %0d pin %0d stepped %0d, its oscillator (lane %0d) owes %0d (count %0d, baseline %0d)",
+          write ? "write" : "read", r, pin, direction, l, osc_flight[r][l], osc_count[r][l],
+          osc_base[r][l]);
+      osc_known[r][l] = 1'b0;
+      return why;
+    end
+    if (osc_moved[r][l][k]) begin
+      osc_known[r][l] = 1'b0;
+      return $sformatf("%s code rank %0d pin %0d stepped twice for one oscillator step",
+                       write ? "write" : "read", r, pin);
+    end
+    osc_moved[r][l][k] = 1'b1;
+    foreach (osc_moved[r][l][j]) if (!osc_moved[r][l][j]) return "";
+
+    // every code moved, so the baseline moves one threshold toward the count
+    osc_base[r][l] = clamp_int(osc_base[r][l] - direction * osc_threshold, 0, 65535);
+    osc_flight[r][l] = 0;
+    osc_next_step(r, l);
+    return "";
   endfunction
 
   // CA, WCK, GATE AND READ-LATENCY STEPS
@@ -767,6 +1154,7 @@ class ref_model;
       end
       result.committed[r] = 1'b1;
       changed = 1'b1;
+      stored = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (!lane_mask[lane]) continue;
         case (kind)
@@ -907,6 +1295,7 @@ class ref_model;
       end
       result.committed[r] = 1'b1;
       changed = 1'b1;
+      stored = 1'b0;
       for (int c = 0; c < NUM_CHANNELS; c++) if (addressed[c]) live_ca[r][c] = result.code[r][c];
     end
     result.passed = 1'b1;

@@ -23,6 +23,7 @@ localparam int STROBE_WRITE = 2;
 class scoreboard;
   build_t build;
   virtual tb_dut_if vif;
+  ref_model ref_;  // follows the applied tracking steps
 
   // codes seen at the ports
   code_t [MAX_RANKS-1:0][NUM_PINS-1:0] prev_rd_code;
@@ -348,13 +349,17 @@ class scoreboard;
       check_lane_codes();
     if ((rd_changed || wr_changed || other_changed) && cycles_since_reset > 4) begin
       if (cycles_since_held <= 3) begin
-        // trial codes and commits while the bus is held
+        // Trial codes and commits while the bus is held. A window here can
+        // step a code out of sight, so the oscillators are no longer known.
+        if (cycle - window_open_cycle <= 5 && cycle > window_open_cycle && ref_ != null)
+          ref_.osc_unknown();
       end else if (codes_free) begin
         // a set-point switch or a restore, checked by the tests that make them
       end else if (cycle - window_open_cycle <= 5 && cycle > window_open_cycle) begin
         tb_log::check(!window_changed, "codes changed in two cycles of one update window");
         window_changed = 1'b1;
         check_single_steps();
+        follow_steps();
         // tracking keeps pending steps for read and write codes only
         tb_log::check(!vref_changed && !other_changed, $sformatf(
                       "read Vref %0b or gate, latency, WCK or CA code %0b changed in an update window",
@@ -423,6 +428,27 @@ class scoreboard;
     end
   endfunction
 
+  // Applied steps against the reference's oscillators, which follow them
+  function void follow_steps();
+    if (ref_ == null) return;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        int read_step = int'(vif.rd_code[r][pin]) - int'(prev_rd_code[r][pin]);
+        int write_step = int'(vif.wr_code[r][pin]) - int'(prev_wr_code[r][pin]);
+        string why;
+        if (abs_int(read_step) == 1) begin
+          why = ref_.tracking_step(1'b0, r, pin, read_step);
+          if (why != "") tb_log::error(why);
+        end
+        if (abs_int(write_step) == 1) begin
+          why = ref_.tracking_step(1'b1, r, pin, write_step);
+          if (why != "") tb_log::error(why);
+        end
+      end
+    end
+    tb_log::checks++;
+  endfunction
+
   function void report_first_change();
     for (int r = 0; r < MAX_RANKS; r++) begin
       for (int pin = 0; pin < NUM_PINS; pin++) begin
@@ -461,6 +487,8 @@ class scoreboard;
       lp_low_cycles = 0;
       return;
     end
+
+    if (ref_ != null) ref_.osc_cycle(vif.lp_req, vif.lp_ack, prev_trn_gnt && !vif.trn_gnt);
 
     // PHY update
     if (!in_reset) begin

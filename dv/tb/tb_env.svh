@@ -53,6 +53,7 @@ class tb_env;
     phy  = new(vif, build);
     ref_ = new(build, phy);
     sb   = new(vif, build);
+    sb.ref_ = ref_;
     ctrl = new(vif, build, phy, dram);
     foreach (profiles[p]) profiles[p] = default_profile();
     rdc_pattern = 16'h5A3C;
@@ -118,6 +119,7 @@ class tb_env;
       for (int r = 0; r < build.num_ranks; r++) begin
         if (vif.trn_cs[channel][r] != '0) begin
           dram_reply_t reply = dram[r].command(channel, vif.trn_ca[channel]);
+          ref_.dram_command(r, channel, vif.trn_ca[channel], reply.data[0][7:0]);
           case (reply.kind)
             DRAM_NONE: ;
             DRAM_ECHO: phy.echo_frame(r, channel, reply.frame);

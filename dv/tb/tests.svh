@@ -275,45 +275,33 @@ class tb_tests;
 
   // Default sweep: codes 0 to 120, Vref 32 to 92
   function void default_eyes(int jitter);
-    env.phy.randomize_eyes(0, 120, 18, 26, 40, 84);
+    settled_eyes(0, 120, 18, 26, 40, 84, jitter, env.profiles[0], all_ranks, all_lanes);
+  endfunction
+
+  // Eyes are drawn again until the jitter cannot change the outcome
+  function void settled_eyes(int code_low, int code_high, int width_low, int width_high,
+                             int vref_low, int vref_high, int jitter, profile_cfg_t profile,
+                             int rank_mask, int lane_mask);
+    int draws;
     env.phy.jitter = jitter;
+    draws = env.ref_.draw_settled(code_low, code_high, width_low, width_high, vref_low, vref_high,
+                                  profile, rank_mask, lane_mask, 1'b0);
+    tb_log::check(draws > 0, $sformatf("eyes of some lane not settled under jitter %0d", jitter));
+    if (draws > 1) tb_log::info($sformatf("eyes drawn %0d times for jitter %0d", draws, jitter));
     forget_training();
   endfunction
 
-  // Jitter can cost a row one coarse point at each end, so the block may
-  // settle on any row that scores within two points of the reference's best.
-  // Every such row must keep the minimum margin with both edges moved in by
-  // the jitter, or the outcome is not predictable from the jitter-free eye.
-  function bit margin_survives_jitter(eye_result_t expected, int rank_mask, int lane_mask,
-                                      profile_cfg_t profile);
-    int first = profile.delay_start;
-    int last = profile.delay_start + (profile.delay_count - 1) * profile.delay_step;
-    int vref_low = max_int(profile.vref_start - profile.vref_step + 1, 0);
-    int vref_high = min_int(
-        profile.vref_start + (profile.vref_count - 1) * profile.vref_step + profile.vref_step - 1,
-        127);
+  // Default write eyes, drawn again until a write eye at the present
+  // jitter, and at least 1, has an outcome the jitter cannot change
+  function void default_write_eyes(profile_cfg_t profile);
     int jitter = env.phy.jitter;
-    for (int r = 0; r < build.num_ranks; r++) begin
-      if (!rank_mask[r]) continue;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (!lane_mask[lane]) continue;
-        for (int vref = vref_low; vref <= vref_high; vref++) begin
-          int lane_left = first;
-          int lane_right = last;
-          if (env.ref_.score_at(r, lane, vref) < expected.score[r][lane] - 2) continue;
-          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
-            int left = max_int(env.phy.left_edge(r, pin, vref), first) + jitter;
-            int right = min_int(env.phy.right_edge(r, pin, vref), last) - jitter;
-            if (build.per_bit_deskew && (right - left) / 2 < profile.min_margin) return 1'b0;
-            lane_left  = max_int(lane_left, left);
-            lane_right = min_int(lane_right, right);
-          end
-          if (!build.per_bit_deskew && lane_right - lane_left < 2 * profile.min_margin)
-            return 1'b0;
-        end
-      end
-    end
-    return 1'b1;
+    int draws;
+    env.phy.jitter = max_int(jitter, 1);
+    draws = env.ref_.draw_settled(0, 120, 18, 26, 40, 84, profile, all_ranks, all_lanes, 1'b1);
+    tb_log::check(draws > 0, $sformatf(
+                  "write eyes of some lane not settled under jitter %0d", env.phy.jitter));
+    if (draws > 1) tb_log::info($sformatf("write eyes drawn %0d times", draws));
+    env.phy.jitter = jitter;
   endfunction
 
   // New hidden eyes make every trained code stale
@@ -480,19 +468,18 @@ class tb_tests;
     int rank_mask;
     int lane_mask;
     int bursts;
-    profile = random_profile(code_low, code_high);
+    // a coarse step at or below the jitter can split a run at its end
+    do profile = random_profile(code_low, code_high); while (profile.delay_step <= jitter);
     width_high = min_int(40, (code_high - code_low) / 2 - 8);
     vref_low = profile.vref_start;
     vref_high = profile.vref_start + (profile.vref_count - 1) * profile.vref_step;
     env.program_profile(0, profile);
-    env.phy.randomize_eyes(code_low, code_high, max_int(profile.min_margin + 6, width_high - 14),
-                           width_high, vref_low, vref_high);
-    env.phy.jitter = jitter;
-    forget_training();
-    env.ctrl.grant_delay_min = rand_range(0, 50);
-    env.ctrl.grant_delay_max = env.ctrl.grant_delay_min + rand_range(0, 400);
     rank_mask = rand_range(1, all_ranks);
     lane_mask = rand_range(1, 255);
+    settled_eyes(code_low, code_high, max_int(profile.min_margin + 6, width_high - 14), width_high,
+                 vref_low, vref_high, jitter, profile, rank_mask, lane_mask);
+    env.ctrl.grant_delay_min = rand_range(0, 50);
+    env.ctrl.grant_delay_max = env.ctrl.grant_delay_min + rand_range(0, 400);
     bursts = rand_range(1, 5);
     tb_log::info($sformatf(
                  "random read eye: ranks %b lanes %b bursts %0d jitter %0d, delay %0d+%0d*%0d, Vref %0d+%0d*%0d, margin %0d, settle %0d",
@@ -1140,22 +1127,12 @@ class tb_tests;
     eye_result_t expected;
     bit done;
     bit failed;
-    int draws = 0;
-    bit usable;
     setup_block();
     build_read_eye(all_ranks, all_lanes, 3);
 
     // wide eyes whose outcome the jitter cannot change
-    do begin
-      env.phy.randomize_eyes(0, 120, 28, 36, 40, 84);
-      env.phy.jitter = 2;
-      forget_training();
-      expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
-      usable = expected.passed &&
-          margin_survives_jitter(expected, all_ranks, all_lanes, env.profiles[0]);
-      draws++;
-    end while (!usable && draws < 100);
-    tb_log::check(usable, "no eye draw passes with margin to spare for the jitter");
+    settled_eyes(0, 120, 28, 36, 40, 84, 2, env.profiles[0], all_ranks, all_lanes);
+    expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
     plan_read_eye(expected, 1'b0, flow_start);
     env.start_sequence(flow_start);
     env.apb.stop_clock();

@@ -165,7 +165,7 @@ class extra_tests extends fsp_tests;
 
     env.phy.randomize_timing(24, 480, 40, 440, 24, 400, 6, 44);
     default_eyes(0);
-    env.phy.randomize_write_eyes(0, 120, 18, 26, 40, 84);
+    default_write_eyes(env.profiles[PROFILE_WR_EYE]);
     train_all(all_ranks, all_lanes, cycles);
     save_live_set(held);
     fsp_codes[1] = snapshot();
@@ -326,7 +326,7 @@ class extra_tests extends fsp_tests;
 
     env.phy.randomize_timing(24, 480, 40, 440, 24, 400, 6, 44);
     default_eyes(1);
-    env.phy.randomize_write_eyes(0, 120, 18, 26, 40, 84);
+    default_write_eyes(env.profiles[PROFILE_WR_EYE]);
     env.table_.clear();
     flow_start = env.table_.train_all_flow(
         all_ranks,

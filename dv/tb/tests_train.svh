@@ -91,7 +91,7 @@ class tb_train_tests extends tb_tests;
     env.apb.write_ok(REG_FIXED_CFG, 32'h0000_FFFF);
     env.phy.randomize_timing(24, 480, 40, 440, 24, 400, 6, 44);
     default_eyes(jitter);
-    env.phy.randomize_write_eyes(0, 120, 18, 26, 40, 84);
+    default_write_eyes(env.profiles[PROFILE_WR_EYE]);
     env.phy.write_check = 1'b1;
   endtask
 
@@ -821,7 +821,7 @@ class tb_train_tests extends tb_tests;
           env.program_profile(0, default_profile());
           env.phy.randomize_timing(24, 480, 40, 440, 24, 400, 6, 44);
           default_eyes(1);
-          env.phy.randomize_write_eyes(0, 120, 18, 26, 40, 84);
+          default_write_eyes(env.profiles[PROFILE_WR_EYE]);
           train_all(all_ranks, all_lanes, cycles);
           live_traffic(5000);
         end
@@ -840,7 +840,7 @@ class tb_train_tests extends tb_tests;
           env.phy.gate_check = 1'b0;
           env.phy.latency_check = 1'b0;
           run_step(STEP_RD_EYE, all_ranks, all_lanes, outcome);
-          env.phy.randomize_write_eyes(0, 120, 18, 26, 40, 84);
+          default_write_eyes(env.profiles[PROFILE_WR_EYE]);
           run_step(STEP_WR_EYE, all_ranks, rand_range(1, 255), outcome);
           live_traffic(3000);
         end
