@@ -1838,6 +1838,16 @@ Requests that meet
    * - controller update while the block's bus request waits for its
        grant
      - acknowledged. No frame is issued while the acknowledge is high.
+   * - controller update while a retrain's bus request waits for its
+       grant
+     - as for a sequence. One for the live FSP is acknowledged and its
+       window applies the pending steps to the live codes. The retrain
+       saved the live set before it raised its request, so a retrain that
+       then fails or is aborted reloads the codes without those steps. No
+       frame is issued while the acknowledge is high. One that names
+       another FSP is a switch, acknowledged at once, and the retrain is
+       aborted (ABORT_FSP) and drops its request when the grant arrives,
+       without a frame.
    * - PHY-update grant while a sequence or sub-sequence that started
        after the request holds the bus
      - the window is taken and applies the pending steps to the live codes.

@@ -21,6 +21,7 @@ package tb_pkg;
   `include "tests_track.svh"
   `include "tests_fsp.svh"
   `include "tests_extra.svh"
+  `include "tests_stress.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */

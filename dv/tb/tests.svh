@@ -3,6 +3,7 @@ typedef class tb_train_tests;
 typedef class track_tests;
 typedef class fsp_tests;
 typedef class extra_tests;
+typedef class close_tests;
 
 // Register description for reset-value and lock checks
 typedef struct {
@@ -1185,6 +1186,7 @@ task automatic run_test(tb_env env, string name);
     default: begin
       if (tb_train_tests::knows(name)) tb_train_tests::run(env, name);
       else if (extra_tests::knows(name)) extra_tests::run(env, name);
+      else if (close_tests::knows(name)) close_tests::run(env, name);
       else tb_log::error($sformatf("unknown test %s", name));
     end
   endcase

@@ -1,0 +1,516 @@
+// COLLISION AND CHAINED STRESS TESTS
+
+class close_tests extends extra_tests;
+  window_set_t trained_windows;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  static function bit knows(string name);
+    return name inside {"phyupd_in_remeasure", "ctrlupd_retrain_wait", "stress_chain"};
+  endfunction
+
+  static task run(tb_env env, string name);
+    close_tests tests = new(env);
+    case (name)
+      "phyupd_in_remeasure": tests.test_phyupd_in_remeasure();
+      "ctrlupd_retrain_wait": tests.test_ctrlupd_retrain_wait();
+      "stress_chain": tests.test_stress_chain();
+      default: tb_log::error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  // HELPERS
+  function int right_distance(int r, int pin);
+    return int'(trained_windows.rd_win[r][pin][14:8]);
+  endfunction
+
+  // Read codes at the ports against a set moved by the given steps
+  function void expect_read_steps(code_set_t base, int steps[MAX_RANKS][NUM_PINS], string when);
+    int bad = 0;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        int want = int'(base.rd_code[r][p]) + steps[r][p];
+        if (int'(env.vif.rd_code[r][p]) == want) continue;
+        if (bad++ < 4)
+          tb_log::error($sformatf(
+                        "%s: rank %0d pin %0d read code %0d, expected %0d (right distance %0d, guard band %0d)",
+                        when, r, p, env.vif.rd_code[r][p], want, right_distance(r, p), guard));
+      end
+    end
+    tb_log::check(bad == 0, $sformatf("%s: %0d read code(s) off the expected steps", when, bad));
+  endfunction
+
+  function bit trial_codes_shown(code_set_t live);
+    for (int p = 0; p < NUM_PINS; p++) if (env.vif.rd_code[0][p] != live.rd_code[0][p]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task wait_for(string what, longint timeout, ref bit flag);
+    longint limit = env.cycle + timeout;
+    while (env.cycle < limit && !flag) env.wait_cycles(1);
+    tb_log::check(flag, $sformatf("%s within %0d cycles", what, timeout));
+  endtask
+
+  // PHY-UPDATE GRANT INSIDE A RE-MEASURE
+  // The delay jumps 4 fine steps, so every DQO oscillator owes 4 steps up.
+  // The guard band is set to the smallest right distance of channel 0, and
+  // channel 1 has wider eyes, so the first window applies the step to every
+  // code with a right distance above the guard band and drops the others,
+  // which asks for a re-measure. A channel whose 18 codes all moved owes
+  // its next step at once. The controller then grants a PHY update while
+  // the re-measure drives trial read codes on rank 0. After the re-measure
+  // each read code must show its live code stepped by that window.
+  task test_phyupd_in_remeasure();
+    eye_result_t expected;
+    borrow_monitor watch;
+    code_set_t earlier;
+    code_set_t live;
+    int steps[MAX_RANKS][NUM_PINS];
+    bit complete[MAX_RANKS][NUM_CHANNELS];
+    int wide_low = 1 << 30;
+    bit flag;
+    longint limit;
+    int windows_before;
+    env.attach_drift();
+    watch = new(env.vif, build, env.sb, env.table_, env.ref_, env.drift);
+    watch.ctrl = env.ctrl;
+    env.monitor = watch;
+    setup_block();
+    default_eyes(0);
+    for (int r = 0; r < MAX_RANKS; r++)
+    for (int p = 2 * PINS_PER_LANE; p < 4 * PINS_PER_LANE; p++) env.phy.half_width[r][p] += 16;
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    read_windows(trained_windows);
+
+    guard = 63;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < 2 * PINS_PER_LANE; p++) guard = min_int(guard, right_distance(r, p));
+      for (int p = 2 * PINS_PER_LANE; p < 4 * PINS_PER_LANE; p++)
+      wide_low = min_int(wide_low, right_distance(r, p));
+    end
+    tb_log::info($sformatf("guard band %0d, smallest right distance of channel 1 %0d", guard,
+                           wide_low));
+    tb_log::check(wide_low >= guard + 3, "channel 1 is not clear of the guard band for two steps");
+    upd_age = 16;
+    env.ctrl.ctrlupd_interval = 0;
+    env.ctrl.ctrlupd_timer = -1;
+    env.ref_.follow_oscillators(1'b0, osc_threshold);
+    program_tracking(1'b0, 1'b1, 1'b0);
+    env.ctrl.traffic_percent = 30;
+    wait_osc_rounds(1);
+    env.ctrl.phyupd_hold = 1'b1;
+    limit = env.cycle + 20_000;
+    while (env.cycle < limit && (env.vif.phyupd_req || env.vif.trn_req || env.vif.trn_gnt
+                                 || env.monitor.cycles_since_held <= 4))
+      env.wait_cycles(1);
+    watch.remeasure_entry = flows.remeasure;
+    watch.flow_entries = '{flows.osc_start, flows.osc_read, flows.remeasure};
+    watch.arm();
+
+    // first window, outside any borrow
+    foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = 4 * DRIFT_FRAC;
+    env.drift.recompute();
+    limit = env.cycle + 3 * osc_interval;
+    while (env.cycle < limit && !(env.vif.phyupd_req && !env.vif.trn_req && !env.vif.trn_gnt))
+      env.wait_cycles(1);
+    tb_log::check(env.vif.phyupd_req, "the owed DQO steps raised no PHY-update request");
+    env.ctrl.traffic_percent = 0;
+    env.wait_cycles(40);
+    earlier = snapshot();
+    env.ctrl.force_phyupd = 1'b1;
+    limit = env.cycle + 2000;
+    while (env.cycle < limit && !env.vif.phyupd_ack) env.wait_cycles(1);
+    env.wait_cycles(4);
+    foreach (complete[r, c]) complete[r][c] = 1'b1;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        steps[r][p] = (right_distance(r, p) > guard) ? 1 : 0;
+        if (steps[r][p] == 0) complete[r][p/(2*PINS_PER_LANE)] = 1'b0;
+      end
+    end
+    expect_read_steps(earlier, steps, "first window");
+
+    // the re-measure asked for by the drop, with a grant under its trial codes
+    windows_before = watch.windows_remeasure;
+    limit = env.cycle + 50_000;
+    while (env.cycle < limit && !(watch.in_remeasure && env.vif.trn_gnt && env.vif.phyupd_req
+                                  && trial_codes_shown(watch.live)))
+      env.wait_cycles(1);
+    flag = watch.in_remeasure && env.vif.phyupd_req && trial_codes_shown(watch.live);
+    tb_log::check(flag, "no re-measure drove trial codes while a PHY update was requested");
+    if (!flag) return;
+    live = watch.live;
+    env.ctrl.force_phyupd = 1'b1;
+    env.wait_cycles(6);
+    tb_log::check(watch.windows_remeasure == windows_before + 1, $sformatf(
+                  "the forced grant opened %0d window(s) inside the re-measure",
+                  watch.windows_remeasure - windows_before));
+    limit = env.cycle + 50_000;
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+    env.wait_cycles(8);
+
+    // Only a channel whose first step moved all 18 codes owed its next one in
+    // that window, and a code takes it when it is still clear of the band.
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++)
+      steps[r][p] = (complete[r][p/(2*PINS_PER_LANE)] && right_distance(r, p) - 1 > guard) ? 1 : 0;
+    end
+    expect_read_steps(live, steps, "after the re-measure with a window inside it");
+    tb_log::check(watch.code_errors == 0, $sformatf(
+                  "%0d code port value(s) away from the live codes", watch.code_errors));
+    $display("REMEASURE WINDOWS %0d, windows %0d, held %0d, steps %0d, release checks %0d",
+             watch.windows_remeasure, watch.windows, watch.windows_held, watch.steps_applied,
+             watch.release_checks);
+    watch.armed = 1'b0;
+    env.ctrl.phyupd_hold = 1'b0;
+  endtask
+
+  // CONTROLLER UPDATE WHILE A RETRAIN'S BUS REQUEST WAITS
+  // A delay jump of 12 fine steps moves the DQO counts past the retrain
+  // threshold and makes every oscillator owe steps up. PHY updates are held
+  // off and the bus grant is delayed, so the retrain saves the live set and
+  // then waits for its grant. A controller update for the live FSP must be
+  // acknowledged and apply the pending step of every read code, with no
+  // frame under the acknowledge, and the retrain then trains the drifted
+  // eyes. A second retrain is then met by a switch to an untrained set
+  // point, which aborts it with ABORT_FSP before any frame.
+  task test_ctrlupd_retrain_wait();
+    eye_result_t expected;
+    code_set_t earlier;
+    int steps[MAX_RANKS][NUM_PINS];
+    bit done;
+    bit failed;
+    bit flag;
+    longint limit;
+    int unsigned frames;
+    logic [31:0] value;
+    setup_tracking_env();
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    build_tracking_table();
+    train_fsp(0, 0);
+    env.ctrl.ctrlupd_interval = 0;
+    env.ctrl.ctrlupd_timer = -1;
+    env.ref_.follow_oscillators(1'b0, osc_threshold);
+    program_tracking(1'b0, 1'b1, 1'b1);
+
+    for (int round = 0; round < 2; round++) begin
+      env.ctrl.traffic_percent = 30;
+      wait_osc_rounds(1);
+      env.ctrl.phyupd_hold = 1'b1;
+      env.ctrl.grant_delay_min = 3000;
+      env.ctrl.grant_delay_max = 3000;
+      env.apb.write_ok(REG_INTR_STATE, 32'h1F);
+      foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] += 12 * DRIFT_FRAC;
+      env.drift.recompute();
+      limit = env.cycle + 4 * osc_interval + 8000;
+      while (env.cycle < limit && !env.vif.intr[INTR_RETRAIN]) env.wait_cycles(1);
+      tb_log::check(env.vif.intr[INTR_RETRAIN], "no RETRAIN after the counts passed the threshold");
+
+      // the retrain's request, after its save
+      while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+      while (env.cycle < limit && !env.vif.trn_req) env.wait_cycles(1);
+      flag = env.vif.trn_req && !env.vif.trn_gnt;
+      tb_log::check(flag, "the retrain raised no bus request that waits for its grant");
+      if (!flag) return;
+      env.ref_.retrain_save();
+      env.ctrl.traffic_percent = 0;
+      env.wait_cycles(rand_range(20, 200));
+      earlier = snapshot();
+      frames = env.sb.frames_seen;
+      env.ctrl.force_fsp = (round == 0) ? env.ctrl.live_fsp : 1;
+      env.ctrl.force_ctrlupd = 1'b1;
+      limit = env.cycle + 1000;
+      while (env.cycle < limit && !env.vif.ctrlupd_ack) env.wait_cycles(1);
+      tb_log::check(env.vif.ctrlupd_ack && env.vif.trn_req && !env.vif.trn_gnt, $sformatf(
+                    "controller update not acknowledged while the retrain's request waits (o_ctrlupd_ack %0b o_trn_req %0b i_trn_gnt %0b)",
+                    env.vif.ctrlupd_ack, env.vif.trn_req, env.vif.trn_gnt));
+      while (env.cycle < limit && env.vif.ctrlupd_ack) env.wait_cycles(1);
+      tb_log::check(env.sb.frames_seen == frames, "a frame was issued under the acknowledge");
+      env.wait_cycles(2);
+
+      if (round == 0) begin
+        // every DQO oscillator owes a step up and the guard band is far away
+        foreach (steps[r, p]) steps[r][p] = 1;
+        expect_read_steps(earlier, steps, "controller update while the retrain waits");
+        check_all_ports("after the controller update, against the reference's steps");
+        expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
+        env.wait_sequence_end(done, failed, 600_000);
+        tb_log::check(env.sb.frames_seen > frames, "the retrain issued no frame after the update");
+        check_retrain_outcome(expected, done, failed);
+        if (expected.passed) begin
+          env.check_eye_results(expected, all_ranks, all_lanes, 1'b0);
+          env.adopt_codes(expected, all_lanes);
+          env.eyes.save(env.ctrl.live_fsp, env.ctrl.trained);
+        end
+      end else begin
+        // A switch to an untrained set point keeps the live codes and
+        // discards the pending steps. The retrain ends with ABORT_FSP and
+        // drops its request when the grant arrives.
+        limit = env.cycle + 10_000;
+        while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+        tb_log::check(env.sb.frames_seen == frames, "the aborted retrain issued a frame");
+        void'(compare_codes(earlier, "after a switch to an untrained set point aborted the retrain"));
+        env.wait_sequence_end(done, failed);
+        tb_log::check(failed && !done, "the retrain aborted by the switch did not end with SEQ_ERROR");
+        env.apb.read_ok(REG_ERR_INFO, value);
+        tb_log::check(value[3:0] == CAUSE_ABORT_FSP, $sformatf(
+                      "ERR_INFO 0x%08h after the switch, expected cause ABORT_FSP", value));
+        env.apb.read_ok(REG_FSP_STATUS, value);
+        tb_log::check(value[1:0] == 2'd1, $sformatf("FSP_STATUS 0x%08h after the switch", value));
+      end
+      env.ctrl.grant_delay_min = 2;
+      env.ctrl.grant_delay_max = 20;
+      env.ctrl.phyupd_hold = 1'b0;
+    end
+    $display("OSCILLATOR STEPS CHECKED %0d, counts %0d", env.ref_.osc_steps_checked,
+             env.ref_.osc_counts_taken);
+  endtask
+
+  // CHAINED STRESS
+  // Every sequence in random order, each followed by a reset of one domain
+  // alone (core, APB, always-on) or none, with every code port compared
+  // with the reference after each sequence and each reset.
+  localparam int SEQ_TRAIN = 0;
+  localparam int SEQ_SWITCH = 1;
+  localparam int SEQ_TRACK = 2;
+  localparam int SEQ_REMEASURE = 3;
+  localparam int SEQ_RETRAIN = 4;
+  localparam int SEQ_COLLAPSE = 5;
+  localparam int SEQ_COUNT = 6;
+
+  bit table_ready;
+
+  // START is ignored while a sub-sequence runs, so tracking is stopped and
+  // its last borrow and update let go before a training or a switch
+  task stress_quiet();
+    longint limit = env.cycle + 50_000;
+    if (!table_ready) begin
+      build_tracking_table();
+      table_ready = 1'b1;
+    end
+    env.ref_.follow_oscillators(1'b0, osc_threshold);
+    program_tracking(1'b0, 1'b0, 1'b0);
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt || env.vif.phyupd_req
+                                 || env.vif.phyupd_ack || env.vif.ctrlupd_req))
+      env.wait_cycles(1);
+    env.wait_cycles(8);
+  endtask
+
+  task stress_train(int fsp);
+    stress_quiet();
+    train_fsp(fsp, rand_range(0, 1));
+    program_tracking(1'b0, 1'b1, 1'b0);
+  endtask
+
+  // Codes of the live set point are trained and saved
+  task stress_trained();
+    bit any = 1'b0;
+    foreach (env.ctrl.trained[r, l]) any |= env.ctrl.trained[r][l];
+    if (any && env.ref_.fsp_valid[env.ctrl.live_fsp]) return;
+    stress_train(env.ctrl.live_fsp);
+  endtask
+
+  task stress_check(string when);
+    longint limit;
+    // no tracking step may move a code while it is compared
+    program_tracking(1'b0, 1'b0, 1'b0);
+    env.ctrl.traffic_percent = 0;
+    limit = env.cycle + 50_000;
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt || env.vif.phyupd_req
+                                 || env.vif.phyupd_ack || env.vif.ctrlupd_req))
+      env.wait_cycles(1);
+    env.wait_cycles(8);
+    check_all_ports(when);
+    tb_log::check(env.sb.live_beats_bad == 0, $sformatf("%s: live reads failed", when));
+    program_tracking(1'b0, 1'b1, 1'b0);
+  endtask
+
+  task stress_sequence(int choice);
+    eye_result_t expected;
+    bit done;
+    bit failed;
+    longint limit;
+    int other;
+    stress_trained();
+    case (choice)
+      SEQ_TRAIN: stress_train(rand_range(0, NUM_FSP - 1));
+      SEQ_SWITCH: begin
+        other = (env.ctrl.live_fsp + rand_range(1, NUM_FSP - 1)) % NUM_FSP;
+        if (!env.ref_.fsp_valid[other]) begin
+          int back = env.ctrl.live_fsp;
+          stress_train(other);
+          other = back;
+        end
+        env.ctrl.traffic_percent = 30;
+        env.wait_cycles(rand_range(500, 3000));
+        stress_quiet();
+        switch_to(other);
+        program_tracking(1'b0, 1'b1, 1'b0);
+      end
+      SEQ_TRACK: begin
+        program_tracking(1'b0, 1'b1, 1'b0);
+        env.ctrl.traffic_percent = 30;
+        wait_osc_rounds(1);
+        env.drift.start_ramp(rand_range(3000, 6000), (rand_range(0, 1) == 0) ? 1 : -1);
+        run_stopped(rand_range(20_000, 40_000));
+        env.drift.freeze();
+        env.wait_cycles(2 * osc_interval);
+      end
+      SEQ_REMEASURE: begin
+        logic [31:0] window;
+        int nearest = 63;
+        env.ctrl.traffic_percent = 30;
+        wait_osc_rounds(1);
+        for (int r = 0; r < build.num_ranks; r++) begin
+          for (int p = 0; p < NUM_PINS; p++) begin
+            env.apb.write_ok(REG_RES_SEL, {23'b0, 1'(r), 1'b0, 7'(p)});
+            env.apb.read_ok(REG_RES_RD_WIN, window);
+            nearest = min_int(nearest, int'(window[14:8]));
+          end
+        end
+        guard = max_int(nearest, 1);
+        program_tracking(1'b0, 1'b1, 1'b0);
+        foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] += 2 * DRIFT_FRAC;
+        env.drift.recompute();
+        limit = env.cycle + 4 * osc_interval + 8000;
+        begin
+          int unsigned start = env.monitor.plans_started.exists(flows.remeasure) ?
+              env.monitor.plans_started[flows.remeasure] : 0;
+          while (env.cycle < limit && !(env.monitor.plans_started.exists(flows.remeasure)
+                                       && env.monitor.plans_started[flows.remeasure] > start))
+            env.wait_cycles(16);
+          tb_log::check(env.monitor.plans_started.exists(flows.remeasure)
+                        && env.monitor.plans_started[flows.remeasure] > start,
+                        "no re-measure after a step was dropped at the guard band");
+        end
+        while (env.vif.trn_req || env.vif.trn_gnt) env.wait_cycles(1);
+        guard = 4;
+      end
+      SEQ_RETRAIN: begin
+        program_tracking(1'b0, 1'b1, 1'b1);
+        env.ctrl.traffic_percent = 30;
+        wait_osc_rounds(1);
+        env.apb.write_ok(REG_INTR_STATE, 32'h1F);
+        // the jump changes sign, so the eyes stay inside the sweep
+        foreach (env.drift.rd_offset[r, p])
+          env.drift.rd_offset[r][p] += (env.drift.rd_offset[0][0] > 0 ? -12 : 12) * DRIFT_FRAC;
+        env.drift.recompute();
+        limit = env.cycle + 4 * osc_interval + 8000;
+        while (env.cycle < limit && !env.vif.intr[INTR_RETRAIN]) env.wait_cycles(1);
+        while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+        while (env.cycle < limit && !env.vif.trn_req) env.wait_cycles(1);
+        tb_log::check(env.vif.trn_req && env.vif.intr[INTR_RETRAIN], "no retrain started");
+        env.ref_.retrain_save();
+        env.ctrl.traffic_percent = 0;
+        expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
+        env.wait_sequence_end(done, failed, 600_000);
+        check_retrain_outcome(expected, done, failed);
+        if (expected.passed) begin
+          env.check_eye_results(expected, all_ranks, all_lanes, 1'b0);
+          env.adopt_codes(expected, all_lanes);
+          // the retrain flow ends with SAVE
+          env.eyes.save(env.ctrl.live_fsp, env.ctrl.trained);
+        end
+        program_tracking(1'b0, 1'b1, 1'b0);
+      end
+      default: begin
+        logic [31:0] seq_cfg;
+        code_set_t prior;
+        bit acked;
+        int refused;
+        env.ctrl.traffic_percent = 0;
+        env.wait_cycles(200);
+        while (env.vif.trn_req || env.vif.trn_gnt || env.vif.phyupd_req || env.vif.ctrlupd_req)
+          env.wait_cycles(1);
+        env.apb.read_ok(REG_SEQ_CFG, seq_cfg);
+        prior = snapshot();
+        collapse(rand_range(0, 1), rand_range(8, 60), acked);
+        restore(env.apb_vif.pclk_enable, seq_cfg, prior, refused);
+        env.ref_.osc_restore();
+        limit = env.cycle + 2000;
+        while (env.cycle < limit && env.vif.ctrlupd_req) env.wait_cycles(1);
+        void'(compare_codes(prior, "stress: after the collapse"));
+        env.monitor.restoring = 1'b0;
+      end
+    endcase
+  endtask
+
+  task stress_reset(int kind);
+    logic [31:0] value;
+    env.ctrl.traffic_percent = 0;
+    env.ctrl.lp_interval = 0;
+    env.ctrl.lp_timer = -1;
+    while (env.vif.lp_req || env.vif.lp_ack || env.vif.ctrlupd_req) env.wait_cycles(1);
+    case (kind)
+      0: begin
+        env.core_reset(rand_range(12, 60));
+        env.wait_cycles(40);
+        check_reset_values("stress core reset");
+        env.init_block();
+        table_ready = 1'b0;
+        forget_training();
+        check_all_ports("after a core reset");
+      end
+      1: begin
+        env.apb.reset(rand_range(4, 12));
+        env.apb.read_expect(REG_ID, THN_ID_VALUE, "ID after a stress APB reset");
+        check_all_ports("after an APB reset");
+      end
+      2: begin
+        env.vif.aon_rst_n = 1'b0;
+        env.wait_cycles(16);
+        env.vif.aon_rst_n = 1'b1;
+        env.wait_cycles(4);
+        foreach (env.ref_.fsp_valid[f]) env.ref_.fsp_valid[f] = 1'b0;
+        foreach (env.eyes.saved[f]) env.eyes.saved[f] = 1'b0;
+        env.ref_.live_fsp = 0;
+        env.ref_.stored = 1'b0;
+        env.ctrl.live_fsp = 0;
+        env.apb.read_ok(REG_FSP_STATUS, value);
+        tb_log::check(value[9:0] == 10'h000, $sformatf(
+                      "FSP_STATUS 0x%08h after an always-on reset", value));
+        check_all_ports("after an always-on reset");
+      end
+      default: ;
+    endcase
+  endtask
+
+  task test_stress_chain();
+    int order[$];
+    int resets[$];
+    int rounds = 2 * SEQ_COUNT;
+    void'($value$plusargs("STRESS_ROUNDS=%d", rounds));
+    setup_tracking_env();
+    default_eyes(0);
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    upd_age = 512;
+    env.ctrl.phyupd_outside_borrow = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int choice;
+      int reset_kind;
+      if (order.size() == 0) begin
+        for (int n = 0; n < SEQ_COUNT; n++) order.push_back(n);
+        order.shuffle();
+      end
+      if (resets.size() == 0) begin
+        resets = '{0, 1, 2, 3};
+        resets.shuffle();
+      end
+      choice = order.pop_front();
+      reset_kind = resets.pop_front();
+      tb_log::info($sformatf("stress chain round %0d: sequence %0d, then reset %0d, live FSP %0d",
+                             round, choice, reset_kind, env.ctrl.live_fsp));
+      stress_sequence(choice);
+      stress_check($sformatf("round %0d after sequence %0d", round, choice));
+      stress_reset(reset_kind);
+    end
+    $display("OSCILLATOR STEPS CHECKED %0d, counts %0d", env.ref_.osc_steps_checked,
+             env.ref_.osc_counts_taken);
+    tb_log::check(env.ref_.osc_steps_checked > 0, "no oscillator step was checked");
+  endtask
+endclass
