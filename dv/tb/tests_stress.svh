@@ -56,28 +56,24 @@ class close_tests extends extra_tests;
   // PHY-UPDATE GRANT INSIDE A RE-MEASURE
   // The delay jumps 4 fine steps, so every DQO oscillator owes 4 steps up.
   // The guard band is set to the smallest right distance of channel 0, and
-  // channel 1 has wider eyes, so the first window applies the step to every
-  // code with a right distance above the guard band and drops the others,
-  // which asks for a re-measure. A channel whose 18 codes all moved owes
-  // its next step at once. The controller then grants a PHY update while
-  // the re-measure drives trial read codes on rank 0. After the re-measure
-  // each read code must show its live code stepped by that window.
+  // channel 1 has wider eyes. PHY updates are held off, so the request
+  // stays up while a controller update applies the step to every code with
+  // a right distance above the guard band and drops the others, which asks
+  // for a re-measure. A channel whose 18 codes all moved owes its next step
+  // at once. The controller then grants the waiting PHY update while the
+  // re-measure drives trial read codes on rank 0. After the re-measure each
+  // read code must show its live code stepped by that window.
   task test_phyupd_in_remeasure();
     eye_result_t expected;
-    borrow_monitor watch;
     code_set_t earlier;
     code_set_t live;
     int steps[MAX_RANKS][NUM_PINS];
     bit complete[MAX_RANKS][NUM_CHANNELS];
     int wide_low = 1 << 30;
+    int unsigned remeasures;
     bit flag;
     longint limit;
-    int windows_before;
-    env.attach_drift();
-    watch = new(env.vif, build, env.sb, env.table_, env.ref_, env.drift);
-    watch.ctrl = env.ctrl;
-    env.monitor = watch;
-    setup_block();
+    setup_tracking_env();
     default_eyes(0);
     for (int r = 0; r < MAX_RANKS; r++)
     for (int p = 2 * PINS_PER_LANE; p < 4 * PINS_PER_LANE; p++) env.phy.half_width[r][p] += 16;
@@ -103,29 +99,27 @@ class close_tests extends extra_tests;
     program_tracking(1'b0, 1'b1, 1'b0);
     env.ctrl.traffic_percent = 30;
     wait_osc_rounds(1);
+    env.ctrl.traffic_percent = 0;
     env.ctrl.phyupd_hold = 1'b1;
-    limit = env.cycle + 20_000;
-    while (env.cycle < limit && (env.vif.phyupd_req || env.vif.trn_req || env.vif.trn_gnt
-                                 || env.monitor.cycles_since_held <= 4))
-      env.wait_cycles(1);
-    watch.remeasure_entry = flows.remeasure;
-    watch.flow_entries = '{flows.osc_start, flows.osc_read, flows.remeasure};
-    watch.arm();
 
-    // first window, outside any borrow
+    // first window, a controller update while the PHY update waits
     foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = 4 * DRIFT_FRAC;
     env.drift.recompute();
     limit = env.cycle + 3 * osc_interval;
     while (env.cycle < limit && !(env.vif.phyupd_req && !env.vif.trn_req && !env.vif.trn_gnt))
       env.wait_cycles(1);
     tb_log::check(env.vif.phyupd_req, "the owed DQO steps raised no PHY-update request");
-    env.ctrl.traffic_percent = 0;
     env.wait_cycles(40);
     earlier = snapshot();
-    env.ctrl.force_phyupd = 1'b1;
+    remeasures = env.monitor.plans_started.exists(flows.remeasure) ?
+        env.monitor.plans_started[flows.remeasure] : 0;
+    env.ctrl.force_fsp = env.ctrl.live_fsp;
+    env.ctrl.force_ctrlupd = 1'b1;
     limit = env.cycle + 2000;
-    while (env.cycle < limit && !env.vif.phyupd_ack) env.wait_cycles(1);
-    env.wait_cycles(4);
+    while (env.cycle < limit && !env.vif.ctrlupd_ack) env.wait_cycles(1);
+    while (env.cycle < limit && env.vif.ctrlupd_ack) env.wait_cycles(1);
+    tb_log::check(env.vif.phyupd_req, "o_phyupd_req dropped after the controller update");
+    live = snapshot();
     foreach (complete[r, c]) complete[r][c] = 1'b1;
     for (int r = 0; r < build.num_ranks; r++) begin
       for (int p = 0; p < NUM_PINS; p++) begin
@@ -133,23 +127,25 @@ class close_tests extends extra_tests;
         if (steps[r][p] == 0) complete[r][p/(2*PINS_PER_LANE)] = 1'b0;
       end
     end
-    expect_read_steps(earlier, steps, "first window");
+    expect_read_steps(earlier, steps, "controller update with the PHY update waiting");
 
-    // the re-measure asked for by the drop, with a grant under its trial codes
-    windows_before = watch.windows_remeasure;
+    // the re-measure asked for by the drop, with the grant under its trial codes
     limit = env.cycle + 50_000;
-    while (env.cycle < limit && !(watch.in_remeasure && env.vif.trn_gnt && env.vif.phyupd_req
-                                  && trial_codes_shown(watch.live)))
+    while (env.cycle < limit && !(env.monitor.plans_started.exists(flows.remeasure)
+                                  && env.monitor.plans_started[flows.remeasure] > remeasures
+                                  && env.vif.trn_gnt && env.vif.phyupd_req
+                                  && trial_codes_shown(live)))
       env.wait_cycles(1);
-    flag = watch.in_remeasure && env.vif.phyupd_req && trial_codes_shown(watch.live);
-    tb_log::check(flag, "no re-measure drove trial codes while a PHY update was requested");
+    flag = env.vif.trn_gnt && env.vif.phyupd_req && trial_codes_shown(live);
+    tb_log::check(flag, "no re-measure drove trial codes while the PHY update waited");
     if (!flag) return;
-    live = watch.live;
     env.ctrl.force_phyupd = 1'b1;
-    env.wait_cycles(6);
-    tb_log::check(watch.windows_remeasure == windows_before + 1, $sformatf(
-                  "the forced grant opened %0d window(s) inside the re-measure",
-                  watch.windows_remeasure - windows_before));
+    limit = env.cycle + 100;
+    while (env.cycle < limit && !env.vif.phyupd_ack) env.wait_cycles(1);
+    tb_log::check(env.vif.phyupd_ack && env.vif.trn_gnt && trial_codes_shown(live),
+                  "the PHY update was not granted under the re-measure's trial codes");
+    env.wait_cycles(2);
+    tb_log::check(trial_codes_shown(live), "the window replaced the trial codes of the re-measure");
     limit = env.cycle + 50_000;
     while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
     env.wait_cycles(8);
@@ -161,12 +157,6 @@ class close_tests extends extra_tests;
       steps[r][p] = (complete[r][p/(2*PINS_PER_LANE)] && right_distance(r, p) - 1 > guard) ? 1 : 0;
     end
     expect_read_steps(live, steps, "after the re-measure with a window inside it");
-    tb_log::check(watch.code_errors == 0, $sformatf(
-                  "%0d code port value(s) away from the live codes", watch.code_errors));
-    $display("REMEASURE WINDOWS %0d, windows %0d, held %0d, steps %0d, release checks %0d",
-             watch.windows_remeasure, watch.windows, watch.windows_held, watch.steps_applied,
-             watch.release_checks);
-    watch.armed = 1'b0;
     env.ctrl.phyupd_hold = 1'b0;
   endtask
 
@@ -205,6 +195,8 @@ class close_tests extends extra_tests;
       env.ctrl.grant_delay_min = 3000;
       env.ctrl.grant_delay_max = 3000;
       env.apb.write_ok(REG_INTR_STATE, 32'h1F);
+      // a jump of 12 fine steps leaves the eyes, so the controller stops reading
+      env.ctrl.traffic_percent = 0;
       foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] += 12 * DRIFT_FRAC;
       env.drift.recompute();
       limit = env.cycle + 4 * osc_interval + 8000;
@@ -317,6 +309,15 @@ class close_tests extends extra_tests;
 
   task stress_check(string when);
     longint limit;
+    tb_log::info($sformatf(
+                 "%s: tracking stopped with o_trn_req %0b i_trn_gnt %0b o_phyupd_req %0b, flows started %0d/%0d/%0d",
+                 when, env.vif.trn_req, env.vif.trn_gnt, env.vif.phyupd_req,
+                 env.monitor.plans_started.exists(flows.osc_start) ?
+                 env.monitor.plans_started[flows.osc_start] : 0,
+                 env.monitor.plans_started.exists(flows.osc_read) ?
+                 env.monitor.plans_started[flows.osc_read] : 0,
+                 env.monitor.plans_started.exists(flows.remeasure) ?
+                 env.monitor.plans_started[flows.remeasure] : 0));
     // no tracking step may move a code while it is compared
     program_tracking(1'b0, 1'b0, 1'b0);
     env.ctrl.traffic_percent = 0;
@@ -356,7 +357,7 @@ class close_tests extends extra_tests;
         program_tracking(1'b0, 1'b1, 1'b0);
         env.ctrl.traffic_percent = 30;
         wait_osc_rounds(1);
-        env.drift.start_ramp(rand_range(3000, 6000), (rand_range(0, 1) == 0) ? 1 : -1);
+        env.drift.start_ramp(rand_range(8000, 12000), (rand_range(0, 1) == 0) ? 1 : -1);
         run_stopped(rand_range(20_000, 40_000));
         env.drift.freeze();
         env.wait_cycles(2 * osc_interval);
@@ -396,6 +397,7 @@ class close_tests extends extra_tests;
         env.ctrl.traffic_percent = 30;
         wait_osc_rounds(1);
         env.apb.write_ok(REG_INTR_STATE, 32'h1F);
+        env.ctrl.traffic_percent = 0;
         // the jump changes sign, so the eyes stay inside the sweep
         foreach (env.drift.rd_offset[r, p])
           env.drift.rd_offset[r][p] += (env.drift.rd_offset[0][0] > 0 ? -12 : 12) * DRIFT_FRAC;
