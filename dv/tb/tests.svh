@@ -403,9 +403,13 @@ class tb_tests;
     expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
     plan_read_eye(expected, 1'b0, flow_start);
     env.start_sequence(flow_start);
-    env.wait_cycles(rand_range(2000, 20000));
+    // A read eye of one rank takes about 16,000 cycles, so both writes land
+    // while it runs. A RESUME after the end would start it again.
+    env.wait_cycles(rand_range(2000, 8000));
+    tb_log::check(env.vif.trn_req, "the sequence ended before START was written again");
     env.apb.write_ok(REG_CTRL, 32'h1);
     env.wait_cycles(rand_range(100, 2000));
+    tb_log::check(env.vif.trn_req, "the sequence ended before RESUME was written");
     env.apb.write_ok(REG_CTRL, 32'h4);
     env.wait_sequence_end(done, failed);
     check_outcome(expected, done, failed);
