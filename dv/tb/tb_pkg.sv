@@ -22,6 +22,7 @@ package tb_pkg;
   `include "tests_fsp.svh"
   `include "tests_extra.svh"
   `include "tests_review.svh"
+  `include "tests_stress.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */
