@@ -5,6 +5,7 @@ THN_UNIT ?= thn_top
 export THN_BUILD THN_UNIT
 JOBS ?= $(shell nproc)
 TESTS ?=
+COVERAGE ?= 1
 BUILDS := rtl/thn.f rtl/thn_min.f
 TOP := thn_top
 
@@ -13,7 +14,7 @@ export TMPDIR := /tmp
 ORFS = $(MAKE) -C $(BUILD_ROOT) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD_ROOT)
 
-.PHONY: lint elab test model formal synth pnr mutants mutant-proofs format format-check clean
+.PHONY: lint elab test coverage model formal synth pnr mutants mutant-proofs format format-check clean
 
 lint:
 	@status=0; for build in $(BUILDS); do \
@@ -37,8 +38,15 @@ elab:
 	    echo "undriven bits above"; fi; \
 	done; exit $$status
 
+# Test builds carry line and covergroup coverage unless COVERAGE=0, and
+# make coverage only merges and checks what make test wrote.
 test:
-	python3 dv/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS))
+	python3 dv/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS)) \
+	  $(if $(filter 1,$(COVERAGE)),--coverage)
+
+coverage:
+	python3 dv/coverage/report.py --build-dir $(BUILD_DIR)
+	verilator_coverage --annotate $(BUILD_DIR)/coverage/annotated $(BUILD_DIR)/coverage/merged_all.dat > /dev/null
 
 model:
 	$(MAKE) -C dv/model

@@ -17,6 +17,7 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-j", "2", "-O2", "-CFLAGS", "-O1",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed")
 
 
@@ -54,13 +55,17 @@ def cache_env(cache_dir):
     return env
 
 
-def build(filelist, top, build_dir, timeout, env):
+def build(filelist, top, build_dir, timeout, env, coverage):
     tag = top + "_" + hashlib.sha1(filelist.encode()).hexdigest()[:8]
+    flags = VERILATOR_FLAGS
+    if coverage:
+        tag += "_cov"
+        flags = VERILATOR_FLAGS + COVERAGE_FLAGS
     obj_dir = os.path.join(build_dir, "obj_" + tag)
     log_path = os.path.join(build_dir, "logs", "build_" + tag + ".log")
     if not os.path.isfile(filelist):
         return None, "BUILD-ERROR", "missing " + filelist
-    cmd = ["verilator"] + VERILATOR_FLAGS + [
+    cmd = ["verilator"] + flags + [
         "-f", filelist, "--top-module", top, "-Mdir", obj_dir, "-o", "sim"]
     code = run(cmd, log_path, timeout, os.getcwd(), env)
     binary = os.path.join(obj_dir, "sim")
@@ -71,11 +76,16 @@ def build(filelist, top, build_dir, timeout, env):
     return binary, "OK", ""
 
 
-def run_test(name, binary, plusargs, build_dir, timeout):
+def run_test(name, binary, plusargs, build_dir, timeout, coverage):
     seed = zlib.crc32(name.encode()) % 2147483646 + 1
     log_path = os.path.join(build_dir, "logs", name + ".log")
     cmd = [os.path.abspath(binary), "+verilator+rand+reset+2",
            "+verilator+seed+%d" % seed] + plusargs
+    if coverage:
+        data = os.path.join(build_dir, "coverage", name + ".dat")
+        if os.path.exists(data):
+            os.remove(data)
+        cmd.append("+verilator+coverage+file+" + data)
     start = time.time()
     code = run(cmd, log_path, timeout, os.getcwd())
     elapsed = time.time() - start
@@ -112,6 +122,9 @@ def main():
                         "(default: <build-dir>/ccache)")
     parser.add_argument("--no-cache", action="store_true",
                         help="compile without ccache")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and covergroup coverage and "
+                        "write <build-dir>/coverage/<test>.dat per test")
     args = parser.parse_args()
     if not args.cache_dir:
         args.cache_dir = os.path.join(args.build_dir, "ccache")
@@ -148,6 +161,8 @@ def main():
         sys.exit("no tests selected from " + args.list)
 
     os.makedirs(os.path.join(args.build_dir, "logs"), exist_ok=True)
+    if args.coverage:
+        os.makedirs(os.path.join(args.build_dir, "coverage"), exist_ok=True)
     if args.no_cache:
         args.cache_dir = ""
     elif not shutil.which("ccache"):
@@ -194,7 +209,7 @@ def main():
             if kind == "build":
                 try:
                     outcome = build(item[0], item[1], args.build_dir,
-                                    args.build_timeout, env)
+                                    args.build_timeout, env, args.coverage)
                 except Exception as error:
                     outcome = (None, "BUILD-ERROR", repr(error))
                 done_build(item, outcome)
@@ -203,7 +218,8 @@ def main():
                 try:
                     outcome = run_test(name, binary, tests[name][2],
                                        args.build_dir,
-                                       timeouts.get(name, args.timeout))
+                                       timeouts.get(name, args.timeout),
+                                       args.coverage)
                 except Exception as error:
                     outcome = ("FAIL", 0.0, repr(error))
                 with lock:
