@@ -17,7 +17,7 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-j", "2", "-O2", "-CFLAGS", "-O1",
 ]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench.vlt"]
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed")
 
 
