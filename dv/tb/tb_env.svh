@@ -23,6 +23,7 @@ class tb_env;
   drift_model drift;  // tracking and set-point tests, null otherwise
   track_monitor monitor;
   eye_bank eyes;
+  tb_coverage coverage;  // set by the testbench top
 
   longint cycle;
   longint watchdog_limit;
@@ -645,6 +646,7 @@ class tb_env;
                     ));
     end
     last_error_count[index] = count[15:0];
+    if (coverage != null) coverage.sample_edge(expected.left[r][index], expected.right[r][index], ref_.profile);
   endtask
 
   // After the results were checked, the committed codes at the ports become

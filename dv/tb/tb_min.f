@@ -7,5 +7,6 @@
 +incdir+dv/tests/cases
 dv/tb/tb_apb_if.sv
 dv/tb/tb_dut_if.sv
+dv/tb/tb_cover_if.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_top.sv

@@ -15,6 +15,7 @@ package tb_pkg;
   `include "scoreboard.svh"
   `include "drift_model.svh"
   `include "ctrl_model.svh"
+  `include "coverage.svh"
   `include "tb_env.svh"
   `include "tests.svh"
   `include "tests_train.svh"

@@ -13,6 +13,7 @@ module tb_top
 
   tb_apb_if apb ();
   tb_dut_if dif ();
+  tb_cover_if cover_if ();
 
   // CLOCKS
   initial begin
@@ -141,6 +142,8 @@ module tb_top
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
 
     env = new(apb, dif, build);
+    env.coverage = new(cover_if, dif, apb, env.table_, build);
+    env.coverage.start();
     run_test(env, name);
     $finish;
   end
