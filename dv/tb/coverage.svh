@@ -84,6 +84,7 @@ class tb_coverage;
   bit core_reset_seen;
   bit restore_seen;
   bit busy_seen;
+  int pclk_since_core_reset;
 
   // COVERGROUPS
   covergroup cfg_cg with function sample (
@@ -396,9 +397,13 @@ class tb_coverage;
 
   // APB CLOCK
   function void sample_apb();
+    if (!probe.rst_n) pclk_since_core_reset = 0;
+    else if (pclk_since_core_reset < 100) pclk_since_core_reset++;
     if (!apb_vif.presetn) return;
+
+    // An access within 8 APB cycles of the core reset may still see it
     if (apb_vif.psel && !apb_vif.penable) begin
-      core_reset_seen = !probe.rst_n;
+      core_reset_seen = pclk_since_core_reset < 8;
       restore_seen = probe.hold;
       busy_seen = probe.busy;
     end
