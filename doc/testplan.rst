@@ -11,6 +11,8 @@ an APB agent, one transaction-level reference model written from the
 interface specification, and a scoreboard. Every test runs on a fixed seed
 with assertions on and prints ``TEST PASSED`` only when every check ran and
 passed. The test list is ``dv/tests.list`` and ``make test`` runs it.
+Every top-level test also runs on the minimal build, under its name with
+``_min`` added, and the covergroups are collected on both builds.
 
 Testpoints
 ----------
@@ -35,13 +37,14 @@ cover it. A test marked "planned" does not exist yet.
        read latencies, late grants and random initial state. Check every
        code, margin, Vref and the command order. The cycle count is
        reported.
-     - ``top_rd_eye_all``, ``top_rd_eye_random``, ``eye_unit``
+     - ``top_rd_eye_all``, ``top_rd_eye_random``, ``eye_unit``,
+       ``eye_lane_unit``, ``eye_lane_skewed``
    * - eye_corners
      - Eyes with two passing regions, a lone failing point (intermittent
        and persistent), windows that touch either end of the sweep, codes
        near 0 and 1023, and no window at all.
      - ``top_two_region``, ``top_lone_fail``, ``top_edge_of_range``, ``top_no_window``,
-       ``eye_unit``
+       ``eye_unit``, ``eye_lone_point``, ``eye_lane_lone_point``
    * - wr_eye
      - The eye search on the write codes and the DRAM write Vref, in both
        deskew builds: a Vref-set run before every row and before the fine
@@ -145,7 +148,9 @@ cover it. A test marked "planned" does not exist yet.
        the first code on must commit 906. The unit that does not own the
        step must keep every output at 0.
      - ``lvl_unit``, ``gate_unit``, ``top_ca_train``, ``top_wck_lvl``,
-       ``top_gate``, ``top_rd_lat``
+       ``top_gate``, ``top_rd_lat``, ``top_level_errors`` (a latency profile
+       past code 63, an overflowing gate offset, a lane without a WCK edge
+       and a channel without a CA window)
    * - train_target
      - One set point from reset: CA training, WCK leveling, gate, read
        latency, read eye and write eye in one sequence on both ranks and
@@ -175,7 +180,7 @@ cover it. A test marked "planned" does not exist yet.
        stopping during a save.
      - ``top_fsp_switch``, ``top_fsp_switch_all_codes``, ``top_fsp_collapse``,
        ``top_fsp_collapse_all_codes``, ``top_fsp_collapse_clock_stop``,
-       ``top_fsp_resets``
+       ``top_fsp_resets``, ``fsp_unit``
    * - tracking
      - Drift of one fine step per 20,000 cycles with jitter of 3 steps:
        every applied read center within 2 steps of the true center over 5
@@ -185,7 +190,7 @@ cover it. A test marked "planned" does not exist yet.
        threshold, and jitter with no drift, where the codes hold.
      - ``top_track_drift``, ``top_track_ui_cross``, ``top_track_write_dqi``,
        ``top_track_remeasure``, ``top_track_retrain``,
-       ``top_track_jitter_hold``
+       ``top_track_jitter_hold``, ``drift_unit``, ``drift_unit_lane``
    * - set_point_integrity
      - FSP0 and FSP1 trained, a plain core reset, then a switch: the stored
        rows of FSP0 must not be overwritten by reset codes, and a later
@@ -211,41 +216,107 @@ cover it. A test marked "planned" does not exist yet.
 Covergroups
 -----------
 
+The covergroups are in ``dv/tb/coverage.svh``, in one class of the
+top-level environment. They sample the ports, a probe interface on the
+internal nets of ``thn_top`` (``dv/tb/tb_cover_if.sv``) and the reference
+edges of every checked pin. Less-than, equal and greater-than bins are
+taken against the rule's own boundary, so a boundary that the design
+must never cross still has its bin, and the bin is listed below when no
+test reaches it.
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 30 16 54
 
-   * - Covergroup
-     - Content
-   * - profile_cg
-     - Delay step, delay count and Vref step of the profiles used, crossed
-       with the number of lanes in the mask and the rank mask.
-   * - window_edge_cg
-     - For every trained pin, the window's left and right edge against the
-       sweep start and end, each binned as less than, equal to and greater
-       than, crossed with each other.
-   * - margin_cg
-     - The trained margin against the profile's minimum margin: less than,
-       equal, greater than.
-   * - eye_shape_cg
-     - Run count of the chosen row (1, 2, more), lone failing points
-       bridged or kept split.
-   * - abort_cg
-     - Abort source (firmware, switch, step error) crossed with the entry
-       kind running and whether the exit sub-sequence was running.
-   * - collision_cg
-     - Controller update against PHY-update request state (idle, requested,
-       open), and low-power request against training, update and switch.
-   * - lock_cg
-     - Each locked register and the table written while locked, with and
-       without a sequence running.
-   * - reset_cg
-     - Domain reset (core, APB) crossed with the state of the bridge and
-       of the sequencer.
-   * - apb_clock_cg
-     - APB clock stopped during idle, during training and during traffic,
-       and APB to core clock ratios.
+   * - Cover point
+     - Covergroup
+     - Bins and sampling
+   * - Configuration of every search step
+     - ``cfg_cg``
+     - At each step start: kind (CA training, WCK leveling, gate, read
+       latency, read eye, write eye, re-measure) crossed with the rank mask
+       of its table entry, the lane count (one, some, all), the profile,
+       the pattern and the build.
+   * - Trained window edge against the sweep
+     - ``edge_cg``
+     - Every checked read-eye pin: the reference left edge against the
+       first coarse delay and the right edge against the last, less,
+       equal and greater, crossed.
+   * - Tracking step against the guard band
+     - ``track_cg``
+     - Every read step request: the live distance toward the step (right
+       distance for a step up, left for a step down) against the guard
+       band, crossed with the direction.
+   * - Oscillator count against its thresholds
+     - ``osc_cg``
+     - Every completed count with a valid baseline and oscillator tracking
+       on: the distance from the baseline against the step threshold and
+       against the retrain threshold, crossed, and its sign.
+   * - Switch against the 200-cycle bound
+     - ``switch_cg``
+     - Every switch acknowledge: its length against 200 cycles, crossed
+       with a trained or untrained target.
+   * - PHY-update grant collisions
+     - ``grant_cg``
+     - At each grant: controller update raised, low-power request raised,
+       bus borrowed, re-measure running.
+   * - Controller update against the PHY update
+     - ``ctrlupd_cg``
+     - At each controller-update request: PHY update idle, requested or
+       open, crossed with a request for the live or another FSP.
+   * - Low-power request against the block
+     - ``lp_cg``
+     - At each low-power request: idle, training, tracking or switch, and
+       whether a PHY update is requested.
+   * - Reset of one domain alone
+     - ``reset_cg``
+     - Core, APB and always-on reset with the other two high, crossed with
+       the block state before it: idle, training, tracking, SAVE, switch,
+       collapse save and restore.
+   * - PSLVERR causes
+     - ``slverr_cg``
+     - Each refused access, by its first matching cause: core in reset,
+       restore, misaligned, unmapped, write to a read-only register, table
+       access during a sequence, locked write, RES_SEL pin above 71. A
+       refusal with none of these falls in ``unexplained``, which must stay
+       empty.
+   * - Interrupt sources
+     - ``intr_cg``
+     - Each event of SEQ_DONE, SEQ_ERROR, RETRAIN, CFG_ERROR and
+       FSP_UNTRAINED.
+   * - Trained margin against the minimum margin, eye shapes, abort
+       sources, locked writes, APB clock ratios
+     - none yet
+     - Planned. The tests named in the testpoints above check these cases,
+       but no covergroup counts them.
 
-Covergroups are collected by Verilator with ``--coverage-user`` and read
-from its coverage data file. The coverage target is not part of this
-release.
+Every covergroup bin that no test hits is listed in
+``dv/coverage/unhit_bins`` with its reason, and ``make coverage`` names it
+in its report. A bin without a reason fails the target.
+
+Code coverage
+-------------
+
+``make test`` builds every testbench with Verilator's ``--coverage-line``
+and ``--coverage-user`` and writes one data file per test.
+``make coverage`` merges them with ``verilator_coverage`` and counts the
+points of the files under ``rtl/``, with every instance of a module
+folded onto its source location. Verilator gives each point a type:
+
+- A line point is a block of statements: the body of a process or
+  continuous assignment, a case item, or an arm of an if and else-if
+  chain.
+- A branch point is one outcome of a two-way decision: the taken and the
+  not-taken arm of an ``if`` (whether or not an ``else`` is written) and
+  the two arms of a ``?:`` expression.
+
+Toggle, expression and FSM points are not collected. The target is 90%
+of line points and 90% of branch points over both builds with the unit
+and top-level tests merged, and the report also gives the figures of each
+build and of the unit tests alone. The behavioural models behind the RAM
+and clock-gate wrappers are excluded, and every exclusion is listed with
+its reason in ``dv/coverage/exclusions``. The target fails when a test has
+no data file, when a merge is empty or a line of the data cannot be read,
+when an exclusion matches nothing and when either figure is below 90%.
+The annotated sources are written to ``coverage/annotated`` in the build
+folder.

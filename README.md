@@ -88,7 +88,8 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and minimal builds |
-| `make test` | every self-checking unit and top-level test in `dv/tests.list` |
+| `make test` | every self-checking unit and top-level test in `dv/tests.list`, built with coverage unless `COVERAGE=0` |
+| `make coverage` | merges the coverage data of the last `make test`, checks line and branch coverage of the RTL against 90% and names every unhit covergroup bin |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `thn_apply` |
 | `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against its unit test |
@@ -97,10 +98,36 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI), see Synthesis and layout partition |
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools
-and runs `make lint`, `make elab`, `make test`, `make formal` and
-`make mutants`. Testbench builds go through ccache, kept in the build
-folder, so the planted test bugs reuse the objects of the unchanged files. A test listed in `dv/known_issues.list` is run and
-reported, and its failure does not fail `make test`.
+and runs `make lint`, `make elab`, `make test`, `make coverage`,
+`make formal` and `make mutants`. Testbench builds go through ccache, kept
+in the build folder. The planted test bugs are built without coverage, so
+they do not reuse the objects of the coverage builds of `make test`, and
+each unit testbench is compiled once more for them, after which the
+planted bugs of one testbench reuse its unchanged objects. A test listed
+in `dv/known_issues.list` is run and reported, and its failure does not
+fail `make test`.
+
+### Coverage
+
+`make test` builds every testbench with Verilator's `--coverage-line` and
+`--coverage-user`, with line coverage turned off for the testbench files,
+and writes one data file per test to `coverage/` in the build folder.
+`make coverage` merges them with `verilator_coverage` and reports the
+files under `rtl/`, with every instance of a module counted once at its
+source location.
+
+- A line is one of Verilator's line points: a block of statements, which
+  is the body of a process or continuous assignment, a case item, or an
+  arm of an if and else-if chain.
+- A branch is one of its branch points: the taken or the not-taken arm
+  of an `if`, with or without a written `else`, or one arm of a `?:`.
+
+The target is 90% of lines and 90% of branches, over both builds with the
+unit and top-level tests merged. Exclusions are listed with their reasons
+in `dv/coverage/exclusions`, and unhit covergroup bins with theirs in
+`dv/coverage/unhit_bins`. The target fails on a test without data, an
+empty merge, an unreadable line of data, an unused exclusion, an unhit
+bin without a reason, or a figure below 90%.
 
 ## Measured results
 
