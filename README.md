@@ -340,4 +340,12 @@ Other limits:
   (`top_phyupd_during_borrow`) saw every window under an oscillator
   sub-sequence and none under a re-measure, so the trial-code clause of
   that case is not exercised.
-- Coverage collection and the coverage target are not in CI yet.
+- Coverage has not been measured on a full run. The coverage builds and
+  `make coverage` are in CI, but the line and branch figures, the unhit
+  covergroup bins and their reasons come only from a run of every test,
+  so `dv/coverage/unhit_bins` is still empty and `make coverage` fails
+  until that run is taken and every unhit bin is listed with its reason.
+- The cost of coverage in CI has not been measured on the longest tests.
+  The coverage build of the top-level testbench holds about a third more
+  generated C++ than the plain build, and the planted test bugs no longer
+  share the objects of the test builds.
