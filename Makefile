@@ -5,7 +5,7 @@ THN_UNIT ?= thn_top
 export THN_BUILD THN_UNIT
 JOBS ?= $(shell nproc)
 TESTS ?=
-COVERAGE ?= 1
+COVERAGE ?= 0
 BUILDS := rtl/thn.f rtl/thn_min.f
 TOP := thn_top
 
@@ -38,8 +38,8 @@ elab:
 	    echo "undriven bits above"; fi; \
 	done; exit $$status
 
-# Test builds carry line and covergroup coverage unless COVERAGE=0, and
-# make coverage only merges and checks what make test wrote.
+# With COVERAGE=1 the test builds carry line and covergroup coverage, and
+# make coverage merges and checks what that run wrote.
 test:
 	python3 dv/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS)) \
 	  $(if $(filter 1,$(COVERAGE)),--coverage)

@@ -52,6 +52,7 @@ class tb_tests;
     add_reg(REG_RDC_CFG, 32'h0000_5A3C, 32'h01FF_FFFF, 1);
     add_reg(REG_PAT_CFG, 32'h0, 32'hFFFF_0003, 1);
     add_reg(REG_FIXED_CFG, 32'h0, 32'h01FF_FFFF, 1);
+    add_reg(REG_NUDGE_CFG, 32'h0100_0000, 32'h0FFF_FFFF, 1);
     for (int lane = 0; lane < NUM_LANES; lane++)
     add_reg(12'(REG_PRBS_SEED0 + 4 * lane), 32'h5EED0 + lane, 32'h7FFF_FFFF, 1);
     for (int p = 0; p < NUM_PROFILES; p++) begin
@@ -114,8 +115,8 @@ class tb_tests;
     env.apb.write(REG_ID, 32'hFFFF_FFFF, error);
     tb_log::check(error, "write to ID without PSLVERR");
     env.apb.read_expect(REG_ID, THN_ID_VALUE, "ID after write");
-    env.apb.read(12'h04C, value, error);
-    tb_log::check(error && value == 0, "unmapped read 0x04C not refused with 0");
+    env.apb.read(12'h050, value, error);
+    tb_log::check(error && value == 0, "unmapped read 0x050 not refused with 0");
     env.apb.read(12'h7F0, value, error);
     tb_log::check(error && value == 0, "unmapped read 0x7F0 not refused with 0");
     env.apb.write(12'h022, 32'h1234, error);

@@ -397,7 +397,7 @@ module tb_regs;
       case ($urandom_range(
           0, 2
       ))
-        0: return 12'h04C + 12'(4 * $urandom_range(0, 4));
+        0: return 12'h050 + 12'(4 * $urandom_range(0, 3));
         1: return 12'h128 + 12'(4 * $urandom_range(0, 13));
         default: return 12'($urandom) | 12'($urandom_range(1, 3));
       endcase
@@ -527,7 +527,7 @@ module tb_regs;
       wr(A_SEQ_CFG_ADDR + 12'(offset), $urandom);
       rd(12'h800 + 12'(offset));
     end
-    wr(12'h04C, $urandom);
+    wr(12'h050, $urandom);
     rd(12'h7FC);
   endtask
 

@@ -172,7 +172,7 @@ package tb_regs_pkg;
     int unsigned resume_count;
 
     static function automatic bit is_cfg(bit [11:0] addr);
-      return (addr >= 12'h020 && addr <= 12'h048) || (addr >= 12'h060 && addr <= 12'h0BC);
+      return (addr >= 12'h020 && addr <= 12'h04C) || (addr >= 12'h060 && addr <= 12'h0BC);
     endfunction
 
     // Writable bits and reset value of a configuration word
@@ -236,6 +236,10 @@ package tb_regs_pkg;
           end
           12'h044: mask = 32'hFFFF_0003;
           12'h048: mask = 32'h01FF_FFFF;
+          12'h04C: begin
+            mask = 32'h0FFF_FFFF;
+            reset_value = 32'h0100_0000;
+          end
           default: ;
         endcase
       end
@@ -454,6 +458,9 @@ package tb_regs_pkg;
       word = image[12'h048];
       cfg.fixed_pattern = word[15:0];
       cfg.fixed_invert = word[24:16];
+      word = image[12'h04C];
+      cfg.nudge_interval = word[23:0];
+      cfg.nudge_dist = word[27:24];
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         cfg.prbs_seed[lane] = image[12'h060+12'(4*lane)][30:0];
       end
