@@ -233,7 +233,7 @@ module thn_drift
       sub_idx_nxt = i_cfg.osc_start_idx;
       round_nxt   = RND_START;
       cancel_nxt  = 1'b0;
-    end else if (free && round_r == RND_RUN && timer_r >= i_cfg.osc_run) begin
+    end else if (free && round_r == RND_RUN && !cancel && timer_r >= i_cfg.osc_run) begin
       sub_req_nxt = 1'b1;
       sub_idx_nxt = i_cfg.osc_read_idx;
       round_nxt   = RND_READ;
