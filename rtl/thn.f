@@ -17,6 +17,7 @@ rtl/thn_seq_stop.sv
 rtl/thn_seq_walk.sv
 rtl/thn_seq_ctrl.sv
 rtl/thn_seq.sv
+rtl/thn_seq_wake.sv
 rtl/thn_patgen_lane.sv
 rtl/thn_patgen.sv
 rtl/thn_cmp.sv

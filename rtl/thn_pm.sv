@@ -1,4 +1,4 @@
-// Clock gates of the search units and the low-power handshake.
+// Clock gates, the sequencer's wake timer and the low-power handshake.
 module thn_pm
   import thn_pkg::*;
 (
@@ -10,12 +10,26 @@ module thn_pm
     // Wake reasons and busy flags
     input logic             i_seq_wake,
     input logic             i_seq_busy,
+    input logic             i_seq_abort,
+    input logic             i_seq_event,
+    input logic             i_seq_mrr_due,
+    input lane_mask_t       i_seq_mrr_owed,
+    input lane_mask_t       i_rd_valid,
+    input lane_mask_t       i_rd_capture,
     input logic             i_search_active,
     input logic             i_eye_busy,
     input logic             i_lvl_busy,
     input logic             i_gate_busy,
     input logic       [3:0] i_step_kind,
     input lane_mask_t       i_rd_pending,
+
+    // Sequencer sleep
+    input  logic                  i_seq_sleep,
+    input  logic                  i_seq_timer_load,
+    input  logic [          15:0] i_seq_timer_value,
+    output logic [          15:0] o_seq_timer,
+    output logic [MRR_TIME_W-1:0] o_seq_time,
+    output logic [MRR_TIME_W-1:0] o_seq_time_lag,
 
     // Gated clocks and their enables
     output logic       o_clk_seq,
@@ -58,6 +72,29 @@ module thn_pm
   localparam int GATE_GATE = 5;
   localparam int NUM_GATES = 6;
 
+  // SEQUENCER WAKE
+  logic seq_enable;
+
+  thn_seq_wake u_seq_wake (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wake       (i_seq_wake),
+      .i_abort      (i_seq_abort),
+      .i_busy       (i_seq_busy),
+      .i_event      (i_seq_event),
+      .i_mrr_due    (i_seq_mrr_due),
+      .i_mrr_owed   (i_seq_mrr_owed),
+      .i_rd_valid   (i_rd_valid),
+      .i_rd_capture (i_rd_capture),
+      .o_enable     (seq_enable),
+      .i_sleep      (i_seq_sleep),
+      .i_timer_load (i_seq_timer_load),
+      .i_timer_value(i_seq_timer_value),
+      .o_timer      (o_seq_timer),
+      .o_time       (o_seq_time),
+      .o_time_lag   (o_seq_time_lag)
+  );
+
   // CLOCK GATES
   logic [NUM_GATES-1:0] reason;
   logic [NUM_GATES-1:0] reason_r;
@@ -69,7 +106,7 @@ module thn_pm
   assign lvl_kind = i_step_kind == STEP_CA_TRAIN || i_step_kind == STEP_WCK_LVL;
   assign gate_kind = i_step_kind == STEP_GATE || i_step_kind == STEP_RD_LAT;
 
-  assign reason[GATE_SEQ] = i_seq_wake || i_seq_busy;
+  assign reason[GATE_SEQ] = seq_enable;
   assign reason[GATE_PAT] = i_search_active;
   // START and RESUME clear the compare counters and read FIFOs, so they wake it too
   assign reason[GATE_CMP] = i_seq_wake || i_search_active || (|i_rd_pending);
@@ -86,7 +123,11 @@ module thn_pm
     end
   end
 
-  assign enable = reason | reason_r | {NUM_GATES{!i_rst_n}};
+  // Every pulse of thn_seq is part of its busy flag, so its gate is not held
+  // the extra cycle and closes as soon as it sleeps.
+  localparam logic [NUM_GATES-1:0] HELD = ~(NUM_GATES'(1) << GATE_SEQ);
+
+  assign enable = reason | (reason_r & HELD) | {NUM_GATES{!i_rst_n}};
 
   for (genvar gate = 0; gate < NUM_GATES; gate++) begin : g_gate
     thn_clkgate u_clkgate (
@@ -203,7 +244,7 @@ module thn_pm
   else $error("thn_pm: a gate is closed while its unit has work");
 
   thn_pm_gate_held :
-  assert property (@(posedge i_clk) (enable & reason_r) == reason_r)
+  assert property (@(posedge i_clk) (enable & reason_r & HELD) == (reason_r & HELD))
   else $error("thn_pm: a gate closed in the cycle after its reason fell");
 
   // The store is busy with the collapse save itself until its done
@@ -222,6 +263,10 @@ module thn_pm
   thn_pm_save_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_save_req |-> work_idle && o_lp_active)
   else $error("thn_pm: training or an update started during the collapse save");
+
+  thn_pm_lp_ack_seq_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lp_ack |-> !i_seq_running)
+  else $error("thn_pm: the sequencer runs under the low-power acknowledge");
 
   thn_pm_lp_ack_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lp_ack |-> o_lp_active)

@@ -92,7 +92,17 @@ module thn_seq
     input logic i_lp_active,
 
     // Committed DRAM write Vref for operand deposit
-    input vref_t [NUM_RANKS-1:0][NUM_LANES-1:0] i_live_wvref
+    input vref_t [NUM_RANKS-1:0][NUM_LANES-1:0] i_live_wvref,
+
+    // Sleep, with the wait timer and time base on the ungated clock
+    output logic                        o_sleep,
+    output lane_mask_t                  o_mrr_owed,
+    output logic                        o_mrr_due,
+    input  logic       [          15:0] i_timer,
+    output logic                        o_timer_load,
+    output logic       [          15:0] o_timer_value,
+    input  logic       [MRR_TIME_W-1:0] i_time,
+    input  logic       [MRR_TIME_W-1:0] i_time_lag
 );
 
   localparam logic [1:0] FRAME_ENTRY = 2'd0;
@@ -161,6 +171,13 @@ module thn_seq
   logic                        mrr_idle;
   logic                        mrr_timeout;
   tbl_idx_t                    mrr_timeout_entry;
+  logic                        mrr_work;
+  logic                        walk_wait;
+  logic                        walk_timer_load;
+  logic     [            15:0] walk_timer_value;
+  logic                        point_wait;
+  logic                        point_timer_load;
+  logic     [            15:0] point_timer_value;
 
   thn_seq_ctrl #(
       .NUM_RANKS(NUM_RANKS)
@@ -219,6 +236,11 @@ module thn_seq
       .i_mrr_full      (mrr_full),
       .i_mrr_idle      (mrr_idle),
       .i_mrr_timeout   (mrr_timeout),
+      .i_timer         (i_timer),
+      .o_timer_load    (walk_timer_load),
+      .o_timer_value   (walk_timer_value),
+      .i_point_wait    (point_wait),
+      .o_wait          (walk_wait),
       .o_begin         (run_begin),
       .o_clear         (run_clear),
       .o_err           (stop_err),
@@ -274,6 +296,8 @@ module thn_seq
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_rd_timeout   (i_cfg.rd_timeout),
+      .i_time         (i_time),
+      .i_time_lag     (i_time_lag),
       .i_issue        (mrr_issue),
       .i_lanes        (issue_lanes),
       .i_lane         (mrr_lane),
@@ -282,6 +306,9 @@ module thn_seq
       .i_err_entry    (entry_now),
       .o_full         (mrr_full),
       .o_idle         (mrr_idle),
+      .o_work         (mrr_work),
+      .o_due          (o_mrr_due),
+      .o_owed         (o_mrr_owed),
       .o_timeout      (mrr_timeout),
       .o_timeout_entry(mrr_timeout_entry),
       .i_rd_valid     (i_rd_valid),
@@ -314,6 +341,9 @@ module thn_seq
       .i_wait_cyc   (entry.wait_cyc),
       .i_rd_timeout (i_cfg.rd_timeout),
       .i_gnt        (i_trn_gnt),
+      .i_timer      (i_timer),
+      .o_timer_load (point_timer_load),
+      .o_timer_value(point_timer_value),
       .i_point_tag  (i_point_tag),
       .i_point_req  (i_point_req),
       .i_point_valid(i_point_valid),
@@ -326,7 +356,8 @@ module thn_seq
       .i_wr_last    (wr_last),
       .i_last_issued(last_issued),
       .o_idle       (point_idle),
-      .o_timeout    (point_timeout)
+      .o_timeout    (point_timeout),
+      .o_wait       (point_wait)
   );
 
   // ISSUE AND DELAY LINE
@@ -395,9 +426,19 @@ module thn_seq
                         || line_busy;
 
   // The clock stops while the sequencer waits only for the grant. The grant
-  // itself reopens it, through o_busy.
-  assign o_busy = (active && !parked) || !mrr_idle || tbl_pending || o_tbl_ack || pulse_busy || o_point_start
-               || o_rd_issue_valid || line_busy || o_ca_valid != '0;
+  // itself reopens it, through o_busy. It also stops while the walk waits for
+  // the timer, an MRR beat, the search unit or an abort, which thn_pm turns
+  // into wake reasons.
+  logic other_work;
+
+  assign other_work = mrr_work || tbl_pending || o_tbl_ack || pulse_busy || o_point_start
+                   || o_rd_issue_valid || line_busy || o_ca_valid != '0;
+  assign o_busy = (active && !parked && !walk_wait) || other_work;
+  assign o_sleep = active && !parked && walk_wait && !other_work;
+
+  // The walk and the point loop never load the timer in the same cycle.
+  assign o_timer_load = walk_timer_load || point_timer_load;
+  assign o_timer_value = walk_timer_load ? walk_timer_value : point_timer_value;
 
   always_comb begin
     o_status           = '0;
@@ -432,7 +473,15 @@ module thn_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_point_req |-> point_idle);
 
   thn_seq_busy_covered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_status.busy |-> o_busy || parked);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_status.busy |-> o_busy || parked || o_sleep);
+
+  thn_seq_no_frame_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (frame_issue || o_ca_valid != '0 || o_mrr_valid) |-> o_busy && !o_sleep);
+
+  thn_seq_timer_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_timer_load && point_timer_load));
 
   thn_seq_search_covered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

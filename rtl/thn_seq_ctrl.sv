@@ -71,6 +71,13 @@ module thn_seq_ctrl
     input  logic     i_mrr_idle,
     input  logic     i_mrr_timeout,
 
+    // Wait timer on the ungated clock
+    input  logic [15:0] i_timer,
+    output logic        o_timer_load,
+    output logic [15:0] o_timer_value,
+    input  logic        i_point_wait,
+    output logic        o_wait,
+
     // Stop reasons
     output logic       o_begin,
     output logic       o_clear,
@@ -211,6 +218,11 @@ module thn_seq_ctrl
       .i_mrr_full     (i_mrr_full),
       .i_mrr_idle     (i_mrr_idle),
       .i_mrr_timeout  (i_mrr_timeout),
+      .i_timer        (i_timer),
+      .o_timer_load   (o_timer_load),
+      .o_timer_value  (o_timer_value),
+      .i_point_wait   (i_point_wait),
+      .o_wait         (o_wait),
       .o_err          (o_err),
       .o_cause        (o_cause),
       .o_pin          (o_pin),

@@ -2,9 +2,11 @@
 module thn_seq_mrr
   import thn_pkg::*;
 (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input logic [15:0] i_rd_timeout,
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic [          15:0] i_rd_timeout,
+    input logic [MRR_TIME_W-1:0] i_time,        // ungated time base
+    input logic [MRR_TIME_W-1:0] i_time_lag,
 
     // MRR frames
     input  logic             i_issue,
@@ -15,6 +17,9 @@ module thn_seq_mrr
     input  tbl_idx_t         i_err_entry,
     output logic             o_full,
     output logic             o_idle,
+    output logic             o_work,       // a value or pulse needs the clock
+    output logic             o_due,        // a deadline is reached
+    output lane_mask_t       o_owed,
 
     // Timeout of the oldest value
     output logic     o_timeout,
@@ -40,15 +45,41 @@ module thn_seq_mrr
   localparam logic [SEQ_W-1:0] OWED_MAX = '1;
 
   // TIME BASE
-  // A value is late once the lagged time reaches or passes its deadline, so a
-  // beat in the cycle read timeout after the frame is still taken. The compare
-  // takes the sign of the difference, because a value queued behind one with
-  // a later deadline (the timeout lowered between frames) reaches the head
-  // only after its own deadline. The time base is 4 times the largest
-  // timeout, so the difference of a value in the queue never wraps.
-  logic [TIME_W-1:0] now_r;
-  logic [TIME_W-1:0] lag_r;
-  logic [15:0] expire_r;  // cycles until the owed beats of every frame expire
+  // The time base runs on the ungated clock, so deadlines hold while the
+  // sequencer sleeps. A value is late once the lagged time reaches or passes
+  // its deadline, so a beat in the cycle read timeout after the frame is still
+  // taken. The compare takes the sign of the difference, because a value
+  // queued behind one with a later deadline (the timeout lowered between
+  // frames) reaches the head only after its own deadline. The time base is 4
+  // times the largest timeout, so the difference of a value in the queue never
+  // wraps.
+  // Owed beats are kept up to the latest deadline of any frame, read timeout
+  // plus one cycles after it. The flag is dropped once the deadline has
+  // passed, so a deadline is never compared after the time base has wrapped.
+  logic [TIME_W-1:0] expire_at_r;
+  logic [TIME_W-1:0] expire_at_nxt;
+  logic              expire_live_r;
+  logic              expire_live_nxt;
+  logic [TIME_W-1:0] expire_new;
+  logic [TIME_W-1:0] expire_since;
+  logic [TIME_W-1:0] expire_gain;
+  logic              expired;
+
+  assign expire_new   = i_time + TIME_W'(i_rd_timeout) + 1'b1;
+  assign expire_since = i_time - expire_at_r;
+  assign expire_gain  = expire_new - expire_at_r;
+  assign expired      = !expire_live_r || !expire_since[TIME_W-1];
+
+  always_comb begin
+    expire_at_nxt   = expire_at_r;
+    expire_live_nxt = expire_live_r && !expired;
+    if (i_issue) begin
+      expire_live_nxt = 1'b1;
+      if (expired || !expire_gain[TIME_W-1]) begin
+        expire_at_nxt = expire_new;
+      end
+    end
+  end
 
   // BEATS OWED PER LANE
   logic [NUM_LANES-1:0][SEQ_W-1:0] issued_r;
@@ -82,21 +113,8 @@ module thn_seq_mrr
       end
     end
     // Beats that never came are no longer expected once every frame timed out.
-    if (!i_issue && expire_r == '0) begin
+    if (!i_issue && expired) begin
       taken_nxt = issued_r;
-    end
-  end
-
-  // Owed beats are kept up to the latest deadline of any frame
-  logic [15:0] expire_nxt;
-
-  always_comb begin
-    if (i_issue && expire_r <= i_rd_timeout) begin
-      expire_nxt = i_rd_timeout;
-    end else if (expire_r != '0) begin
-      expire_nxt = expire_r - 1'b1;
-    end else begin
-      expire_nxt = expire_r;
     end
   end
 
@@ -129,7 +147,7 @@ module thn_seq_mrr
   logic [TIME_W-1:0] head_since;  // lagged time less the head's deadline
 
   assign head = value_r[head_r];
-  assign head_since = lag_r - head.deadline;
+  assign head_since = i_time_lag - head.deadline;
   assign head_late = count_r != '0 && !head.got && !match[head_r] && !head_since[TIME_W-1];
 
   always_comb begin
@@ -155,7 +173,7 @@ module thn_seq_mrr
       value_nxt[tail_r].dst      = i_dst;
       value_nxt[tail_r].entry    = i_err_entry;
       value_nxt[tail_r].beat     = issued_r[i_lane];
-      value_nxt[tail_r].deadline = now_r + TIME_W'(i_rd_timeout);
+      value_nxt[tail_r].deadline = i_time + TIME_W'(i_rd_timeout);
       value_nxt[tail_r].got      = 1'b0;
       value_nxt[tail_r].data     = '0;
     end
@@ -184,25 +202,23 @@ module thn_seq_mrr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_r    <= '0;
-      lag_r    <= '0;
-      expire_r <= '0;
+      expire_at_r <= '0;
+      expire_live_r <= 1'b0;
       issued_r <= '0;
-      taken_r  <= '0;
-      value_r  <= '0;
-      head_r   <= '0;
-      tail_r   <= '0;
-      count_r  <= '0;
+      taken_r <= '0;
+      value_r <= '0;
+      head_r <= '0;
+      tail_r <= '0;
+      count_r <= '0;
     end else begin
-      now_r    <= now_r + 1'b1;
-      lag_r    <= now_r;
-      expire_r <= expire_nxt;
+      expire_at_r <= expire_at_nxt;
+      expire_live_r <= expire_live_nxt;
       issued_r <= issued_nxt;
-      taken_r  <= taken_nxt;
-      value_r  <= value_nxt;
-      head_r   <= head_nxt;
-      tail_r   <= tail_nxt;
-      count_r  <= count_nxt;
+      taken_r <= taken_nxt;
+      value_r <= value_nxt;
+      head_r <= head_nxt;
+      tail_r <= tail_nxt;
+      count_r <= count_nxt;
     end
   end
 
@@ -242,6 +258,15 @@ module thn_seq_mrr
   assign o_full = count_r[PTR_W] || owed_full;
   assign o_idle = count_r == '0 && owed == '0 && !mrr_valid_r && !timeout_r;
   assign o_timeout = timeout_r;
+  assign o_owed = owed;
+
+  // Work of the clock: a value to pass on, a pulse to drop, a late head to
+  // flush and owed beats that expire. Beats wake the sequencer by themselves.
+  assign o_work = (count_r != '0 && head.got) || mrr_valid_r || timeout_r;
+  // The due flag leaves the beat match out, so no read valid reaches the
+  // clock gate through it. A beat in the deadline cycle wakes by itself.
+  assign o_due = (count_r != '0 && !head.got && !head_since[TIME_W-1])
+              || (expire_live_r && expired);
   assign o_timeout_entry = timeout_entry_r;
   assign o_mrr_valid = mrr_valid_r;
   assign o_mrr_data = mrr_data_r;
@@ -288,7 +313,7 @@ module thn_seq_mrr
 
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
-      automatic logic [TIME_W-1:0] since = lag_r - value_r[slot].deadline;
+      automatic logic [TIME_W-1:0] since = i_time_lag - value_r[slot].deadline;
       ahead_too_far[slot] = live[slot] && !value_r[slot].got &&
           $signed(since) < -$signed(TIME_W'(2 ** 16));
     end
@@ -299,7 +324,7 @@ module thn_seq_mrr
 
   thn_seq_mrr_late_at_deadline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r != '0 && !head.got && !match[head_r] && lag_r == head.deadline |-> flush);
+    count_r != '0 && !head.got && !match[head_r] && i_time_lag == head.deadline |-> flush);
 `endif
 
 endmodule

@@ -15,6 +15,11 @@ module thn_seq_point
     input logic [15:0] i_rd_timeout,
     input logic        i_gnt,
 
+    // Wait timer on the ungated clock
+    input  logic [15:0] i_timer,
+    output logic        o_timer_load,
+    output logic [15:0] o_timer_value,
+
     // Search unit
     input  tag_t i_point_tag,
     input  logic i_point_req,
@@ -33,7 +38,8 @@ module thn_seq_point
     input logic i_last_issued,
 
     output logic o_idle,
-    output logic o_timeout
+    output logic o_timeout,
+    output logic o_wait  // only the timer or the search unit moves it on
 );
 
   // STATES
@@ -68,51 +74,53 @@ module thn_seq_point
   assign timeout_load = (i_rd_timeout == '0) ? '0 : i_rd_timeout - 1'b1;
 
   // POINT STATE MACHINE
-  logic [ STATE_W-1:0] state_r;
-  logic [SETTLE_W-1:0] settle_cnt_r;
-  logic [ BURST_W-1:0] burst_cnt_r;
-  logic [ COUNT_W-1:0] count_r;  // turnaround wait, then result limit
-  logic                armed_r;  // the wait or the result limit is counting
-  tag_t                tag_r;
-  logic                point_start_r;
+  // The settle time, the turnaround wait and the result limit are counted by
+  // the timer, which counts down by itself once loaded.
+  logic [STATE_W-1:0] state_r;
+  logic [BURST_W-1:0] burst_cnt_r;
+  logic               armed_r;  // the wait or the result limit is counting
+  tag_t               tag_r;
+  logic               point_start_r;
 
-  logic [ STATE_W-1:0] state_nxt;
-  logic [SETTLE_W-1:0] settle_cnt_nxt;
-  logic [ BURST_W-1:0] burst_cnt_nxt;
-  logic [ COUNT_W-1:0] count_nxt;
-  logic                armed_nxt;
-  tag_t                tag_nxt;
-  logic                point_start_nxt;
-  logic                issue;
-  logic                timeout;
+  logic [STATE_W-1:0] state_nxt;
+  logic [BURST_W-1:0] burst_cnt_nxt;
+  logic               armed_nxt;
+  tag_t               tag_nxt;
+  logic               point_start_nxt;
+  logic               issue;
+  logic               timeout;
+  logic               timer_load;
+  logic [COUNT_W-1:0] timer_value;
+  logic               timer_done;
+
+  assign timer_done = i_timer == '0;
 
   always_comb begin
     state_nxt       = state_r;
-    settle_cnt_nxt  = settle_cnt_r;
     burst_cnt_nxt   = burst_cnt_r;
-    count_nxt       = count_r;
     armed_nxt       = armed_r;
     tag_nxt         = tag_r;
     point_start_nxt = 1'b0;
     issue           = 1'b0;
     timeout         = 1'b0;
+    timer_load      = 1'b0;
+    timer_value     = '0;
 
     case (state_r)
 
       PT_IDLE: begin
         if (i_enable && i_point_req) begin
-          tag_nxt        = i_point_tag;
-          settle_cnt_nxt = settle - SETTLE_LEAD;
-          state_nxt      = PT_SETTLE;
+          tag_nxt     = i_point_tag;
+          timer_load  = 1'b1;
+          timer_value = COUNT_W'(settle - SETTLE_LEAD);
+          state_nxt   = PT_SETTLE;
         end
       end
 
       PT_SETTLE: begin
-        if (settle_cnt_r == '0) begin
+        if (timer_done) begin
           burst_cnt_nxt = '0;
           state_nxt     = write_kind ? PT_WRITE : PT_BURST;
-        end else begin
-          settle_cnt_nxt = settle_cnt_r - 1'b1;
         end
       end
 
@@ -132,12 +140,11 @@ module thn_seq_point
       PT_TURN: begin
         if (!armed_r) begin
           if (i_wr_last) begin
-            count_nxt = i_wait_cyc;
-            armed_nxt = 1'b1;
+            timer_load  = 1'b1;
+            timer_value = i_wait_cyc;
+            armed_nxt   = 1'b1;
           end
-        end else if (count_r != '0) begin
-          count_nxt = count_r - 1'b1;
-        end else begin
+        end else if (timer_done) begin
           state_nxt = PT_BURST;
         end
       end
@@ -147,14 +154,13 @@ module thn_seq_point
           state_nxt = PT_IDLE;
         end else if (!armed_r) begin
           if (i_last_issued) begin
-            count_nxt = timeout_load;
-            armed_nxt = 1'b1;
+            timer_load  = 1'b1;
+            timer_value = timeout_load;
+            armed_nxt   = 1'b1;
           end
-        end else if (count_r == '0) begin
+        end else if (timer_done) begin
           timeout   = 1'b1;
           state_nxt = PT_IDLE;
-        end else begin
-          count_nxt = count_r - 1'b1;
         end
       end
 
@@ -167,22 +173,24 @@ module thn_seq_point
     if (i_stop) begin
       state_nxt = PT_IDLE;
     end
+
+    // A point that ends leaves no count behind for the frames after the step.
+    if (state_r != PT_IDLE && state_nxt == PT_IDLE) begin
+      timer_load  = 1'b1;
+      timer_value = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= PT_IDLE;
-      settle_cnt_r  <= '0;
       burst_cnt_r   <= '0;
-      count_r       <= '0;
       armed_r       <= 1'b0;
       tag_r         <= '0;
       point_start_r <= 1'b0;
     end else begin
       state_r       <= state_nxt;
-      settle_cnt_r  <= settle_cnt_nxt;
       burst_cnt_r   <= burst_cnt_nxt;
-      count_r       <= count_nxt;
       armed_r       <= armed_nxt;
       tag_r         <= tag_nxt;
       point_start_r <= point_start_nxt && !i_stop;
@@ -198,6 +206,21 @@ module thn_seq_point
   assign o_point_start = point_start_r;
   assign o_idle        = state_r == PT_IDLE;
   assign o_timeout     = timeout;
+  assign o_timer_load  = timer_load;
+  assign o_timer_value = timer_value;
+
+  // Waits that need no clock: a point not yet asked for, the settle time, and
+  // the armed turnaround wait and result limit. The request, the result and
+  // the end of the count each wake the sequencer.
+  always_comb begin
+    case (state_r)
+      PT_IDLE:   o_wait = !(i_enable && i_point_req);
+      PT_SETTLE: o_wait = !timer_done;
+      PT_TURN:   o_wait = armed_r && !timer_done;
+      PT_RESULT: o_wait = armed_r && !timer_done && !i_point_valid;
+      default:   o_wait = 1'b0;
+    endcase
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -207,6 +230,13 @@ module thn_seq_point
   thn_seq_point_issue_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_issue_read || o_issue_write || o_issue_level) |-> i_enable);
+
+  thn_seq_point_no_issue_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !o_wait);
+
+  thn_seq_point_still_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wait && !i_stop |-> state_nxt == state_r && !timer_load && !point_start_nxt);
 
   thn_seq_point_write_only_wr_eye :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue_write |-> write_kind);

@@ -2,7 +2,8 @@
 module thn_seq_walk
   import thn_pkg::*;
 #(
-    parameter int NUM_RANKS = 2
+    parameter int NUM_RANKS = 2,
+    parameter int COUNT_W   = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -68,6 +69,13 @@ module thn_seq_walk
     input  logic     i_mrr_idle,
     input  logic     i_mrr_timeout,
 
+    // Wait timer on the ungated clock
+    input  logic [COUNT_W-1:0] i_timer,
+    output logic               o_timer_load,
+    output logic [COUNT_W-1:0] o_timer_value,
+    input  logic               i_point_wait,
+    output logic               o_wait,
+
     // Stop reasons
     output logic       o_err,
     output logic [3:0] o_cause,
@@ -75,7 +83,6 @@ module thn_seq_walk
     output logic       o_in_exit
 );
 
-  localparam int COUNT_W = 16;
   localparam logic [1:0] DRAIN_MIN = 2'd2;
   localparam tbl_idx_t LAST_ENTRY = tbl_idx_t'(TBL_DEPTH - 1);
   localparam logic [MAX_RANKS-1:0] RANKS_BUILT = MAX_RANKS'((1 << NUM_RANKS) - 1);
@@ -130,10 +137,9 @@ module thn_seq_walk
   logic       [   MAX_RANKS-1:0] ranks_left_r;
   logic       [NUM_CHANNELS-1:0] chans_r;
   lane_t                         mrr_lane_r;
-  logic       [     COUNT_W-1:0] wait_cnt_r;  // frame spacing
   logic       [             1:0] prefetch_r;  // next entry fetched, then loaded
   logic                          preloaded_r;  // entry loaded ahead, its deposit count is ready
-  logic       [     COUNT_W-1:0] timer_r;  // WAIT entry and drain limit
+  logic       [     COUNT_W-1:0] timer_r;  // drain limit
   logic       [             1:0] drain_min_r;
   step_t                         step_r;
   logic                          search_active_r;
@@ -150,7 +156,6 @@ module thn_seq_walk
   logic       [   MAX_RANKS-1:0] ranks_left_nxt;
   logic       [NUM_CHANNELS-1:0] chans_nxt;
   lane_t                         mrr_lane_nxt;
-  logic       [     COUNT_W-1:0] wait_cnt_nxt;
   logic       [             1:0] prefetch_nxt;
   logic                          preloaded_nxt;
   logic       [     COUNT_W-1:0] timer_nxt;
@@ -176,11 +181,16 @@ module thn_seq_walk
   pin_t                          fsm_pin;
 
   logic                          stray;
+  logic                          timer_load;
+  logic       [     COUNT_W-1:0] timer_value;
+  logic                          wait_done;
   logic                          decode_hold;
   logic                          stop_now;
   logic                          search_stop;
   logic                          write_step;
 
+  // Frame spacing and WAIT entries are counted by the timer.
+  assign wait_done = i_timer == '0;
   assign stray = i_stray_read && i_trn_req && i_trn_gnt;
   assign stop_now = in_exit_r ? i_exit_fail : i_halt;
   assign search_stop = i_state == SEQ_SEARCH && (i_halt || stray);
@@ -192,9 +202,9 @@ module thn_seq_walk
     if (i_entry.kind == STEP_CMD || i_entry.kind == STEP_MRR) begin
       decode_hold = 1'b0;
     end else if (i_entry.kind == STEP_WAIT) begin
-      decode_hold = wait_cnt_r != '0;
+      decode_hold = !wait_done;
     end else begin
-      decode_hold = wait_cnt_r != '0 || !i_mrr_idle;
+      decode_hold = !wait_done || !i_mrr_idle;
     end
   end
 
@@ -212,7 +222,8 @@ module thn_seq_walk
     ranks_left_nxt    = ranks_left_r;
     chans_nxt         = chans_r;
     mrr_lane_nxt      = mrr_lane_r;
-    wait_cnt_nxt      = (wait_cnt_r != '0) ? wait_cnt_r - 1'b1 : wait_cnt_r;
+    timer_load        = 1'b0;
+    timer_value       = '0;
     timer_nxt         = timer_r;
     prefetch_nxt      = prefetch_r;
     preloaded_nxt     = preloaded_r;
@@ -240,6 +251,7 @@ module thn_seq_walk
           vset_nxt    = 1'b0;
           refetch_nxt = 1'b0;
           pc_nxt      = i_begin_idx;
+          timer_load  = 1'b1;
         end
       end
 
@@ -356,8 +368,9 @@ module thn_seq_walk
             end
 
             STEP_WAIT: begin
-              timer_nxt = i_entry.wait_cyc;
-              state_nxt = SEQ_WAIT;
+              timer_load  = 1'b1;
+              timer_value = i_entry.wait_cyc;
+              state_nxt   = SEQ_WAIT;
             end
 
             STEP_SAVE: begin
@@ -389,10 +402,10 @@ module thn_seq_walk
       SEQ_FRAME: begin
         if (((i_halt || i_abort) && !in_exit_r) || i_exit_fail || i_mrr_timeout) begin
           leave = 1'b1;
-        end else if (i_trn_gnt && wait_cnt_r == '0
-                     && !(i_entry.kind == STEP_MRR && i_mrr_full)) begin
-          issue_cmd    = 1'b1;
-          wait_cnt_nxt = i_entry.wait_cyc;
+        end else if (i_trn_gnt && wait_done && !(i_entry.kind == STEP_MRR && i_mrr_full)) begin
+          issue_cmd   = 1'b1;
+          timer_load  = 1'b1;
+          timer_value = i_entry.wait_cyc;
           if (ranks_left_r != '0) begin
             rank_nxt       = lowest_rank(ranks_left_r);
             ranks_left_nxt = ranks_left_r & (ranks_left_r - 1'b1);
@@ -408,15 +421,13 @@ module thn_seq_walk
       SEQ_GAP: begin
         if (prefetch_r != 2'd2) begin
           prefetch_nxt = prefetch_r + 1'b1;
-        end else if (wait_cnt_r == '0) begin
+        end else if (wait_done) begin
           entry_end = 1'b1;
         end
       end
 
       SEQ_WAIT: begin
-        if (timer_r != '0) begin
-          timer_nxt = timer_r - 1'b1;
-        end else begin
+        if (wait_done) begin
           entry_end = 1'b1;
         end
       end
@@ -529,7 +540,6 @@ module thn_seq_walk
       ranks_left_r    <= '0;
       chans_r         <= '0;
       mrr_lane_r      <= '0;
-      wait_cnt_r      <= '0;
       prefetch_r      <= '0;
       preloaded_r     <= 1'b0;
       timer_r         <= '0;
@@ -551,7 +561,6 @@ module thn_seq_walk
       ranks_left_r    <= ranks_left_nxt;
       chans_r         <= chans_nxt;
       mrr_lane_r      <= mrr_lane_nxt;
-      wait_cnt_r      <= wait_cnt_nxt;
       prefetch_r      <= prefetch_nxt;
       preloaded_r     <= preloaded_nxt;
       timer_r         <= timer_nxt;
@@ -564,8 +573,35 @@ module thn_seq_walk
     end
   end
 
+  // SLEEP
+  // States that wait only for the timer, an MRR beat, the search unit or an
+  // abort, each of which wakes the sequencer.
+  logic frame_stop;
+  logic search_event;
+
+  assign frame_stop = ((i_halt || i_abort) && !in_exit_r) || i_exit_fail || i_mrr_timeout;
+  assign search_event = i_halt || stray || i_point_timeout
+                     || (i_point_idle && (i_step_done || (i_vref_set_req && !vref_done_r && write_step)));
+
+  always_comb begin
+    case (i_state)
+      SEQ_GAP:    o_wait = prefetch_r == 2'd2 && !wait_done;
+      SEQ_FRAME:  o_wait = !wait_done && !frame_stop;
+      SEQ_DECODE: o_wait = decode_hold && !(i_halt && !in_exit_r);
+      SEQ_WAIT:   o_wait = !wait_done;
+      SEQ_SEARCH: o_wait = i_point_wait && !search_event;
+      SEQ_IDLE, SEQ_SAVE, SEQ_REQ, SEQ_RELEASE, SEQ_FETCH, SEQ_LOAD, SEQ_PREP, SEQ_DRAIN,
+          SEQ_RELOAD: begin
+        o_wait = 1'b0;
+      end
+      default: o_wait = 1'b0;
+    endcase
+  end
+
   // OUTPUTS
   assign o_state_nxt = state_nxt;
+  assign o_timer_load = timer_load;
+  assign o_timer_value = timer_value;
   assign o_fetch = i_state == SEQ_FETCH || (i_state == SEQ_GAP && prefetch_r == 2'd0);
   assign o_load = i_state == SEQ_LOAD || (i_state == SEQ_GAP && prefetch_r == 2'd1);
   assign o_fetch_idx = (i_state == SEQ_GAP) ? pc_r + 1'b1 : pc_r;
@@ -599,7 +635,14 @@ module thn_seq_walk
   ) inside {SEQ_GAP, SEQ_DECODE});
 
   thn_seq_walk_frame_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_cmd |-> wait_cnt_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_cmd |-> wait_done);
+
+  thn_seq_walk_no_frame_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_cmd |-> !o_wait);
+
+  thn_seq_walk_still_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wait |-> state_nxt == i_state && pc_nxt == pc_r && !entry_end && !leave && !timer_load);
 
   thn_seq_walk_mrr_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrr_issue |-> !i_mrr_full);

@@ -247,6 +247,14 @@ module thn_top
   logic                                           fsp_busy;
 
   logic                                           clk_seq;
+  logic                                           seq_sleep;
+  lane_mask_t                                     seq_mrr_owed;
+  logic                                           seq_mrr_due;
+  logic         [            15:0]                seq_timer;
+  logic                                           seq_timer_load;
+  logic         [            15:0]                seq_timer_value;
+  logic         [  MRR_TIME_W-1:0]                seq_time;
+  logic         [  MRR_TIME_W-1:0]                seq_time_lag;
   logic                                           clk_pat;
   logic                                           clk_cmp;
   logic                                           clk_eye;
@@ -338,6 +346,18 @@ module thn_top
       .i_seq_wake     (fw_start | fw_abort | fw_resume | tbl_req | switch_abort | retrain_start
                        | (sub_req & ~seq_status.busy)),
       .i_seq_busy(seq_busy),
+      .i_seq_abort(fw_abort | switch_abort),
+      .i_seq_event(point_req | point_valid | step_done | vref_set_req | stray_read),
+      .i_seq_mrr_due(seq_mrr_due),
+      .i_seq_mrr_owed(seq_mrr_owed),
+      .i_rd_valid(i_rd_valid),
+      .i_rd_capture(i_rd_capture),
+      .i_seq_sleep(seq_sleep),
+      .i_seq_timer_load(seq_timer_load),
+      .i_seq_timer_value(seq_timer_value),
+      .o_seq_timer(seq_timer),
+      .o_seq_time(seq_time),
+      .o_seq_time_lag(seq_time_lag),
       .i_search_active(search_active),
       .i_eye_busy(eye_busy),
       .i_lvl_busy(lvl_busy),
@@ -434,7 +454,15 @@ module thn_top
       .i_reload_done   (reload_done),
       .i_fsp_live_valid(fsp_live_valid),
       .i_lp_active     (lp_active),
-      .i_live_wvref    (live_wvref)
+      .i_live_wvref    (live_wvref),
+      .o_sleep         (seq_sleep),
+      .o_mrr_owed      (seq_mrr_owed),
+      .o_mrr_due       (seq_mrr_due),
+      .i_timer         (seq_timer),
+      .o_timer_load    (seq_timer_load),
+      .o_timer_value   (seq_timer_value),
+      .i_time          (seq_time),
+      .i_time_lag      (seq_time_lag)
   );
 
   // UI 0 of DQ0..DQ7 of every lane, the bits a mode-register read returns

@@ -8,67 +8,91 @@ module tb_pm;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic             rst_n;
-  logic             scan_mode;
-  cfg_t             cfg;
-  logic             seq_wake;
-  logic             seq_busy;
-  logic             search_active;
-  logic             eye_busy;
-  lane_mask_t       rd_pending;
-  logic             clk_seq;
-  logic             clk_pat;
-  logic             clk_cmp;
-  logic             clk_eye;
-  logic             clk_lvl;
-  logic             clk_gate;
-  logic             lvl_busy;
-  logic             gate_busy;
-  logic       [3:0] step_kind;
-  logic             fsp_busy;
-  logic             hold;
-  logic             ret_save_req;
-  logic             ret_save_done;
-  logic       [5:0] clk_en;
-  logic             lp_req;
-  logic       [3:0] lp_wakeup;
-  logic             lp_ack;
-  logic             lp_active;
-  logic             upd_busy;
-  logic             bus_held;
-  logic             seq_running;
+  logic                        rst_n;
+  logic                        scan_mode;
+  cfg_t                        cfg;
+  logic                        seq_wake;
+  logic                        seq_busy;
+  logic                        search_active;
+  logic                        eye_busy;
+  lane_mask_t                  rd_pending;
+  logic                        clk_seq;
+  logic                        clk_pat;
+  logic                        clk_cmp;
+  logic                        clk_eye;
+  logic                        clk_lvl;
+  logic                        clk_gate;
+  logic                        lvl_busy;
+  logic                        gate_busy;
+  logic       [           3:0] step_kind;
+  logic                        fsp_busy;
+  logic                        hold;
+  logic                        ret_save_req;
+  logic                        ret_save_done;
+  logic       [           5:0] clk_en;
+  logic                        lp_req;
+  logic       [           3:0] lp_wakeup;
+  logic                        lp_ack;
+  logic                        lp_active;
+  logic                        upd_busy;
+  logic                        bus_held;
+  logic                        seq_running;
+  logic                        seq_abort;
+  logic                        seq_event;
+  logic                        seq_mrr_due;
+  lane_mask_t                  seq_mrr_owed;
+  lane_mask_t                  rd_valid;
+  lane_mask_t                  rd_capture;
+  logic                        seq_sleep;
+  logic                        seq_timer_load;
+  logic       [          15:0] seq_timer_value;
+  logic       [          15:0] seq_timer;
+  logic       [MRR_TIME_W-1:0] seq_time;
+  logic       [MRR_TIME_W-1:0] seq_time_lag;
 
   thn_pm dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_scan_mode    (scan_mode),
-      .i_cfg          (cfg),
-      .i_seq_wake     (seq_wake),
-      .i_seq_busy     (seq_busy),
-      .i_search_active(search_active),
-      .i_eye_busy     (eye_busy),
-      .i_lvl_busy     (lvl_busy),
-      .i_gate_busy    (gate_busy),
-      .i_step_kind    (step_kind),
-      .i_rd_pending   (rd_pending),
-      .o_clk_seq      (clk_seq),
-      .o_clk_pat      (clk_pat),
-      .o_clk_cmp      (clk_cmp),
-      .o_clk_eye      (clk_eye),
-      .o_clk_lvl      (clk_lvl),
-      .o_clk_gate     (clk_gate),
-      .o_clk_en       (clk_en),
-      .i_lp_req       (lp_req),
-      .i_lp_wakeup    (lp_wakeup),
-      .o_lp_ack       (lp_ack),
-      .o_lp_active    (lp_active),
-      .i_upd_busy     (upd_busy),
-      .i_bus_held     (bus_held),
-      .i_seq_running  (seq_running),
-      .i_fsp_busy     (fsp_busy),
-      .i_hold         (hold),
-      .o_ret_save_req (ret_save_req),
-      .i_ret_save_done(ret_save_done)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_scan_mode      (scan_mode),
+      .i_cfg            (cfg),
+      .i_seq_wake       (seq_wake),
+      .i_seq_busy       (seq_busy),
+      .i_seq_abort      (seq_abort),
+      .i_seq_event      (seq_event),
+      .i_seq_mrr_due    (seq_mrr_due),
+      .i_seq_mrr_owed   (seq_mrr_owed),
+      .i_rd_valid       (rd_valid),
+      .i_rd_capture     (rd_capture),
+      .i_seq_sleep      (seq_sleep),
+      .i_seq_timer_load (seq_timer_load),
+      .i_seq_timer_value(seq_timer_value),
+      .o_seq_timer      (seq_timer),
+      .o_seq_time       (seq_time),
+      .o_seq_time_lag   (seq_time_lag),
+      .i_search_active  (search_active),
+      .i_eye_busy       (eye_busy),
+      .i_lvl_busy       (lvl_busy),
+      .i_gate_busy      (gate_busy),
+      .i_step_kind      (step_kind),
+      .i_rd_pending     (rd_pending),
+      .o_clk_seq        (clk_seq),
+      .o_clk_pat        (clk_pat),
+      .o_clk_cmp        (clk_cmp),
+      .o_clk_eye        (clk_eye),
+      .o_clk_lvl        (clk_lvl),
+      .o_clk_gate       (clk_gate),
+      .o_clk_en         (clk_en),
+      .i_lp_req         (lp_req),
+      .i_lp_wakeup      (lp_wakeup),
+      .o_lp_ack         (lp_ack),
+      .o_lp_active      (lp_active),
+      .i_upd_busy       (upd_busy),
+      .i_bus_held       (bus_held),
+      .i_seq_running    (seq_running),
+      .i_fsp_busy       (fsp_busy),
+      .i_hold           (hold),
+      .o_ret_save_req   (ret_save_req),
+      .i_ret_save_done  (ret_save_done)
   );
 
   // GATED EDGE COUNTERS
@@ -93,8 +117,14 @@ module tb_pm;
     bit ack;
     bit active;
     bit save_req;
+    int timer;  // wait timer of the sequencer
+    bit expired;  // the timer reached 0 by counting in the last cycle
+    longint time_base;
 
     function void reset();
+      timer = 0;
+      expired = 0;
+      time_base = 0;
       foreach (reason_prev[g]) reason_prev[g] = 0;
       lp_state = LP_WAIT_LOW;
       ack = 0;
@@ -102,9 +132,23 @@ module tb_pm;
       save_req = 0;
     endfunction
 
-    // Enable of every gate in this cycle, before the model advances
+    // Enable of every gate in this cycle, before the model advances. The
+    // sequencer's gate is not held past its reason.
     function bit enable(int gate, bit reason[NUM_GATES], bit in_reset);
-      return reason[gate] || reason_prev[gate] || in_reset;
+      return reason[gate] || (reason_prev[gate] && gate != 0) || in_reset;
+    endfunction
+
+    // Wait timer: a load by an awake sequencer sets it, and otherwise it
+    // counts down to 0. An abort only wakes the sequencer.
+    function void timer_cycle(bit in_reset, bit load, int value, bit seq_enable);
+      int next;
+      if (in_reset) return;
+      if (load && seq_enable) next = value;
+      else if (timer != 0) next = timer - 1;
+      else next = timer;
+      expired = timer == 1 && next == 0;
+      timer   = next;
+      time_base++;
     endfunction
 
     function void cycle(bit reason[NUM_GATES], bit in_reset, bit request, bit busy, bit collapse,
@@ -211,6 +255,48 @@ module tb_pm;
     return !lp_active_seen && int'($urandom_range(0, 999)) < work_rate;
   endfunction
 
+  // Sequencer sleep: a sleeping sequencer stays asleep until a wake reason
+  int sleep_count = 0;
+  bit asleep_q = 1'b0;  // asleep with its gate closed in the last cycle
+  int sleeps_woken = 0;
+  int timer_wakes = 0;
+  int answer_wakes = 0;
+  int abort_wakes = 0;
+  int directed_timer = -1;  // a load value forced by the directed case
+
+  function automatic bit seq_reason_now(bit busy);
+    return seq_wake || seq_abort || busy || seq_event || seq_mrr_due
+        || ((rd_valid & ~rd_capture & seq_mrr_owed) != '0) || model.expired;
+  endfunction
+
+  bit wake_noise = 1'b1;  // random wake reasons of the sequencer
+  bit trace_on = 1'b0;
+  bit trace[$];
+
+  task automatic drive_sleep();
+    seq_abort    = wake_noise && int'($urandom_range(0, 999)) < 3;
+    seq_event    = wake_noise && int'($urandom_range(0, 999)) < 8;
+    seq_mrr_due  = wake_noise && int'($urandom_range(0, 999)) < 3;
+    seq_mrr_owed = ($urandom_range(0, 3) == 0) ? lane_mask_t'($urandom()) : '0;
+    rd_valid     = (wake_noise && $urandom_range(0, 9) == 0) ? lane_mask_t'($urandom()) : '0;
+    rd_capture   = lane_mask_t'($urandom());
+    // Work of its own ends a sleep only together with a wake reason.
+    if (asleep_q && !seq_reason_now(1'b0)) seq_busy = 1'b0;
+    seq_sleep = 1'b0;
+    if (!seq_busy && seq_running) begin
+      if (sleep_count > 0) sleep_count--;
+      else if ($urandom_range(0, 3) == 0) sleep_count = $urandom_range(1, 40);
+      seq_sleep = sleep_count > 0;
+    end
+    seq_timer_load  = seq_busy && $urandom_range(0, 3) == 0;
+    seq_timer_value = 16'($urandom_range(0, 24));
+    if (directed_timer >= 0 && seq_busy) begin
+      seq_timer_load  = 1'b1;
+      seq_timer_value = 16'(directed_timer);
+      directed_timer  = -1;
+    end
+  endtask
+
   // Units start new work only when o_lp_active was low in the last cycle
   task automatic drive_units();
     automatic bit started = start_work();
@@ -218,8 +304,10 @@ module tb_pm;
     wake_pulse = 1'b0;
     if (seq_count > 0) seq_count--;
     else if (started && $urandom_range(0, 1) == 0) seq_count = $urandom_range(1, 30);
-    seq_busy    = seq_count > 0;
-    seq_running = seq_busy;
+    seq_busy = seq_count > 0;
+    if (seq_busy) seq_running = 1'b1;
+    else if (sleep_count == 0 && $urandom_range(0, 15) == 0) seq_running = 1'b0;
+    drive_sleep();
 
     if (bus_count > 0) bus_count--;
     else if (seq_busy && !lp_active_seen && $urandom_range(0, 3) == 0)
@@ -344,7 +432,7 @@ module tb_pm;
       lp_active_seen = lp_active;
       drive_units();
       drive_controller();
-      reason[0] = seq_wake || seq_busy;
+      reason[0] = seq_reason_now(seq_busy);
       reason[1] = search_active;
       reason[2] = seq_wake || search_active || (|rd_pending);
       reason[3] = search_active || eye_busy;
@@ -355,6 +443,23 @@ module tb_pm;
       collapse = lp_wakeup >= cfg.collapse_thr;
       #1;
       check_enables();
+      if (seq_timer !== 16'(model.timer))
+        fail($sformatf("wait timer %0d, model %0d", seq_timer, model.timer));
+      if (rst_n && (seq_time !== MRR_TIME_W'(model.time_base)
+                    || (model.time_base > 0 && seq_time_lag !== MRR_TIME_W'(model.time_base - 1))))
+        fail($sformatf("time base %0d, model %0d", seq_time, model.time_base));
+      if (model.expired && !seq_busy && seq_sleep) timer_wakes++;
+      if ((rd_valid & ~rd_capture & seq_mrr_owed) != '0 && seq_sleep) answer_wakes++;
+      if (seq_abort && seq_sleep && model.timer != 0) abort_wakes++;
+      if (asleep_q && clk_en[0]) sleeps_woken++;
+      asleep_q = seq_sleep && !clk_en[0];
+      if (trace_on) trace.push_back(clk_en[0]);
+      model.timer_cycle(!rst_n, seq_timer_load, seq_timer_value, clk_en[0]);
+      if (!rst_n) begin
+        model.timer = 0;
+        model.expired = 0;
+        model.time_base = 0;
+      end
       if (lp_ack && (seq_running || bus_held || upd_busy))
         fail("low power acknowledged while training or an update runs");
       if (scan_mode) scan_cycles++;
@@ -400,6 +505,15 @@ module tb_pm;
     upd_busy = 1'b0;
     bus_held = 1'b0;
     seq_running = 1'b0;
+    seq_abort = 1'b0;
+    seq_event = 1'b0;
+    seq_mrr_due = 1'b0;
+    seq_mrr_owed = '0;
+    rd_valid = '0;
+    rd_capture = '0;
+    seq_sleep = 1'b0;
+    seq_timer_load = 1'b0;
+    seq_timer_value = '0;
     foreach (edges_seen[g]) begin
       edges_seen[g]   = 0;
       expect_edge[g]  = 1'b1;
@@ -442,8 +556,9 @@ module tb_pm;
     scan_mode = 1'b0;
 
     $display("case: idle gates");
-    work_rate = 0;
-    lp_rate   = 0;
+    work_rate  = 0;
+    lp_rate    = 0;
+    wake_noise = 1'b0;
     repeat (200) @(negedge clk);
     for (int g = 0; g < NUM_GATES; g++) begin
       if (clk_en[g] !== 1'b0) fail($sformatf("gate %0d open with no work", g));
@@ -463,6 +578,69 @@ module tb_pm;
              "compare clock gave %0d edges for a wake pulse, expected 2", edges[2] - cmp_edges));
     end
 
+    // A sequencer that loads n and sleeps has its gate closed for exactly n
+    // cycles, and the timer alone opens it again.
+    $display("case: wake timer");
+    for (int trial = 0; trial < 6; trial++) begin
+      int count;
+      int closed;
+      count = (trial == 0) ? 1 : $urandom_range(2, 300);
+      repeat (3) @(negedge clk);
+      trace.delete();
+      trace_on = 1'b1;
+      seq_count = 2;
+      directed_timer = count;
+      sleep_count = count + 20;
+      repeat (count + 8) @(negedge clk);
+      trace_on = 1'b0;
+      // trace: closed, the busy cycle with the load, closed, the wake
+      begin
+        int index;
+        index  = 0;
+        closed = 0;
+        while (index < trace.size() && !trace[index]) index++;
+        while (index < trace.size() && trace[index]) index++;
+        while (index < trace.size() && !trace[index]) begin
+          closed++;
+          index++;
+        end
+        if (index >= trace.size()) fail("the timer never woke the sequencer");
+      end
+      if (closed != count)
+        fail($sformatf("gate closed %0d cycles for a timer of %0d", closed, count));
+      if (seq_timer !== 16'd0) fail("timer not at 0 after its wake");
+      sleep_count = 0;
+      seq_running = 1'b0;
+    end
+
+    // An abort wakes a sequencer asleep on its timer and leaves the count
+    // alone, so the wait it sleeps in runs to its end.
+    $display("case: abort while asleep");
+    for (int trial = 0; trial < 4; trial++) begin
+      int count_before;
+      repeat (3) @(negedge clk);
+      seq_count = 2;
+      directed_timer = 200;
+      sleep_count = 400;
+      repeat (40) @(negedge clk);
+      if (clk_en[0] !== 1'b0) fail("gate open while the sequencer sleeps on its timer");
+      count_before = seq_timer;
+      force seq_abort = 1'b1;
+      #1;
+      if (clk_en[0] !== 1'b1) fail("an abort did not wake the sleeping sequencer");
+      @(negedge clk);
+      release seq_abort;
+      #2;
+      if (seq_timer != 16'(count_before - 1)) fail("an abort changed the count of the wait");
+      sleep_count = 0;
+      seq_running = 1'b0;
+      repeat (250) @(negedge clk);
+    end
+
+    $display("sleeps woken %0d (timer %0d, answer %0d, abort %0d)", sleeps_woken, timer_wakes,
+             answer_wakes, abort_wakes);
+    if (sleeps_woken < 100 || timer_wakes < 20 || answer_wakes < 20 || abort_wakes < 5)
+      fail("too few sleeps woken by the timer, an answer or an abort");
     $display("cycles %0d, low-power acks %0d (%0d after waiting for work), resets with request %0d",
              cycle_count, acks, delayed_acks, resets_with_request);
     for (int g = 0; g < NUM_GATES; g++)

@@ -10,5 +10,6 @@ rtl/thn_seq_stop.sv
 rtl/thn_seq_walk.sv
 rtl/thn_seq_ctrl.sv
 rtl/thn_seq.sv
+rtl/thn_seq_wake.sv
 dv/unit/seq/seq_ref_pkg.sv
 dv/unit/seq/tb_seq.sv

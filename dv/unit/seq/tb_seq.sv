@@ -88,21 +88,58 @@ module tb_seq
   lane_t                                                   o_mrr_lane;
   rank_t                                                   o_mrr_rank;
 
-  // CLOCK GATE, opened the way the power manager opens it
+  // CLOCK GATE AND WAKE TIMER, as the power manager wires them
   logic                                                    wake;
-  logic                                                    wake_q;
+  logic                                                    seq_enable;
+  logic                                                    o_sleep;
+  lane_mask_t                                              o_mrr_owed;
+  logic                                                    o_mrr_due;
+  logic        [            15:0]                          timer;
+  logic                                                    o_timer_load;
+  logic        [            15:0]                          o_timer_value;
+  logic        [  MRR_TIME_W-1:0]                          time_now;
+  logic        [  MRR_TIME_W-1:0]                          time_lag;
+  logic                                                    search_event;
 
-  assign wake = i_start | i_abort | i_resume | i_tbl_req | i_switch_abort | i_sub_req | o_busy
-              | i_retrain_start;
+  assign wake = i_start | i_abort | i_resume | i_tbl_req | i_switch_abort
+              | (i_sub_req & ~o_status.busy) | i_retrain_start;
+  assign search_event = i_point_req | i_point_valid | i_step_done | i_vref_set_req | i_stray_read;
 
-  always @(posedge clk) wake_q <= wake;
+  thn_seq_wake u_wake (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_wake       (wake),
+      .i_abort      (i_abort | i_switch_abort),
+      .i_busy       (o_busy),
+      .i_event      (search_event),
+      .i_mrr_due    (o_mrr_due),
+      .i_mrr_owed   (o_mrr_owed),
+      .i_rd_valid   (i_rd_valid),
+      .i_rd_capture (i_rd_capture),
+      .o_enable     (seq_enable),
+      .i_sleep      (o_sleep),
+      .i_timer_load (o_timer_load),
+      .i_timer_value(o_timer_value),
+      .o_timer      (timer),
+      .o_time       (time_now),
+      .o_time_lag   (time_lag)
+  );
 
   thn_clkgate u_gate (
       .i_clk    (clk),
-      .i_en     (wake | wake_q | !rst_n),
+      .i_en     (seq_enable | !rst_n),
       .i_test_en(1'b0),
       .o_clk    (clk_dut)
   );
+
+  // Cycles with the sequencer clock open, from the last clear
+  longint clock_cycles = 0;
+  longint clock_window = 0;
+
+  always @(posedge clk) begin
+    clock_window <= clock_window + 1;
+    if (seq_enable) clock_cycles <= clock_cycles + 1;
+  end
 
   thn_seq #(
       .NUM_RANKS(NUM_RANKS)
@@ -173,8 +210,187 @@ module tb_seq
       .i_reload_done   (i_reload_done),
       .i_fsp_live_valid(i_fsp_live_valid),
       .i_lp_active     (i_lp_active),
-      .i_live_wvref    (i_live_wvref)
+      .i_live_wvref    (i_live_wvref),
+      .o_sleep         (o_sleep),
+      .o_mrr_owed      (o_mrr_owed),
+      .o_mrr_due       (o_mrr_due),
+      .i_timer         (timer),
+      .o_timer_load    (o_timer_load),
+      .o_timer_value   (o_timer_value),
+      .i_time          (time_now),
+      .i_time_lag      (time_lag)
   );
+
+  // UNGATED REFERENCE
+  // A second sequencer on the free-running clock sees the same inputs. Every
+  // output of the gated one must match it in every cycle, so sleeping never
+  // moves a frame, a pulse or a value.
+  seq_status_t                                             ref_status;
+  logic                                                    ref_done;
+  logic                                                    ref_error;
+  logic                                                    ref_search_active;
+  logic                                                    ref_bus_held;
+  logic                                                    ref_sub_done;
+  logic                                                    ref_tbl_ack;
+  logic                                                    ref_tbl_err;
+  logic        [       TBL_W-1:0]                          ref_tbl_rdata;
+  logic                                                    ref_trn_req;
+  ca_frame_t   [NUM_CHANNELS-1:0]                          ref_ca_frame;
+  logic        [NUM_CHANNELS-1:0][NUM_RANKS-1:0][CS_W-1:0] ref_ca_cs;
+  logic        [NUM_CHANNELS-1:0]                          ref_ca_valid;
+  lane_mask_t                                              ref_wr_burst;
+  lane_mask_t                                              ref_raw_req;
+  logic                                                    ref_ca_next;
+  step_t                                                   ref_step;
+  logic                                                    ref_step_start;
+  logic                                                    ref_step_abort;
+  logic                                                    ref_point_start;
+  logic                                                    ref_vref_set_done;
+  logic                                                    ref_rd_issue_valid;
+  rd_issue_t                                               ref_rd_issue;
+  logic                                                    ref_mrr_valid;
+  logic        [             7:0]                          ref_mrr_data;
+  logic        [             1:0]                          ref_mrr_dst;
+  lane_t                                                   ref_mrr_lane;
+  rank_t                                                   ref_mrr_rank;
+  logic                                                    ref_save_req;
+  logic                                                    ref_reload_req;
+  logic                                                    ref_busy;
+  logic                                                    ref_sleep;
+  lane_mask_t                                              ref_mrr_owed;
+  logic                                                    ref_mrr_due;
+  logic        [            15:0]                          ref_timer;
+  logic                                                    ref_timer_load;
+  logic        [            15:0]                          ref_timer_value;
+  logic        [  MRR_TIME_W-1:0]                          ref_time;
+  logic        [  MRR_TIME_W-1:0]                          ref_time_lag;
+  logic                                                    ref_enable;
+
+  thn_seq_wake u_ref_wake (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_wake       (1'b0),
+      .i_abort      (i_abort | i_switch_abort),
+      .i_busy       (1'b1),
+      .i_event      (1'b0),
+      .i_mrr_due    (1'b0),
+      .i_mrr_owed   ('0),
+      .i_rd_valid   ('0),
+      .i_rd_capture ('0),
+      .o_enable     (ref_enable),
+      .i_sleep      (1'b0),
+      .i_timer_load (ref_timer_load),
+      .i_timer_value(ref_timer_value),
+      .o_timer      (ref_timer),
+      .o_time       (ref_time),
+      .o_time_lag   (ref_time_lag)
+  );
+
+  thn_seq #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_ref (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_start         (i_start),
+      .i_abort         (i_abort),
+      .i_resume        (i_resume),
+      .i_switch_abort  (i_switch_abort),
+      .o_status        (ref_status),
+      .o_done          (ref_done),
+      .o_error         (ref_error),
+      .o_busy          (ref_busy),
+      .o_search_active (ref_search_active),
+      .o_bus_held      (ref_bus_held),
+      .i_sub_req       (i_sub_req),
+      .i_sub_idx       (i_sub_idx),
+      .i_sub_remeasure (i_sub_remeasure),
+      .o_sub_done      (ref_sub_done),
+      .i_retrain_start (i_retrain_start),
+      .i_tbl_req       (i_tbl_req),
+      .i_tbl_we        (i_tbl_we),
+      .i_tbl_addr      (i_tbl_addr),
+      .i_tbl_wdata     (i_tbl_wdata),
+      .o_tbl_ack       (ref_tbl_ack),
+      .o_tbl_err       (ref_tbl_err),
+      .o_tbl_rdata     (ref_tbl_rdata),
+      .o_trn_req       (ref_trn_req),
+      .i_trn_gnt       (i_trn_gnt),
+      .o_ca_frame      (ref_ca_frame),
+      .o_ca_cs         (ref_ca_cs),
+      .o_ca_valid      (ref_ca_valid),
+      .o_wr_burst      (ref_wr_burst),
+      .o_raw_req       (ref_raw_req),
+      .i_pat_ca_frame  (i_pat_ca_frame),
+      .o_ca_next       (ref_ca_next),
+      .o_step          (ref_step),
+      .o_step_start    (ref_step_start),
+      .o_step_abort    (ref_step_abort),
+      .i_point_req     (i_point_req),
+      .i_point_tag     (i_point_tag),
+      .o_point_start   (ref_point_start),
+      .i_point_valid   (i_point_valid),
+      .i_step_done     (i_step_done),
+      .i_step_ok       (i_step_ok),
+      .i_step_cause    (i_step_cause),
+      .i_step_pin      (i_step_pin),
+      .i_vref_set_req  (i_vref_set_req),
+      .i_trial_wvref   (i_trial_wvref),
+      .o_vref_set_done (ref_vref_set_done),
+      .o_rd_issue_valid(ref_rd_issue_valid),
+      .o_rd_issue      (ref_rd_issue),
+      .i_rd_pending    (i_rd_pending),
+      .i_stray_read    (i_stray_read),
+      .i_rd_valid      (i_rd_valid),
+      .i_rd_capture    (i_rd_capture),
+      .i_rd_ui0        (i_rd_ui0),
+      .o_mrr_valid     (ref_mrr_valid),
+      .o_mrr_data      (ref_mrr_data),
+      .o_mrr_dst       (ref_mrr_dst),
+      .o_mrr_lane      (ref_mrr_lane),
+      .o_mrr_rank      (ref_mrr_rank),
+      .o_save_req      (ref_save_req),
+      .i_save_done     (i_save_done),
+      .o_reload_req    (ref_reload_req),
+      .i_reload_done   (i_reload_done),
+      .i_fsp_live_valid(i_fsp_live_valid),
+      .i_lp_active     (i_lp_active),
+      .i_live_wvref    (i_live_wvref),
+      .o_sleep         (ref_sleep),
+      .o_mrr_owed      (ref_mrr_owed),
+      .o_mrr_due       (ref_mrr_due),
+      .i_timer         (ref_timer),
+      .o_timer_load    (ref_timer_load),
+      .o_timer_value   (ref_timer_value),
+      .i_time          (ref_time),
+      .i_time_lag      (ref_time_lag)
+  );
+
+  int ref_mismatches = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (ref_status != o_status || ref_done != o_done || ref_error != o_error
+          || ref_search_active != o_search_active || ref_bus_held != o_bus_held
+          || ref_sub_done != o_sub_done || ref_tbl_ack != o_tbl_ack || ref_tbl_err != o_tbl_err
+          || (o_tbl_ack && !o_tbl_err && !i_tbl_we && ref_tbl_rdata != o_tbl_rdata) || ref_trn_req != o_trn_req
+          || ref_ca_valid != o_ca_valid || (o_ca_valid != '0 && ref_ca_frame != o_ca_frame)
+          || ref_ca_cs != o_ca_cs || ref_wr_burst != o_wr_burst || ref_raw_req != o_raw_req
+          || ref_ca_next != o_ca_next || ref_step != o_step || ref_step_start != o_step_start
+          || ref_step_abort != o_step_abort || ref_point_start != o_point_start
+          || ref_vref_set_done != o_vref_set_done || ref_rd_issue_valid != o_rd_issue_valid
+          || (o_rd_issue_valid && ref_rd_issue != o_rd_issue) || ref_mrr_valid != o_mrr_valid
+          || (o_mrr_valid && {ref_mrr_data, ref_mrr_dst, ref_mrr_lane, ref_mrr_rank}
+              != {o_mrr_data, o_mrr_dst, o_mrr_lane, o_mrr_rank})
+          || ref_save_req != o_save_req || ref_reload_req != o_reload_req) begin
+        ref_mismatches++;
+        if (ref_mismatches <= 5) begin
+          $display("cycle %0d: gated sequencer differs from the ungated one (state %0d, %0d)", now,
+                   u_dut.u_ctrl.state_r, u_ref.u_ctrl.state_r);
+        end
+      end
+    end
+  end
 
   // CHECK BOOKKEEPING
   int    errors = 0;
@@ -1014,6 +1230,9 @@ module tb_seq
     end
   endfunction
 
+  int     last_run_cycles;  // cycles of the last run, start to end pulse
+  longint last_run_open;  // cycles of the same run with the sequencer clock open
+
   // Start a run, predict it with the model, wait for its end and check the outcome.
   task automatic run(string name, run_kind_e kind, int index, bit poke_table = 1'b0,
                      int side_sub = -1);
@@ -1096,6 +1315,7 @@ module tb_seq
     i_retrain_start <= 1'b0;
 
     waited = 0;
+    last_run_open = clock_cycles;
     while (!(o_done || o_error || o_sub_done) && waited < RUN_LIMIT) begin
       // A second start or retrain in mid-run must be ignored.
       if (waited == 7 && o_trn_req) i_start <= 1'b1;
@@ -1106,6 +1326,8 @@ module tb_seq
       waited++;
     end
     i_start <= 1'b0;
+    last_run_open   = clock_cycles - last_run_open;
+    last_run_cycles = waited;
     if (waited >= RUN_LIMIT) begin
       fail($sformatf("%s: run did not end", name));
     end else begin
@@ -1239,6 +1461,80 @@ module tb_seq
     resume_entry = 50;
     passed_now   = '0;
     repeat (RD_TIMEOUT) @(posedge clk);
+    expect_eq(o_trn_req, 0, {name, ": bus still requested"});
+    $display("%-28s %s (%0d cycles)", name, (errors == errors_before) ? "ok" : "FAILED", waited);
+  endtask
+
+  // An abort reaches a sequencer asleep in a WAIT entry of 3,000 cycles. The
+  // clock stays closed while it sleeps, the abort wakes it, the wait still
+  // runs to its end with the clock closed, then the bus is released with no
+  // further frame.
+  task automatic abort_asleep(string name, bit by_switch);
+    int           errors_before;
+    int           waited;
+    longint       open_before;
+    logic   [3:0] want_cause;
+    errors_before = errors;
+    want_cause = by_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW;
+    put(50, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(51, make(STEP_WAIT, 2'b00, 8'h00, 3000));
+    put(52, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(53, make(STEP_END, 2'b00, 8'h00, 0));
+    randomize_operands();
+    i_fsp_live_valid = 1'b0;
+    model.live_valid = 1'b0;
+    model.run(50, 1'b0, '0, 1'b0, 50, 1'b0, 1'b0);
+    exp_cmds.delete();
+    exp_cmds.push_back(model.cmds[0]);
+    exp_steps.delete();
+    exp_plans.delete();
+    exp_mrr.delete();
+    retrain_now = 1'b0;
+
+    @(posedge clk);
+    cfg.start_idx <= tbl_idx_t'(50);
+    i_start       <= 1'b1;
+    @(posedge clk);
+    i_start <= 1'b0;
+    @first_cmd_seen;
+    repeat (100) @(posedge clk);
+    expect_eq(o_status.entry, 51, {name, ": in the WAIT entry"});
+    expect_eq(o_sleep, 1, {name, ": asleep in the WAIT entry"});
+    open_before = clock_cycles;
+    repeat (100) @(posedge clk);
+    expect_eq(clock_cycles - open_before, 0, {name, ": clock cycles while asleep"});
+
+    if (by_switch) switch_hold = 1'b1;
+    else test_aborts <= test_aborts + 1;
+    waited = 0;
+    open_before = clock_cycles;
+    while (!(o_done || o_error) && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    switch_hold = 1'b0;
+    // The WAIT entry began about 200 cycles before the abort.
+    if (waited < 2700 || waited > 2850) begin
+      fail($sformatf("%s: the run ended %0d cycles after the abort", name, waited));
+    end
+    // A switch holds its abort until the bus is released, and keeps the clock
+    // open meanwhile.
+    if (!by_switch && clock_cycles - open_before > 40) begin
+      fail($sformatf(
+           "%s: clock open %0d cycles in the rest of the wait", name, clock_cycles - open_before));
+    end
+    expect_eq(o_error, 1, {name, ": o_error"});
+    expect_eq(o_status.err_cause, want_cause, {name, ": err_cause"});
+    expect_eq(o_status.err_entry, 51, {name, ": err_entry"});
+    expect_eq(o_status.aborted, 1, {name, ": aborted"});
+    last_cause   = want_cause;
+    last_entry   = 51;
+    last_pin     = 0;
+    aborted_now  = 1'b1;
+    resume_entry = 50;
+    passed_now   = '0;
+    repeat (RD_TIMEOUT) @(posedge clk);
+    expect_eq(exp_cmds.size(), 0, {name, ": command frames missing"});
     expect_eq(o_trn_req, 0, {name, ": bus still requested"});
     $display("%-28s %s (%0d cycles)", name, (errors == errors_before) ? "ok" : "FAILED", waited);
   endtask
@@ -1389,6 +1685,49 @@ module tb_seq
       model.mrr_timeout.push_back(4);
       run($sformatf("mrr timeout lowered %0d", latency), RUN_START, base);
     end
+
+    // MRR answers at the shortest latency and at the timeout edge. Every value
+    // is captured and none is found late. When only the last answer is late,
+    // the clock stays closed while it is awaited.
+    base = 80;
+    for (int trial = 0; trial < 8; trial++) begin
+      for (int step = 0; step < 6; step++) begin
+        put(base + step, make(STEP_MRR, 2'b11, lane_mask_t'(1 << $urandom_range(0, 7)), 2));
+      end
+      put(base + 6, make(STEP_END, 2'b00, 8'h00, 0));
+      for (int frame = 0; frame < 6 * NUM_RANKS; frame++) begin
+        bit late;
+        late = (trial % 2 == 0) ? frame == 6 * NUM_RANKS - 1 : 1'($urandom_range(0, 1));
+        model.mrr_latency.push_back(late ? RD_TIMEOUT - $urandom_range(0, 1) : $urandom_range(1, 2
+                                    ));
+      end
+      run($sformatf("mrr early and late %0d", trial), RUN_START, base);
+      if (trial % 2 == 0 && last_run_cycles - last_run_open < RD_TIMEOUT - 12) begin
+        fail($sformatf(
+             "mrr early and late %0d: clock open %0d of %0d cycles",
+             trial,
+             last_run_open,
+             last_run_cycles
+             ));
+      end
+    end
+
+    // Aborts that reach a sleeping sequencer: in the wait after a frame, and
+    // in a WAIT entry. Both waits run to their end with the clock closed.
+    base = 30;
+    put(base, make(STEP_CMD, 2'b01, random_lanes(), 3000));
+    put(base + 1, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(base + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    model.abort_after_cmd = 1;
+    run("abort in a frame wait", RUN_START, base);
+    if (last_run_cycles < 3000 || last_run_open > 80) begin
+      fail($sformatf(
+           "abort in a frame wait: clock open %0d of %0d cycles", last_run_open, last_run_cycles));
+    end
+    run("resume after frame wait", RUN_RESUME, 0);
+    abort_asleep("abort asleep in wait", 1'b0);
+    run("resume after wait abort", RUN_RESUME, 0);
+    abort_asleep("switch asleep in wait", 1'b1);
 
     // Read eye: two search entries, the second depending on the first
     put_exit(0);
@@ -1728,6 +2067,50 @@ module tb_seq
     put(base + 3, make(STEP_SAVE, 2'b11, random_lanes(), 0));
     run("re-measure with a save", RUN_REMEASURE, base);
 
+    // Sequencer clock of an oscillator round and of a re-measure of every
+    // rank, with tables shaped like a tracking setup: two commands to start
+    // the oscillators, 16 MRR entries of one lane each, and a re-measure of
+    // 30 points per rank between training-mode commands and waits.
+    begin
+      longint round_open;
+      longint round_cycles;
+      base = 20;
+      for (int step = 0; step < 2; step++) begin
+        entry        = make(STEP_CMD, 2'b11, 8'hFF, 2);
+        entry.op_src = OP_NONE;
+        put(base + step, entry);
+      end
+      put(base + 2, make(STEP_END, 2'b00, 8'h00, 0));
+      run("budget oscillator start", RUN_SUB, base);
+      round_open   = last_run_open;
+      round_cycles = last_run_cycles;
+      base         = 30;
+      for (int step = 0; step < 16; step++) begin
+        entry = make(STEP_MRR, 2'b11, lane_mask_t'(1 << (2 * (step / 4) + (step % 4) / 2)), 2);
+        entry.op_src = OP_NONE;
+        put(base + step, entry);
+        for (int rank = 0; rank < NUM_RANKS; rank++) model.mrr_latency.push_back(20);
+      end
+      put(base + 16, make(STEP_END, 2'b00, 8'h00, 0));
+      run("budget oscillator read", RUN_SUB, base);
+      round_open += last_run_open;
+      round_cycles += last_run_cycles;
+      base = 70;
+      put(base, make(STEP_CMD, 2'b11, 8'hFF, 4));
+      put(base + 1, make(STEP_WAIT, 2'b00, 8'h00, 16));
+      entry        = search_of(STEP_RD_EYE, 2'b11, 127);
+      entry.bursts = 4'd3;
+      put(base + 2, entry);
+      put(base + 3, make(STEP_CMD, 2'b11, 8'hFF, 4));
+      put(base + 4, make(STEP_WAIT, 2'b00, 8'h00, 8));
+      put(base + 5, make(STEP_END, 2'b00, 8'h00, 0));
+      for (int rank = 0; rank < NUM_RANKS; rank++) model.eye_plans.push_back(plan_pass(30));
+      run("budget re-measure", RUN_REMEASURE, base);
+      $display(
+          "sleep budget: oscillator round %0d of %0d cycles with the clock open, re-measure %0d of %0d",
+          round_open, round_cycles, last_run_open, last_run_cycles);
+    end
+
     // Requests that must be ignored
     i_lp_active <= 1'b1;
     @(posedge clk);
@@ -1756,6 +2139,11 @@ module tb_seq
     repeat (6) @(posedge clk);
     expect_eq(o_status.busy, 0, "resume ignored when not aborted");
 
+    checks++;
+    if (ref_mismatches != 0) begin
+      fail($sformatf(
+           "%0d cycles where the gated sequencer differs from the ungated one", ref_mismatches));
+    end
     if (errors == 0 && checks > 500) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin
