@@ -1730,10 +1730,32 @@ Clock gating
    on a clock opened only while it has work, shown on ``o_clk_en`` (see
    Status). Bit 4 is high while a CA-training or WCK-leveling step runs and
    bit 5 while a gate or read-latency step runs, each also in the cycle
-   after. The sequencer's gate also closes while the sequencer waits only
-   for ``i_trn_gnt`` to rise after ``o_trn_req``, or to fall after it,
-   and the change of ``i_trn_gnt`` opens it again. ``i_scan_mode`` opens
-   every gate.
+   after. ``i_scan_mode`` opens every gate.
+
+Sequencer sleep
+   Bit 0 is high only in the cycles in which thn_seq reads an entry,
+   issues a frame, deposits an operand, takes an MRR beat or value, or
+   changes its state, and it is not held the cycle after. It is low while
+   the sequencer waits only for one of these, each of which raises it in
+   the cycle it happens:
+
+   * the end of the wait after a frame, of a WAIT entry, of a point's
+     settle time or write-to-read wait, or of a point's read timeout, all
+     counted by a timer on the ungated clock
+   * a read beat (``i_rd_valid`` high, ``i_rd_capture`` low) on a lane
+     that owes an MRR beat, or the deadline of an MRR value or of an owed
+     beat
+   * a point request, a point result, the end of a step or a Vref-set
+     request from the search units, or a stray read
+   * START, RESUME, ABORT, a retrain, a sub-sequence request or a table
+     access, and a set-point switch, which holds bit 0 high until the bus
+     is released
+   * the rise of ``i_trn_gnt`` after ``o_trn_req``, or its fall after it
+
+   Sleeping moves no frame, read issue, write burst, raw request, MRR
+   value or pulse of the block by a cycle. A low-power request is
+   acknowledged only while no sequence or sub-sequence runs, asleep or
+   not.
 
 Aborts and errors
 -----------------
@@ -1746,7 +1768,9 @@ the last committed set, the step's exit sub-sequence runs, and the bus is
 released. When the step fails or is aborted, the live set point is
 reloaded (see Reload) before the exit sub-sequence. An abort during a
 CMD, MRR, WAIT or SAVE entry lets the current frame or save finish and
-runs no exit sub-sequence. An abort while an exit sub-sequence
+runs no exit sub-sequence. The wait that follows the frame, or the wait
+of the WAIT entry, runs to its end before the bus is released, because it
+carries DRAM timing. An abort while an exit sub-sequence
 runs lets it finish. An abort when nothing runs is ignored.
 
 After an abort, STATUS.aborted is set. RESUME restarts the sequence at
