@@ -76,7 +76,9 @@ header for software is `sw/thn_regs.h`.
   with configuration and lock for power collapse, restored bit-exact.
 - Clock gating of the sequencer, pattern, compare and search units, the
   low-power handshake, and tracking that continues with the APB clock
-  stopped.
+  stopped. The sequencer sleeps through frame spacing, WAIT entries,
+  settle times and answer latency, and is woken by a timer on the ungated
+  clock, its MRR beats, its search units or an abort.
 
 Three parameters trim the build: `NUM_RANKS`, `PER_BIT_DESKEW` and
 `INBAND_TRACKING`. The shipped builds are the default (`rtl/thn.f`, two
@@ -113,7 +115,7 @@ specification's.
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 99,122 core cycles on the default build (both ranks), 49,744 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.25 fine steps on the default build (9,197,280 checks), 3.50 on the minimal build (4,520,808 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 96.22%, 98.28%, 97.99%, 98.28%. Minimal build 97.52%, 99.04%, 98.76%, 99.04% | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.71%, 98.28%, 97.99%, 98.28% (556 oscillator rounds, 30 re-measures). Minimal build 97.52%, 99.04%, 98.76%, 99.04%, measured before the sequencer slept | at least 97% each | `top_track_drift`, `top_track_drift_min` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
@@ -271,7 +273,6 @@ Every failing test and open planted test bug is listed with its reason in
 
 Targets missed:
 - Tracking accuracy. `top_track_drift` keeps every applied read center within 2.25 fine steps of the true center and `top_track_drift_min` within 3.50, against 2. In the default build the in-band filters take a step that jitter asked for now and then, and the code then waits up to the batching age for the step back. Holding a filter while its step is pending brought the default build to 2.07 in an earlier run but slowed the loop enough to fail `top_track_ui_cross`, so it was taken out. In the minimal build the trained lane code can start 2 fine steps off the lane center (per-lane codes, jitter of 3 steps), and oscillator tracking follows only the change from that point. `top_track_remeasure` (2.89), `top_track_remeasure_min` (4.77) and `top_track_ui_cross_min` (3.96) fail for the same reasons, on ramps four to five times faster than the specification's.
-- Clock enables. The thn_seq clock enable of the default build is low in 96.22% of cycles in `top_track_drift`, against 97%. Oscillator rounds cost about 190 sequencer cycles each (the 36 frames of the test's table with their spacing), and the 30 re-measures of the run about 2,800 each. The minimal build meets the target.
 
 Open planted test bug (beyond the two waived rows):
 - M035 in `thn_fsp` survives `fsp_unit`. It changes the reset value of the
@@ -301,6 +302,7 @@ Layout:
   `thn_eye_span` and `thn_eye_center` by lanes.
 
 Other limits:
+- The thn_seq clock enable of the default build is low in 97.71% of cycles in `top_track_drift`, so the margin over 97% is small. The sequencer now sleeps through waits and answer latency, and a re-measure of both ranks keeps its clock open for about 600 cycles (583 of 1,834 in the unit testbench's re-measure of 30 points per rank). An oscillator round still keeps it open for about 170 cycles (173 of 190 in the unit testbench), because each MRR entry of the test's table costs a fetch, a load, an entry end and a decode besides its frames, and each MRR value takes three sequencer cycles (beat, value out, pulse cleared), which fill the cycles between the frames. Taking the value in the cycle of its beat, and clearing the value pulse without the sequencer clock, would save about two cycles per value.
 - The worst path before placement runs from the step register of
   `thn_seq` through the pattern decode of `thn_patgen` into a lane
   (+289.8 ps) and crosses three partitions. Registering the decode would
