@@ -115,7 +115,7 @@ specification's.
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 99,122 core cycles on the default build (both ranks), 49,744 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.25 fine steps on the default build (9,197,280 checks), 3.50 on the minimal build (4,520,808 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.71%, 98.28%, 97.99%, 98.28% (556 oscillator rounds, 30 re-measures). Minimal build 97.52%, 99.04%, 98.76%, 99.04%, measured before the sequencer slept | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.71%, 98.28%, 97.99%, 98.28% (556 oscillator rounds, 30 re-measures). Minimal build 98.35%, 99.04%, 98.76%, 99.04% (562 rounds, 35 re-measures) | at least 97% each | `top_track_drift`, `top_track_drift_min` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
