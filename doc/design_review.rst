@@ -201,6 +201,69 @@ Second review
        only when the oscillator's next count arrives.
      - ``drift_unit`` (parked steps), ``top_track_remeasure_min``
 
+Tracking changes
+----------------
+
+The changes to tracking after the first full build (error budget, nudge
+with periodic re-measure, filter settings and sequencer sleep) were read
+once more against the requirements and the plan before they were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - With the nudge as the only loop of the minimal build, the
+       re-measure interval had to be near 18,000 cycles to hold 2 steps,
+       and the re-measures then kept the gated clocks running over 4% of
+       cycles. The terms of the budget also added to more than 2 steps.
+     - high
+     - The DQO oscillator follows the ramp and the nudge removes only
+       static error, so the re-measure interval is long (250,000 cycles
+       recommended). The budget states each term with margin.
+     - ``top_track_drift``, ``top_track_drift_min`` (both on the
+       known-issues list)
+   * - T2
+     - An oscillator round owes two steps and a re-measure before they
+       commit sees the code two steps low, so the nudge owes two more and
+       the code ends two steps past the center.
+     - high
+     - One debt per code. Nudge and oscillator steps are summed against
+       the code and its pending step, and a step is charged to its source
+       only when it commits.
+     - ``top_track_one_debt``, ``top_track_one_debt_min``,
+       ``top_track_one_debt_three``, ``top_track_one_debt_three_min``
+   * - T3
+     - The sequencer sleeps on the wait timer during an oscillator run,
+       a low-power entry or a switch cancels the round, and the timer
+       wakes the sequencer to send an MRR to a DRAM in low power.
+     - high
+     - The run time stays in thn_drift, which cancels a round by never
+       asking for its read sub-sequence. The thn_pm timer serves only
+       waits inside a sub-sequence, and every abort reason wakes the
+       sequencer and clears it.
+     - ``top_track_sleep_cancel``, ``top_track_sleep_cancel_min``
+   * - T4
+     - Nudge debt from set point 0 is applied to the codes of set point 1
+       after a switch, and the same after a retrain's commit.
+     - medium
+     - A switch, a retrain's commit, a collapse restore and a core reset
+       clear nudge debt and a queued re-measure.
+     - ``drift_unit``, ``top_track_nudge_clear``,
+       ``top_track_nudge_clear_min``
+   * - T5
+     - A timer that predicts the cycle of an MRR answer misses an answer
+       that arrives early and keeps the clock open for a late one.
+     - medium
+     - The capture-flagged read valid wakes the sequencer, and the timer
+       is only the MRR time-out.
+     - ``top_mrr_answer_skew``, ``top_mrr_answer_skew_min``
+
 Handshake model
 ---------------
 
