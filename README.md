@@ -151,8 +151,15 @@ counts above are upper bounds.
 
 | Netlist | Worst setup slack, core clock | Worst setup slack, APB clock | Measured by |
 |---|---|---|---|
+| `thn_top`, default, units kept, registered pattern decode | +465.5 ps | +3,786.6 ps | `make synth` |
 | `thn_top`, default, units kept | +289.8 ps | +3,786.6 ps | `make synth` |
 | `thn_top`, minimal, units kept | +302.4 ps | +3,786.6 ps | `make synth THN_BUILD=min` |
+
+The first row was taken on the RTL that registers the pattern decode,
+which the later changes of these notes leave as it is. That netlist has
+522,677 cells and 70,553 um2, and its worst path runs from a lane command
+register of `thn_eye` into the edge register of a `thn_eye_pin`. The unit
+table above and the other two rows are from the earlier runs.
 
 Both runs were taken on the RTL before the last two changes to the commit
 path, the head-only deadline compare of the MRR capture and the registered
@@ -336,8 +343,8 @@ Other limits:
   `thn_drift_osc` without a register.
 - The whole-block syntheses predate the last two changes to the commit
   path, the MRR deadline compare and the registered pattern decode (see
-  Synthesis and layout partition). The rerun of the default build is
-  outstanding, and `make gls` has not been run, because it takes that
+  Synthesis and layout partition). The default build has been rerun for
+  its slack and totals only, and `make gls` has not yet been run on that
   netlist.
 - The new top-level test of a PHY-update grant during a bus borrow
   (`top_phyupd_during_borrow`) saw every window under an oscillator
