@@ -193,6 +193,46 @@ cover it. A test marked "planned" does not exist yet.
      - ``top_track_drift``, ``top_track_ui_cross``, ``top_track_write_dqi``,
        ``top_track_remeasure``, ``top_track_retrain``,
        ``top_track_jitter_hold``, ``drift_unit``, ``drift_unit_lane``
+   * - training_accuracy
+     - Jitter of 3 fine steps and the eyes of the tracking test, several
+       trainings in a row. The worst trained center (per pin, per lane in
+       the minimal build) must lie within the error budget's
+       trained-center term of the hidden true center.
+     - ``top_train_accuracy``
+   * - nudge
+     - In-band tracking off. After training, the skews of one lane move by
+       3 fine steps at once, which the oscillators do not see. With the
+       periodic re-measure running, the lane's read codes reach the nudge
+       distance of the re-measured center one step per window, and no
+       other code moves. Nudge debt and a queued re-measure are cleared by
+       a switch and by a retrain's commit, and the new set point's codes
+       stay bit-exact.
+     - ``top_track_nudge``, ``top_track_nudge_clear``, ``drift_unit``
+   * - one_debt
+     - A DQO oscillator owes two (or three) steps on a channel while a
+       re-measure finds the same offset. The codes end on the center, not
+       past it, and each baseline moves only for committed steps.
+     - ``top_track_one_debt``, ``top_track_one_debt_three``
+   * - sequencer_sleep
+     - The sequencer clock runs only for entry reads, frames, deposits and
+       answers. A low-power request and a switch arrive while it sleeps in
+       an oscillator round, and MRR answers come early and late against
+       the table's latency: no frame after the cancel, every count
+       captured, no false time-out, no hang.
+     - ``top_track_sleep_cancel``, ``top_mrr_answer_skew``, ``seq_unit``,
+       ``pm_unit``
+   * - borrow_collisions
+     - A waiting PHY update granted while a re-measure drives trial read
+       codes, and a controller update that arrives while a retrain's bus
+       request waits, for the live and for another set point.
+     - ``top_phyupd_in_remeasure``, ``top_ctrlupd_retrain_wait``,
+       ``top_phyupd_during_borrow``
+   * - stress_chain
+     - Training with SAVE, switch, tracking, re-measure, retrain and
+       collapse with restore in random order, with a reset of one domain
+       alone (core, APB or always-on) or none between them, every code
+       port compared with the reference after each step.
+     - ``top_stress_chain``, ``top_stress_all``
    * - set_point_integrity
      - FSP0 and FSP1 trained, a plain core reset, then a switch: the stored
        rows of FSP0 must not be overwritten by reset codes, and a later
