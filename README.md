@@ -94,8 +94,8 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and minimal builds |
-| `make test` | every self-checking unit and top-level test in `dv/tests.list`, built with coverage unless `COVERAGE=0` |
-| `make coverage` | merges the coverage data of the last `make test`, checks line and branch coverage of the RTL against 90% and names every unhit covergroup bin |
+| `make test` | every self-checking unit and top-level test in `dv/tests.list`, with `COVERAGE=1` built with line and covergroup coverage |
+| `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, checks line and branch coverage of the RTL against 90% and names every unhit covergroup bin (outside CI for now) |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `thn_apply`, `thn_fsp`, `thn_regs` and `thn_seq` (see `doc/formal.rst`) |
 | `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against its unit test |
@@ -105,18 +105,16 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | `make gls` | the synthesized netlist of the default build, reset from X in Icarus and `top_smoke` in Verilator (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools
-and runs `make lint`, `make elab`, `make test`, `make coverage`,
-`make formal` and `make mutants`. Testbench builds go through ccache, kept
-in the build folder. The planted test bugs are built without coverage, so
-they do not reuse the objects of the coverage builds of `make test`, and
-each unit testbench is compiled once more for them, after which the
-planted bugs of one testbench reuse its unchanged objects. A test listed
-in `dv/known_issues.list` is run and reported, and its failure does not
-fail `make test`.
+and runs `make lint`, `make elab`, `make test`, `make formal` and
+`make mutants`. Testbench builds go through ccache, kept in the build
+folder, so the planted test bugs reuse the objects of the unchanged files.
+A test listed in `dv/known_issues.list` is run and reported, and its
+failure does not fail `make test`. `make coverage` is not yet part of CI,
+because it has not been run over the whole suite (see Known issues).
 
 ### Coverage
 
-`make test` builds every testbench with Verilator's `--coverage-line` and
+`make test COVERAGE=1` builds every testbench with Verilator's `--coverage-line` and
 `--coverage-user`, with line coverage turned off for the testbench files,
 and writes one data file per test to `coverage/` in the build folder.
 `make coverage` merges them with `verilator_coverage` and reports the
