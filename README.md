@@ -122,7 +122,7 @@ specification's.
 | Register bridge with both clocks free: no access lost, taken twice or taken in reset, PREADY within 14 APB cycles | bounded proof to 50 solver steps, with the core clock at least as fast as the APB clock | proved | `make formal` |
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
-| Planted test bugs | 45 rows: 32 killed, 8 proved equivalent by eqy, 2 waived with reasons, 1 surviving (M045, listed under Known issues), 2 not yet run against the present tree (M046, M047) | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
+| Planted test bugs | 45 rows: 34 killed, 8 proved equivalent by eqy, 2 waived with reasons, 1 surviving (M045, listed under Known issues) | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI run on a clean clone | 32 minutes (lint 41 s, elab 84 s, test 951 s, formal 71 s, mutants 766 s), on a machine shared with other jobs, before the proofs of thn_fsp, thn_regs and thn_seq and the rows M041 to M049 were added. Neither `make formal` nor `make mutants` has been run end to end since (proof times are in `doc/formal.rst`) | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
