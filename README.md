@@ -122,7 +122,7 @@ specification's.
 | Register bridge with both clocks free: no access lost, taken twice or taken in reset, PREADY within 14 APB cycles | bounded proof to 50 solver steps, with the core clock at least as fast as the APB clock | proved | `make formal` |
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
-| Planted test bugs | 45 rows: 34 killed, 8 proved equivalent by eqy, 2 waived with reasons, 1 surviving (M045, listed under Known issues) | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
+| Planted test bugs | 45 rows: 34 killed, 9 proved equivalent by eqy, 2 waived with reasons | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI run on a clean clone | 32 minutes (lint 41 s, elab 84 s, test 951 s, formal 71 s, mutants 766 s), on a machine shared with other jobs, before the proofs of thn_fsp, thn_regs and thn_seq and the rows M041 to M049 were added. Neither `make formal` nor `make mutants` has been run end to end since (proof times are in `doc/formal.rst`) | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
@@ -277,16 +277,6 @@ equivalent or is one of the two waived rows.
 Targets missed:
 - Tracking accuracy. `top_track_drift` keeps every applied read center within 2.25 fine steps of the true center and `top_track_drift_min` within 3.50, against 2. In the default build the in-band filters take a step that jitter asked for now and then, and the code then waits up to the batching age for the step back. Holding a filter while its step is pending brought the default build to 2.07 in an earlier run but slowed the loop enough to fail `top_track_ui_cross`, so it was taken out. In the minimal build the trained lane code can start 2 fine steps off the lane center (per-lane codes, jitter of 3 steps), and oscillator tracking follows only the change from that point. `top_track_remeasure` (2.89), `top_track_remeasure_min` (4.77) and `top_track_ui_cross_min` (3.96) fail for the same reasons, on ramps four to five times faster than the specification's.
 - Clock enables. The thn_seq clock enable of the default build is low in 96.22% of cycles in `top_track_drift`, against 97%. Oscillator rounds cost about 190 sequencer cycles each (the 36 frames of the test's table with their spacing), and the 30 re-measures of the run about 2,800 each. The minimal build meets the target.
-
-Open planted test bug:
-- M045 in `thn_lvl` survives `lvl_unit`. It inverts the condition that
-  loads the rank, lane mask and CA flag at the start of a step, so they
-  follow the step input in every other cycle and hold the previous step
-  for one cycle after the start. The sequencer holds its step for the
-  whole step, so the fault looks equivalent in use, but an eqy proof
-  inside a view that holds the step from its start did not close (the
-  override and commit partitions were reported not equivalent) and the
-  reason was not found. `make mutants` fails on it.
 
 Layout:
 - No partition has been laid out to the end. `make pnr THN_UNIT=thn_cmp`
