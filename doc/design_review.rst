@@ -237,7 +237,8 @@ once more against the requirements and the plan before they were built.
        the code and its pending step, and a step is charged to its source
        only when it commits.
      - ``top_track_one_debt``, ``top_track_one_debt_min``,
-       ``top_track_one_debt_three``, ``top_track_one_debt_three_min``
+       ``top_track_one_debt_three`` and ``top_track_one_debt_three_min``
+       (both on the known-issues list)
    * - T3
      - The sequencer sleeps on the wait timer during an oscillator run,
        a low-power entry or a switch cancels the round, and the timer
@@ -245,8 +246,9 @@ once more against the requirements and the plan before they were built.
      - high
      - The run time stays in thn_drift, which cancels a round by never
        asking for its read sub-sequence. The thn_pm timer serves only
-       waits inside a sub-sequence, and every abort reason wakes the
-       sequencer and clears it.
+       waits inside a sub-sequence. Every abort reason wakes the
+       sequencer, and a wait that is already counting runs to its end
+       with the clock closed, because it carries DRAM timing.
      - ``top_track_sleep_cancel``, ``top_track_sleep_cancel_min``
    * - T4
      - Nudge debt from set point 0 is applied to the codes of set point 1

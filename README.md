@@ -141,13 +141,11 @@ specification's.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests | 117 of 122 passed in the last full run (28 unit, 94 top-level on both builds). The five failures are listed under Known issues | every test passes | `make test` |
+| Tests | 142 tests in the last full run (28 unit and 114 top-level on both builds): 132 passed, and the 10 that failed are on the known-issues list | every test passes | `make test` |
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 99,122 core cycles on the default build (both ranks), 49,744 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
-| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.25 fine steps on the default build (9,197,280 checks, before the nudge and the cancel of reversed steps, whose run then timed out at 1,800 s), 3.47 on the minimal build (4,513,896 checks, with the nudge and the settings the test programs) | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 96.22%, 98.28%, 97.99%, 98.28% (before the nudge). Minimal build 97.44%, 98.95%, 98.68%, 98.95% | at least 97% each | `top_track_drift`, `top_track_drift_min` |
-| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps | maximum error 2.25 fine steps on the default build (9,197,280 checks), 3.50 on the minimal build (4,520,808 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.71%, 98.28%, 97.99%, 98.28% (556 oscillator rounds, 30 re-measures). Minimal build 98.35%, 99.04%, 98.76%, 99.04% (562 rounds, 35 re-measures) | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 2.03 fine steps on the default build (9,203,760 checks), 2.40 on the minimal build (4,466,736 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
+| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.73%, 98.45%, 98.15%, 98.45% (558 oscillator rounds, 27 re-measures). Minimal build 97.16%, 99.17%, 98.67%, 99.17% (1,040 rounds at the recommended interval of 4,096 cycles, 30 re-measures) | at least 97% each | `top_track_drift`, `top_track_drift_min` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
@@ -157,7 +155,7 @@ specification's.
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
 | Planted test bugs | 45 rows: 34 killed, 9 proved equivalent by eqy, 2 waived with reasons | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI run on a clean clone | 32 minutes (lint 41 s, elab 84 s, test 951 s, formal 71 s, mutants 766 s), on a machine shared with other jobs, before the proofs of thn_fsp, thn_regs and thn_seq and the rows M041 to M049 were added. Neither `make formal` nor `make mutants` has been run end to end since (proof times are in `doc/formal.rst`) | about 30 minutes | `.ci/run` |
+| CI run on a clean clone | not taken end to end on the present tree. Its stages were run on a clean clone side by side on a machine shared with other jobs: lint, elab and formal passed (formal took 1,155 s for its longest proof, the register bridge), test took 2,068 s with 6 jobs, and mutants @MUT@ | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
 
@@ -193,7 +191,8 @@ counts above are upper bounds.
 | `thn_top`, minimal, units kept | +302.4 ps | +3,786.6 ps | `make synth THN_BUILD=min` |
 
 The first row was taken on the RTL that registers the pattern decode,
-which the later changes of these notes leave as it is. That netlist has
+before the nudge, the cancel of reversed steps and the sequencer sleep,
+which have not been synthesized yet. That netlist has
 522,677 cells and 70,553 um2, and its worst path runs from a lane command
 register of `thn_eye` into the edge register of a `thn_eye_pin`. The unit
 table above and the other two rows are from the earlier runs.
@@ -336,7 +335,49 @@ test bug that survives fails `make mutants` unless it is proved
 equivalent or is one of the two waived rows.
 
 Targets missed:
-- Tracking accuracy. `top_track_drift` keeps every applied read center within 2.25 fine steps of the true center and `top_track_drift_min` within 3.50, against 2. In the default build the in-band filters take a step that jitter asked for now and then, and the code then waits up to the batching age for the step back. Holding a filter while its step is pending brought the default build to 2.07 in an earlier run but slowed the loop enough to fail `top_track_ui_cross`, so it was taken out. In the minimal build the trained lane code can start 2 fine steps off the lane center (per-lane codes, jitter of 3 steps), and oscillator tracking follows only the change from that point. `top_track_remeasure` (2.89), `top_track_remeasure_min` (4.77) and `top_track_ui_cross_min` (3.96) fail for the same reasons, on ramps four to five times faster than the specification's.
+- Tracking accuracy. `top_track_drift` keeps every applied read center
+  within 2.03 fine steps of the true center and `top_track_drift_min`
+  within 2.40, against 2, with the recommended settings of the
+  specification. The trained centers start up to 2 fine steps off the true center with jitter 3 (see the trained-center item below). In the default build the in-band filters remove that offset only as fast as the jitter lets them, and in the minimal build the nudge removes it only at a re-measure (30 in the run, periodic and at the guard band).
+- The faster-ramp tests `top_track_remeasure`, `top_track_remeasure_min`
+  and `top_track_ui_cross_min` miss too (2.87, 3.78 and 3.46 fine steps), on ramps four to five times faster than the specification's: a code that the loop has left behind gets one step per window at most, and none during a re-measure, and the lane codes start up to 2 fine steps off after training.
+- Trained-center accuracy. `top_train_accuracy` and
+  `top_train_accuracy_min` hold the trained center to the error budget's
+  half step. With jitter 3 the worst trained center is 2.00 fine steps from the hidden center on both builds (mean 0.41 per pin, 0.50 per lane), because a single voted fine pass puts each edge up to 3 codes inside the true edge and the center is floored. A change that repeats the fine pass four times and rounds the center brought the worst case to 1.00 on a separate line of work and is not in this tree.
+- The three-step case of one debt per code (`top_track_one_debt_three`,
+  `top_track_one_debt_three_min`) ends one step past the center. The
+  specification's nudge debt subtracts only the oscillator step in flight,
+  not every step the oscillator still owes, so a re-measure that meets
+  three owed steps adds a nudge step for the two not yet issued.
+- The three-seed runs of `top_track_drift` and `top_track_drift_min` that
+  the tracking target asks for have not been taken.
+
+Data errors under test:
+- `top_stress_chain_min` reads wrong data on two pins of rank 0 (lane 0
+  pin 6 at code 80, lane 2 pin 2 at code 39) as soon as reads resume after
+  a retrain that follows a delay jump of 12 fine steps, although the
+  retrain's codes and margins match the reference. The cause has not been
+  found, so it is not yet known whether the design or the testbench is at
+  fault. The default build passes all 12 rounds of `top_stress_chain`.
+
+Design notes from this round of work:
+- An abort wakes a sleeping sequencer but does not clear a wait in
+  progress. The wait after a frame and a WAIT entry carry DRAM timing, so
+  the wait runs to its end with the sequencer clock closed, and the
+  specification says so under Aborts and errors.
+- An oscillator round still keeps the sequencer clock open for about 170
+  cycles (173 of 190 in the unit testbench), against about 60 in the
+  plan's budget, because each MRR value takes three sequencer cycles.
+  Taking the value in the cycle of its beat would save about two cycles
+  per value. A re-measure of both ranks keeps it open for about 600.
+- A lane filter (in-band tracking without per-bit deskew, which no shipped
+  build uses) moved a code away from its center in 801 of 52,983 steps of
+  the jitter case of `drift_unit_lane`. No code got more than 1.5 fine
+  steps from its center.
+- A search unit's failing-pin output is meaningful only with its step-done
+  output. `thn_lvl` shows the previous failure's slot while a later step
+  runs, which the sequencer never reads (found while proving M045
+  equivalent).
 
 Layout:
 - Only `thn_eye_pin` has been laid out to the end under the present
@@ -367,26 +408,13 @@ Layout:
   with its default parameters, and in the minimal build `thn_eye` sizes
   `thn_eye_span` and `thn_eye_center` by lanes.
 
-Tracking settings and tests:
-- The top-level tracking tests program a filter threshold of 16 and a
-  hysteresis of 4 and leave NUDGE_CFG at its reset value (periodic
-  re-measure off), so they do not run the recommended settings of the
-  specification (threshold 48, hysteresis 8, periodic re-measure every
-  250,000 cycles, oscillator interval 4,096 in the minimal build). The
-  minimal-build figures above come from such a run, with 38 guard-band
-  re-measures and no periodic one.
-- The register checks of `regs_unit` and of the top-level smoke test still
-  take 0x04C as an unmapped address, which is now NUDGE_CFG.
-- A lane filter (in-band tracking without per-bit deskew, which no shipped
-  build uses) moved a code away from its center in 801 of 52,983 steps of
-  the jitter case of `drift_unit_lane`, because the beats it takes while
-  its step waits for a window can fire a second step the same way. No code
-  got more than 1.5 fine steps from its center.
-- The case of an oscillator step and a nudge step owed to one code at the
-  same re-measure is specified but not exercised by a unit test, which
-  sets nudge debts only while no step is outstanding.
-
 Other limits:
+- Coverage has not been measured over the whole suite, so `make coverage`
+  is not in CI. The coverage builds, the covergroups and the target exist
+  (`make test COVERAGE=1`, then `make coverage`), but the line and branch
+  figures and the reasons for the unhit covergroup bins
+  (`dv/coverage/unhit_bins`, still empty) come only from such a run. On 22
+  unit tests alone the RTL measured 97.6% of lines and 96.5% of branches.
 - The proofs of the register bridge, the switch bound and the sequencer
   are bounded, not full (see `doc/formal.rst`). The bridge is proved only
   with the core clock at least as fast as the APB clock, as the
@@ -400,37 +428,15 @@ Other limits:
   Otherwise the point is taken as the walk leaves the search and its
   frames follow the release of the bus. The proof assumes this rule, and
   it has not been proved for thn_eye, thn_lvl or thn_gate.
-- The thn_seq clock enable of the default build is low in 97.71% of cycles in `top_track_drift`, so the margin over 97% is small. The sequencer now sleeps through waits and answer latency, and a re-measure of both ranks keeps its clock open for about 600 cycles (583 of 1,834 in the unit testbench's re-measure of 30 points per rank). An oscillator round still keeps it open for about 170 cycles (173 of 190 in the unit testbench), because each MRR entry of the test's table costs a fetch, a load, an entry end and a decode besides its frames, and each MRR value takes three sequencer cycles (beat, value out, pulse cleared), which fill the cycles between the frames. Taking the value in the cycle of its beat, and clearing the value pulse without the sequencer clock, would save about two cycles per value.
-- The worst path before placement runs from the step register of
-  `thn_seq` through the pattern decode of `thn_patgen` into a lane
-  (+289.8 ps) and crosses three partitions. Registering the decode would
-  move a pattern change one cycle later at the generator's ports, which
-  was not done. The commit decode of `thn_drift` still reaches
-  `thn_drift_queue` and `thn_drift_osc` without a register.
 - The commit decode of `thn_drift` still reaches `thn_drift_queue` and
-  `thn_drift_osc` without a register.
-- The whole-block syntheses predate the last two changes to the commit
-  path, the MRR deadline compare and the registered pattern decode (see
-  Synthesis and layout partition). The default build has been rerun for
-  its slack and totals only, and `make gls` has not yet been run on that
-  netlist.
-- The new top-level test of a PHY-update grant during a bus borrow
-  (`top_phyupd_during_borrow`) saw every window under an oscillator
-  sub-sequence and none under a re-measure, so the trial-code clause of
-  that case is not exercised.
-- Coverage collection and the coverage target are not in CI yet.
+  `thn_drift_osc` without a register, and the new nudge logic
+  (`thn_drift_nudge`) has not been synthesized on its own.
 - `top_smoke` has not been run on the whole-block netlist. The Verilator
   build of the `thn_gate` netlist (7,058 cells, cell models included) took
-  242 s with two jobs, 19 s of it in Verilator with 151 MB allocated and
-  218 s in the C++ compile. Scaled linearly to the 521,105 cells of the
-  block, Verilator would need about 11 GB, more than the 8 GB free on the
-  machine it was measured on, and the compile about four and a half hours.
-- Coverage has not been measured on a full run. The coverage builds and
-  `make coverage` are in CI, but the line and branch figures, the unhit
-  covergroup bins and their reasons come only from a run of every test,
-  so `dv/coverage/unhit_bins` is still empty and `make coverage` fails
-  until that run is taken and every unhit bin is listed with its reason.
-- The cost of coverage in CI has not been measured on the longest tests.
-  The coverage build of the top-level testbench holds about a third more
-  generated C++ than the plain build, and the planted test bugs no longer
-  share the objects of the test builds.
+  242 s with two jobs. Scaled linearly to the 522,677 cells of the block,
+  Verilator would need about 11 GB and the compile about four and a half
+  hours.
+- The reset check from X (`make gls`) passed on the default netlist of
+  the RTL that registers the pattern decode, before the tracking and
+  sequencer changes of this round. It has not been rerun on the present
+  RTL.
