@@ -1,5 +1,7 @@
 BUILD_DIR ?= ../build/formal
-PROOF_TIMEOUT ?= 1200
+# The longest proofs took about 1,150 s on a loaded machine, so the limit
+# leaves room for a slower CI host. A proof that reaches it fails.
+PROOF_TIMEOUT ?= 2400
 
 export TMPDIR := /tmp
 
