@@ -155,7 +155,7 @@ specification's.
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
 | Planted test bugs | 45 rows: 34 killed, 9 proved equivalent by eqy, 2 waived with reasons | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI run on a clean clone | not taken end to end on the present tree. Its stages were run on a clean clone side by side on a machine shared with other jobs: lint, elab and formal passed (formal took 1,155 s for its longest proof, the register bridge), test took 2,068 s with 6 jobs, and mutants @MUT@ | about 30 minutes | `.ci/run` |
+| CI run on a clean clone | not taken end to end on the present tree. Its stages were run on a clean clone side by side on a machine shared with other jobs: lint, elab and formal passed (formal took 1,155 s for its longest proof, the register bridge), test took 2,068 s with 6 jobs, and mutants took 2,749 s with 3 jobs (34 of the 37 simulated rows killed, the two waived rows survived, and M045 survived, which was then proved equivalent by eqy and is no longer simulated). `.ci/run` runs the stages one after another and will take well over the half-hour aim | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
 
