@@ -343,7 +343,7 @@ Targets missed:
   and `top_track_ui_cross_min` miss too (2.87, 3.78 and 3.46 fine steps), on ramps four to five times faster than the specification's: a code that the loop has left behind gets one step per window at most, and none during a re-measure, and the lane codes start up to 2 fine steps off after training.
 - Trained-center accuracy. `top_train_accuracy` and
   `top_train_accuracy_min` hold the trained center to the error budget's
-  half step. With jitter 3 the worst trained center is 2.00 fine steps from the hidden center on both builds (mean 0.41 per pin, 0.50 per lane), because a single voted fine pass puts each edge up to 3 codes inside the true edge and the center is floored. A change that repeats the fine pass four times and rounds the center brought the worst case to 1.00 on a separate line of work and is not in this tree.
+  half step. With jitter 3 the worst trained center is 2.00 fine steps from the hidden center on both builds (mean 0.41 per pin, 0.50 per lane), because a single voted fine pass puts each edge up to 3 codes inside the true edge and the center is floored. Repeating the fine pass four times and rounding the center brought the worst case to 1.00 in a trial build, which is not in this tree because `top_stress_chain` then failed after a collapse restore (one read code 1 step off the reference).
 - The three-step case of one debt per code (`top_track_one_debt_three`,
   `top_track_one_debt_three_min`) ends one step past the center. The
   specification's nudge debt subtracts only the oscillator step in flight,
@@ -360,7 +360,7 @@ Data errors under test:
   found, so it is not yet known whether the design or the testbench is at
   fault. The default build passes all 12 rounds of `top_stress_chain`.
 
-Design notes from this round of work:
+Design limits:
 - An abort wakes a sleeping sequencer but does not clear a wait in
   progress. The wait after a frame and a WAIT entry carry DRAM timing, so
   the wait runs to its end with the sequencer clock closed, and the
