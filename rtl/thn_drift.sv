@@ -157,8 +157,8 @@ module thn_drift
   assign period_due = i_cfg.nudge_interval != '0 && period_r == i_cfg.nudge_interval;
 
   always_comb begin
-    if (i_cfg.nudge_interval == '0 || !osc_on || remeasure_end || i_switch || rd_commit
-        || i_base_load || period_due) begin
+    if (i_cfg.nudge_interval == '0 || !osc_on || remeasure_end || remeasure_clear || period_due)
+    begin
       period_nxt = '0;
     end else begin
       period_nxt = period_r + 1'b1;
