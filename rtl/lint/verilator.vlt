@@ -15,8 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*thn_seq_walk.sv" -match "*'i_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_pm.sv" -match "*'i_cfg'*"
 
 // thn_drift reads only the tracking fields of the configuration and the rank, lanes and target
-// of a commit. Without in-band tracking the read beats and the filter clears feed nothing.
+// of a commit. Without in-band tracking the read beats feed nothing.
 lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_commit_data'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_rd_*"
-lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'rd_clear_lane'*"
