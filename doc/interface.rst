@@ -1671,10 +1671,23 @@ Debt after a re-measure
    untracked read code of rank r in those lanes gets a new nudge debt,
    which replaces its old one. Let a and b be the code's left and right
    distances in that cycle (the values written by the commit), p its
-   pending step (+1 up, -1 down, 0 none) and o the step its oscillator
-   still owes it in that cycle: +1 or -1 when the DQO oscillator of the
-   code's channel and rank has a step in flight that has neither moved
-   the code nor is pending for it, and 0 otherwise. Then
+   pending step (+1 up, -1 down, 0 none) and o the number of steps its
+   oscillator still owes it in that cycle, counted up positive and down
+   negative. The oscillator here is the DQO oscillator of the code's
+   channel and rank, and o is the sum of two parts:
+
+   * The step in flight counts +1 (up) or -1 (down) while it has neither
+     moved the code nor is pending for it, and 0 otherwise.
+   * The further steps are the whole thresholds between the count and the
+     baseline that the step in flight leaves behind, at most 15. That
+     baseline is the present one moved one threshold as under Owed steps
+     (down after a step up, up after a step down, clamped to 0 and 65535),
+     or the present one when no step is in flight. They count positive
+     when the count is below that baseline and negative when it is above.
+     They are 0 unless the oscillator is tracked, its count and baseline
+     are valid and the step threshold is not 0.
+
+   Then
 
    * e = (b - a) / 2, rounded toward zero, is the re-measured window's
      center relative to the code. A center half a step from a code
@@ -1686,8 +1699,9 @@ Debt after a re-measure
      saturated to -31 to +31.
 
    Codes outside the commit's rank and lanes keep their debt. The new debt
-   is in place in the fourth cycle after the commit, and a clear below in
-   the cycles between removes it. A nudge step of the code that is
+   is in place in the sixth cycle after the commit. In the cycles between,
+   a clear below removes it and the codes of the commit ask for no nudge
+   step. A nudge step of the code that is
    outstanding in the cycle after the commit and not yet pending counts in
    o like an oscillator step. It is not charged to the new debt when it is
    applied.
@@ -1721,6 +1735,12 @@ Example
    was still queued, o = +1, d = 2 and the debt +1, so the code ends at
    152 all the same. With a = 11 and b = 16 (center 152.5), e = 2 and
    d = 2, and the debt is +1.
+
+   Take the first window again, with a step threshold of 8, a baseline
+   of 1000 and a DQO count of 975, so the oscillator owes three steps up. Its first step
+   is pending (p = +1), and the baseline it leaves behind is 992, two
+   whole thresholds above the count, so o = +2. Then d = 3 - 1 - 2 = 0
+   and the debt is 0. The three oscillator steps take the code to 153.
 
 Error budget
 ~~~~~~~~~~~~
