@@ -278,14 +278,15 @@ module thn_drift
   assign o_retrain_event = retrain_event_r;
 
   // OSCILLATOR COUNTS AND OWED STEPS
-  pin_mask_t [NUM_RANKS-1:0][          1:0] osc_up;
-  pin_mask_t [NUM_RANKS-1:0][          1:0] osc_down;
-  pin_mask_t [NUM_RANKS-1:0][          1:0] sent;
-  logic                                     osc_busy;
-  pin_mask_t [NUM_RANKS-1:0]                owe_up;
-  pin_mask_t [NUM_RANKS-1:0]                owe_down;
-  pin_mask_t [NUM_RANKS-1:0]                osc_rd_busy;
-  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] osc_hold;
+  pin_mask_t [NUM_RANKS-1:0][             1:0] osc_up;
+  pin_mask_t [NUM_RANKS-1:0][             1:0] osc_down;
+  pin_mask_t [NUM_RANKS-1:0][             1:0] sent;
+  logic                                        osc_busy;
+  pin_mask_t [NUM_RANKS-1:0]                   owe_up;
+  pin_mask_t [NUM_RANKS-1:0]                   owe_down;
+  further_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] owe_further;
+  pin_mask_t [NUM_RANKS-1:0]                   osc_rd_busy;
+  logic      [NUM_RANKS-1:0][   NUM_LANES-1:0] osc_hold;
 
   always_comb begin
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
@@ -319,6 +320,7 @@ module thn_drift
       .i_trk_applied(i_trk_applied),
       .o_rd_owe_up  (owe_up),
       .o_rd_owe_down(owe_down),
+      .o_rd_further (owe_further),
       .o_rd_busy    (osc_rd_busy),
       .i_hold       (osc_hold),
       .o_osc_base   (o_osc_base),
@@ -443,6 +445,7 @@ module thn_drift
       .i_pend_down      (i_live_rd_pend_down),
       .i_owe_up         (owe_up_free),
       .i_owe_down       (owe_down_free),
+      .i_further        (owe_further),
       .i_osc_busy       (osc_rd_busy),
       .o_set_up         (nudge_up),
       .o_set_down       (nudge_down),

@@ -20,11 +20,12 @@ module thn_drift_nudge
     // Live read state of thn_apply and the oscillator's owed steps
     input span_t [NUM_RANKS-1:0][NUM_PINS-1:0] i_left,
     input span_t [NUM_RANKS-1:0][NUM_PINS-1:0] i_right,
-    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_pend_up,
-    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_pend_down,
-    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_up,
-    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_down,
-    input logic  [NUM_RANKS-1:0][NUM_PINS-1:0] i_osc_busy,
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_pend_up,
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_pend_down,
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_up,
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_down,
+    input further_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] i_further,  // four cycles late
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_osc_busy,
 
     // Steps to the queue, read steps on the step port, and window results
     output pin_mask_t    [NUM_RANKS-1:0] o_set_up,
@@ -65,12 +66,14 @@ module thn_drift_nudge
   end
 
   // DEBT PIPELINE
-  // Stage 0 marks the codes of the commit. Stage 1 samples the written
-  // windows and the pending and owed steps, stage 2 forms the offset from
-  // the center, and stage 3 takes off the distance.
-  logic [NUM_RANKS-1:0][NUM_CODES-1:0] hit0_r;
-  logic [NUM_RANKS-1:0][NUM_CODES-1:0] hit1_r;
-  logic [NUM_RANKS-1:0][NUM_CODES-1:0] hit2_r;
+  // Stage 0 samples the written windows and the pending and owed steps, and
+  // stage 1 forms the offset from the center. The further oscillator steps
+  // of the sampled cycle arrive four cycles after it, so the last stage
+  // takes them off together with the distance.
+  localparam int LAST_STAGE = 4;
+  localparam int CHAN_PINS = 2 * PINS_PER_LANE;
+
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][LAST_STAGE:0] hit_r;  // one bit per cycle since the commit
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] width_diff_r;  // right minus left
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][2:0] made_r;  // pending plus owed
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] offset_r;
@@ -83,9 +86,7 @@ module thn_drift_nudge
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hit0_r       <= '0;
-      hit1_r       <= '0;
-      hit2_r       <= '0;
+      hit_r        <= '0;
       width_diff_r <= '0;
       made_r       <= '0;
       offset_r     <= '0;
@@ -101,22 +102,27 @@ module thn_drift_nudge
           automatic logic signed [DIFF_W-1:0] diff = $signed(width_diff_r[rank][code]);
           automatic logic signed [DIFF_W-1:0] half;
 
-          hit0_r[rank][code] <= i_remeasure && i_remeasure_rank == rank_t'(rank)
+          hit_r[rank][code][0] <= i_remeasure && i_remeasure_rank == rank_t'(rank)
               && i_remeasure_lanes[(code*STRIDE)/PINS_PER_LANE] && !clear[rank][code];
-          hit1_r[rank][code] <= hit0_r[rank][code] && !clear[rank][code];
-          hit2_r[rank][code] <= hit1_r[rank][code] && !clear[rank][code];
+          for (int stage = 1; stage <= LAST_STAGE; stage++) begin
+            hit_r[rank][code][stage] <= hit_r[rank][code][stage-1] && !clear[rank][code];
+          end
 
           // Sampled in the cycle after the commit
           pend = i_pend_up[rank][pin] ? 3'sd1 : (i_pend_down[rank][pin] ? -3'sd1 : 3'sd0);
           owe = i_owe_up[rank][pin] ? 3'sd1 : (i_owe_down[rank][pin] ? -3'sd1 : 3'sd0);
           own = (outstanding_r[rank][code] && stage_r[rank][code] != STAGE_PENDING) ?
               (up_r[rank][code] ? 3'sd1 : -3'sd1) : 3'sd0;
-          width_diff_r[rank][code] <= {1'b0, i_right[rank][pin]} - {1'b0, i_left[rank][pin]};
-          made_r[rank][code] <= $unsigned(pend + owe + own);
+          if (hit_r[rank][code][0]) begin
+            width_diff_r[rank][code] <= {1'b0, i_right[rank][pin]} - {1'b0, i_left[rank][pin]};
+            made_r[rank][code] <= $unsigned(pend + owe + own);
+          end
 
           // Half the width difference, rounded toward zero
           half = (diff + $signed(DIFF_W'(diff[DIFF_W-1]))) >>> 1;
-          offset_r[rank][code] <= $unsigned(half - DIFF_W'($signed(made_r[rank][code])));
+          if (hit_r[rank][code][1]) begin
+            offset_r[rank][code] <= $unsigned(half - DIFF_W'($signed(made_r[rank][code])));
+          end
         end
       end
     end
@@ -145,8 +151,10 @@ module thn_drift_nudge
       for (int code = 0; code < NUM_CODES; code++) begin
         automatic pin_t pin = pin_t'(code * STRIDE);
         automatic logic signed [DIFF_W-1:0] offset = $signed(offset_r[rank][code]);
-        automatic logic signed [DIFF_W-1:0] above = offset - distance_r;
-        automatic logic signed [DIFF_W-1:0] below = offset + distance_r;
+        automatic int chan = (code * STRIDE) / CHAN_PINS;
+        automatic logic signed [DIFF_W-1:0] further = DIFF_W'(i_further[rank][chan]);
+        automatic logic signed [DIFF_W-1:0] above = offset - further - distance_r;
+        automatic logic signed [DIFF_W-1:0] below = offset - further + distance_r;
         automatic
         logic
         moved = i_trk_applied.valid && (up_r[rank][code] ?
@@ -175,7 +183,7 @@ module thn_drift_nudge
         end
 
         // New debt after a re-measure, which replaces the old one
-        if (hit2_r[rank][code]) begin
+        if (hit_r[rank][code][LAST_STAGE]) begin
           charge_nxt[rank][code] = 1'b0;
           if (above > 0) begin
             debt_nxt[rank][code] = $unsigned(above > DIFF_DEBT_MAX ? DEBT_MAX : DEBT_W'(above));
@@ -188,7 +196,7 @@ module thn_drift_nudge
 
         // A step toward the center when the code is free of other steps
         if (debt_r[rank][code] != '0 && !outstanding_r[rank][code] && !pending
-            && !i_osc_busy[rank][pin] && !hit2_r[rank][code]) begin
+            && !i_osc_busy[rank][pin] && hit_r[rank][code] == '0) begin
           outstanding_nxt[rank][code] = 1'b1;
           up_nxt[rank][code]          = !debt_r[rank][code][DEBT_W-1];
           charge_nxt[rank][code]      = 1'b1;
@@ -238,7 +246,7 @@ module thn_drift_nudge
     end
   end
 
-  assign o_busy = (|outstanding_r) || (|debt_r) || (|hit0_r) || (|hit1_r) || (|hit2_r);
+  assign o_busy = (|outstanding_r) || (|debt_r) || (|hit_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -246,13 +254,17 @@ module thn_drift_nudge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_set_up & o_set_down) == '0)
   else $error("thn_drift_nudge: a code was asked to step both ways");
 
-  thn_drift_nudge_debt_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $signed(
-      debt_r[0][0]
-  ) >= DEBT_MIN && $signed(
-      debt_r[0][0]
-  ) <= DEBT_MAX)
-  else $error("thn_drift_nudge: debt outside its saturation range");
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_debt_rank
+    for (genvar code = 0; code < NUM_CODES; code++) begin : g_debt_code
+      thn_drift_nudge_debt_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $signed(
+          debt_r[rank][code]
+      ) >= DEBT_MIN && $signed(
+          debt_r[rank][code]
+      ) <= DEBT_MAX)
+      else $error("thn_drift_nudge: debt of rank %0d code %0d outside its range", rank, code);
+    end
+  end
 
   thn_drift_nudge_quiet_when_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

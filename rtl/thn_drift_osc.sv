@@ -31,11 +31,12 @@ module thn_drift_osc
     input  pin_mask_t    [NUM_RANKS-1:0][1:0] i_sent,
     input  trk_applied_t                      i_trk_applied,
 
-    // Read steps in flight for the nudge, and nudge steps that hold new ones
-    output pin_mask_t [NUM_RANKS-1:0]                o_rd_owe_up,
-    output pin_mask_t [NUM_RANKS-1:0]                o_rd_owe_down,
-    output pin_mask_t [NUM_RANKS-1:0]                o_rd_busy,
-    input  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] i_hold,
+    // Read steps owed for the nudge, and nudge steps that hold new ones
+    output pin_mask_t [NUM_RANKS-1:0]                   o_rd_owe_up,
+    output pin_mask_t [NUM_RANKS-1:0]                   o_rd_owe_down,
+    output further_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] o_rd_further,
+    output pin_mask_t [NUM_RANKS-1:0]                   o_rd_busy,
+    input  logic      [NUM_RANKS-1:0][   NUM_LANES-1:0] i_hold,
 
     // Baselines
     output osc_t     [NUM_RANKS-1:0][NUM_LANES-1:0] o_osc_base,
@@ -117,6 +118,7 @@ module thn_drift_osc
   logic [NUM_RANKS-1:0][NUM_LANES-1:0][CHAN_PINS-1:0] remain_nxt;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0][1:0] stage_nxt;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] retried_nxt;
+  osc_t [NUM_RANKS-1:0][NUM_LANES-1:0] base_after;  // once the step in flight has moved every code
   logic retrain_nxt;
   pin_mask_t [NUM_RANKS-1:0][1:0] set_up_nxt;
   pin_mask_t [NUM_RANKS-1:0][1:0] set_down_nxt;
@@ -138,6 +140,7 @@ module thn_drift_osc
     retrain_nxt     = 1'b0;
     set_up_nxt      = '0;
     set_down_nxt    = '0;
+    base_after      = base_r;
 
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -213,6 +216,9 @@ module thn_drift_osc
             moved = OSC_TOP;
           end
         end
+        if (owed_r[rank][lane]) begin
+          base_after[rank][lane] = moved[OSC_W-1:0];
+        end
 
         // Codes stepped by a window. The baseline moves in the same cycle, so
         // a switch right after the window keeps it. Codes that a window found
@@ -236,7 +242,7 @@ module thn_drift_osc
         if (i_trk_applied.valid && owed_r[rank][lane]) begin
           remain_nxt[rank][lane] = left;
           if (left == '0) begin
-            base_nxt[rank][lane]  = moved[OSC_W-1:0];
+            base_nxt[rank][lane]  = base_after[rank][lane];
             owed_nxt[rank][lane]  = 1'b0;
             stale_nxt[rank][lane] = 1'b1;
           end else if (stage_r[rank][lane] == STAGE_PENDING && retried_r[rank][lane]) begin
@@ -329,7 +335,9 @@ module thn_drift_osc
 
   // READ STEPS IN FLIGHT
   // A step that starts in this cycle counts as busy already, so the nudge
-  // never asks for a step of the same code in the same cycle.
+  // never asks for a step of the same code in the same cycle. Codes that the
+  // window result of this cycle reports as moved are no longer owed, because
+  // the live code and its pending step already show the move.
   always_comb begin
     o_rd_owe_up   = '0;
     o_rd_owe_down = '0;
@@ -339,18 +347,136 @@ module thn_drift_osc
         automatic int   lane = 2 * chan + 1;
         automatic logic out = owed_r[rank][lane] && i_rd_track;
         o_rd_owe_up[rank][chan*CHAN_PINS+:CHAN_PINS] =
-            remain_r[rank][lane] & {CHAN_PINS{out && owed_up_r[rank][lane]}};
+            remain_nxt[rank][lane] & {CHAN_PINS{out && owed_up_r[rank][lane]}};
         o_rd_owe_down[rank][chan*CHAN_PINS+:CHAN_PINS] =
-            remain_r[rank][lane] & {CHAN_PINS{out && !owed_up_r[rank][lane]}};
+            remain_nxt[rank][lane] & {CHAN_PINS{out && !owed_up_r[rank][lane]}};
         o_rd_busy[rank][chan*CHAN_PINS+:CHAN_PINS] =
             {CHAN_PINS{owed_r[rank][lane] || owed_nxt[rank][lane]}};
       end
     end
   end
 
-  assign o_osc_base  = base_r;
-  assign o_osc_valid = base_valid_r;
-  assign o_busy      = (|owed_r) || (|check_r) || (|o_set_up) || (|o_set_down);
+  // FURTHER READ STEPS OWED
+  // The whole thresholds between a DQO count and the baseline its step in
+  // flight leaves behind, as two radix-4 digits against registered
+  // multiples of the threshold. The result describes the state of four
+  // cycles before.
+  localparam int REM_W = 10;  // below four thresholds
+  localparam logic [3:0] FURTHER_TOP = 4'(FURTHER_MAX);
+
+  logic     [    REM_W-1:0]                              thr_triple_r;
+
+  logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            far_live_r;  // stage 1
+  osc_t     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            far_count_r;
+  osc_t     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            far_base_r;
+  logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            dist_live_r;  // stage 2
+  logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            dist_up_r;
+  osc_t     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            dist_r;
+  logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            high_live_r;  // stage 3
+  logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            high_up_r;
+  logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            high_full_r;  // at the cap
+  logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0][      1:0] high_digit_r;
+  logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0][REM_W-1:0] high_rem_r;
+  further_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            further_r;  // stage 4
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      thr_triple_r <= '0;
+      far_live_r   <= '0;
+      far_count_r  <= '0;
+      far_base_r   <= '0;
+      dist_live_r  <= '0;
+      dist_up_r    <= '0;
+      dist_r       <= '0;
+      high_live_r  <= '0;
+      high_up_r    <= '0;
+      high_full_r  <= '0;
+      high_digit_r <= '0;
+      high_rem_r   <= '0;
+      further_r    <= '0;
+    end else begin
+      thr_triple_r <= REM_W'(step_thr_r) + REM_W'({step_thr_r, 1'b0});
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+          automatic int lane = 2 * chan + 1;
+          automatic logic [OSC_W:0] above;
+          automatic osc_t below;
+          automatic logic [OSC_W:0] less_four;
+          automatic logic [OSC_W:0] less_eight;
+          automatic logic [OSC_W:0] less_twelve;
+          automatic logic [OSC_W:0] less_sixteen;
+          automatic logic [REM_W:0] less_one;
+          automatic logic [REM_W:0] less_two;
+          automatic logic [REM_W:0] less_three;
+          automatic logic [1:0] low_digit;
+          automatic logic [3:0] steps;
+
+          // Count and the baseline after the step in flight
+          far_live_r[rank][chan] <= i_rd_track && step_on_r && base_valid_r[rank][lane]
+              && count_valid_r[rank][lane];
+          far_count_r[rank][chan] <= count_r[rank][lane];
+          far_base_r[rank][chan] <= base_after[rank][lane];
+
+          // Distance and direction
+          above = {1'b0, far_count_r[rank][chan]} - {1'b0, far_base_r[rank][chan]};
+          below = far_base_r[rank][chan] - far_count_r[rank][chan];
+          dist_live_r[rank][chan] <= far_live_r[rank][chan];
+          dist_up_r[rank][chan] <= above[OSC_W];
+          dist_r[rank][chan] <= above[OSC_W] ? below : above[OSC_W-1:0];
+
+          // High digit, fours of thresholds
+          less_four = {1'b0, dist_r[rank][chan]} - (OSC_W + 1)'({step_thr_r, 2'b00});
+          less_eight = {1'b0, dist_r[rank][chan]} - (OSC_W + 1)'({step_thr_r, 3'b000});
+          less_twelve = {1'b0, dist_r[rank][chan]} - (OSC_W + 1)'({thr_triple_r, 2'b00});
+          less_sixteen = {1'b0, dist_r[rank][chan]} - (OSC_W + 1)'({step_thr_r, 4'b0000});
+          high_live_r[rank][chan] <= dist_live_r[rank][chan];
+          high_up_r[rank][chan]   <= dist_up_r[rank][chan];
+          high_full_r[rank][chan] <= !less_sixteen[OSC_W];
+          if (!less_twelve[OSC_W]) begin
+            high_digit_r[rank][chan] <= 2'd3;
+            high_rem_r[rank][chan]   <= less_twelve[REM_W-1:0];
+          end else if (!less_eight[OSC_W]) begin
+            high_digit_r[rank][chan] <= 2'd2;
+            high_rem_r[rank][chan]   <= less_eight[REM_W-1:0];
+          end else if (!less_four[OSC_W]) begin
+            high_digit_r[rank][chan] <= 2'd1;
+            high_rem_r[rank][chan]   <= less_four[REM_W-1:0];
+          end else begin
+            high_digit_r[rank][chan] <= 2'd0;
+            high_rem_r[rank][chan]   <= dist_r[rank][chan][REM_W-1:0];
+          end
+
+          // Low digit, single thresholds, and the signed count
+          less_one   = {1'b0, high_rem_r[rank][chan]} - (REM_W + 1)'(step_thr_r);
+          less_two   = {1'b0, high_rem_r[rank][chan]} - (REM_W + 1)'({step_thr_r, 1'b0});
+          less_three = {1'b0, high_rem_r[rank][chan]} - {1'b0, thr_triple_r};
+          if (!less_three[REM_W]) begin
+            low_digit = 2'd3;
+          end else if (!less_two[REM_W]) begin
+            low_digit = 2'd2;
+          end else if (!less_one[REM_W]) begin
+            low_digit = 2'd1;
+          end else begin
+            low_digit = 2'd0;
+          end
+          steps = high_full_r[rank][chan] ? FURTHER_TOP : {high_digit_r[rank][chan], low_digit};
+          if (!high_live_r[rank][chan]) begin
+            further_r[rank][chan] <= '0;
+          end else if (high_up_r[rank][chan]) begin
+            further_r[rank][chan] <= $signed({1'b0, steps});
+          end else begin
+            further_r[rank][chan] <= -$signed({1'b0, steps});
+          end
+        end
+      end
+    end
+  end
+
+  assign o_rd_further = further_r;
+
+  assign o_osc_base   = base_r;
+  assign o_osc_valid  = base_valid_r;
+  assign o_busy       = (|owed_r) || (|check_r) || (|o_set_up) || (|o_set_down);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -372,6 +372,11 @@ package thn_pkg;
   localparam int OSC_W = 16;
   typedef logic [OSC_W-1:0] osc_t;
 
+  // Steps an oscillator owes beyond the one in flight, up positive
+  localparam int FURTHER_W = 5;
+  localparam int FURTHER_MAX = 15;
+  typedef logic signed [FURTHER_W-1:0] further_t;
+
   typedef struct packed {
     logic                      osc_valid;
     osc_t                      osc_base;
