@@ -234,11 +234,11 @@ once more against the requirements and the plan before they were built.
        the code ends two steps past the center.
      - high
      - One debt per code. Nudge and oscillator steps are summed against
-       the code and its pending step, and a step is charged to its source
-       only when it commits.
+       the code, its pending step and every step the oscillator still owes
+       it, and a step is charged to its source only when it commits.
      - ``top_track_one_debt``, ``top_track_one_debt_min``,
-       ``top_track_one_debt_three`` and ``top_track_one_debt_three_min``
-       (both on the known-issues list)
+       ``top_track_one_debt_three``, ``top_track_one_debt_three_min`` and
+       ``drift_unit``
    * - T3
      - The sequencer sleeps on the wait timer during an oscillator run,
        a low-power entry or a switch cancels the round, and the timer

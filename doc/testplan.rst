@@ -211,8 +211,11 @@ cover it. A test marked "planned" does not exist yet.
    * - one_debt
      - A DQO oscillator owes two (or three) steps on a channel while a
        re-measure finds the same offset. The codes end on the center, not
-       past it, and each baseline moves only for committed steps.
-     - ``top_track_one_debt``, ``top_track_one_debt_three``
+       past it, and each baseline moves only for committed steps. In the
+       unit test every new debt is compared with the debt rule in the sixth
+       cycle after the commit, while the DQO oscillators owe up to five
+       steps either way, part of them pending or already applied.
+     - ``top_track_one_debt``, ``top_track_one_debt_three``, ``drift_unit``
    * - sequencer_sleep
      - The sequencer clock runs only for entry reads, frames, deposits and
        answers. A low-power request and a switch arrive while it sleeps in

@@ -515,8 +515,8 @@ module tb_drift #(
   endfunction
 
   // NUDGE MODEL
-  // Debts are set only while no nudge step is outstanding, so neither an
-  // outstanding step nor an owed oscillator step enters them here.
+  // Debts are set only while no nudge step is outstanding, so an outstanding
+  // step does not enter them here.
   int         debt_model  [MAX_RANKS][NUM_PINS];
   int         debt_base   [MAX_RANKS][NUM_PINS];  // net applied steps when the debt was set
   int         port_steps  [MAX_RANKS][NUM_PINS];
@@ -528,6 +528,28 @@ module tb_drift #(
 
   function automatic int code_first(input int pin);
     return PER_BIT_DESKEW ? pin : (pin / PINS_PER_LANE) * PINS_PER_LANE;
+  endfunction
+
+  // Steps the DQO oscillator of a code's channel still owes it, up positive
+  function automatic int osc_owed(input int rank, input int pin);
+    int lane = 2 * (pin / CHAN_PINS) + 1;
+    int thr = int'(cfg.osc_step_thr);
+    int left_base = base[rank][lane];
+    int owed = 0;
+    int whole;
+    if (!tracked(lane)) return 0;
+    if (in_flight[rank][lane]) begin
+      if (remain[rank][lane][pin%CHAN_PINS] && !pend_up[rank][pin] && !pend_down[rank][pin])
+        owed = flight_up[rank][lane] ? 1 : -1;
+      left_base += flight_up[rank][lane] ? -thr : thr;
+      if (left_base < 0) left_base = 0;
+      if (left_base > 65535) left_base = 65535;
+    end
+    if (thr == 0 || !base_ok[rank][lane] || !count_ok[rank][lane]) return owed;
+    whole = (count[rank][lane] < left_base ? left_base - count[rank][lane]
+        : count[rank][lane] - left_base) / thr;
+    if (whole > 15) whole = 15;
+    return owed + (count[rank][lane] < left_base ? whole : -whole);
   endfunction
 
   function automatic void model_nudge_debt();
@@ -542,6 +564,7 @@ module tb_drift #(
       width_diff = int'(live_right[nudge_rank][pin]) - int'(live_left[nudge_rank][pin]);
       center = width_diff / 2;  // toward zero
       made = pend_up[nudge_rank][pin] ? 1 : (pend_down[nudge_rank][pin] ? -1 : 0);
+      made += osc_owed(nudge_rank, pin);
       offset = center - made;
       if (offset > distance) debt = offset - distance;
       else if (offset < -distance) debt = offset + distance;
@@ -1361,6 +1384,71 @@ module tb_drift #(
     $display("nudge: %0d steps", nudge_steps);
   endtask
 
+  // Debts while the DQO oscillators owe several steps, read in the sixth
+  // cycle after the commit. A switch clears each debt before its steps, so
+  // every read step on the port is an oscillator step.
+  task automatic check_new_debts(input bit in_place);
+    for (int pin = 0; pin < NUM_PINS; pin += (PER_BIT_DESKEW ? 1 : PINS_PER_LANE)) begin
+      automatic int code = PER_BIT_DESKEW ? pin : pin / PINS_PER_LANE;
+      automatic int seen = int'($signed(dut.u_nudge.debt_r[nudge_rank][code]));
+      automatic int expected = in_place ? debt_model[nudge_rank][pin] : 0;
+      if (!nudge_lanes[pin/PINS_PER_LANE]) continue;
+      if (seen != expected)
+        fail($sformatf(
+             "debt of rank %0d pin %0d is %0d %0d cycles after the commit, expected %0d",
+             nudge_rank,
+             pin,
+             seen,
+             in_place ? 6 : 5,
+             expected
+             ));
+      if (in_place && (osc_owed(nudge_rank, pin) > 1 || osc_owed(nudge_rank, pin) < -1))
+        owed_debts++;
+    end
+  endtask
+
+  int owed_debts = 0;
+
+  task automatic case_nudge_owed();
+    $display("[cycle %0d] nudge with oscillator steps owed", cycle);
+    rounds = 0;
+    reset_all();
+    cfg.osc_en = 1'b1;
+    cfg.osc_interval = 16'd200;
+    cfg.osc_run = 16'd40;
+    cfg.osc_step_thr = 8'd8;
+    cfg.osc_retrain_thr = 12'd200;
+    cfg.nudge_dist = 4'd1;
+    osc_set_hidden(20000, 0);
+    wait_rounds(1, 2000);  // baselines
+    for (int round = 0; round < 24; round++) begin
+      // Up to five thresholds either way on the DQO oscillators
+      for (int rank = 0; rank < MAX_RANKS; rank++) begin
+        for (int lane = 1; lane < NUM_LANES; lane += 2) begin
+          hidden[rank][lane] = base[rank][lane] + int'($urandom_range(84)) - 42;
+        end
+      end
+      window_gap   = (round % 3 == 0) ? 0 : 8;
+      next_window  = cycle + 4;
+      drop_percent = (round % 3 == 2) ? 50 : 0;
+      wait_rounds(1, 2000);
+      run($urandom_range(40));
+      window_gap = 0;
+      random_windows();
+      remeasure_commit(round % NUM_RANKS, lane_mask_t'($urandom_range(1, 255)));
+      run(5);
+      check_new_debts(1'b0);
+      step_cycle();
+      check_new_debts(1'b1);
+      step_cycle(1'b1);
+      run(4);
+    end
+    drop_percent = 0;
+    $display("nudge with oscillator steps owed: %0d debts counted more than one owed step",
+             owed_debts);
+    if (owed_debts < 20) fail("too few debts with several owed steps to mean anything");
+  endtask
+
   // Periodic re-measure: a request once the interval has passed since the last one ended
   task automatic case_periodic();
     int interval = 300;
@@ -1487,6 +1575,7 @@ module tb_drift #(
       case_track_jitter();
     end
     case_nudge();
+    case_nudge_owed();
     case_periodic();
     case_osc(1'b1);
     if (INBAND_TRACKING) case_osc(1'b0);
