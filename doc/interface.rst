@@ -1671,10 +1671,9 @@ Debt after a re-measure
    untracked read code of rank r in those lanes gets a new nudge debt,
    which replaces its old one. Let a and b be the code's left and right
    distances in that cycle (the values written by the commit), p its
-   pending step (+1 up, -1 down, 0 none) and o the number of steps its
-   oscillator still owes it in that cycle, counted up positive and down
-   negative. The oscillator here is the DQO oscillator of the code's
-   channel and rank, and o is the sum of two parts:
+   pending step (+1 up, -1 down, 0 none) and o the steps that the DQO
+   oscillator of the code's channel and rank still owes it in that cycle,
+   steps up counting +1 and steps down -1. o is the sum of two parts:
 
    * The step in flight counts +1 (up) or -1 (down) while it has neither
      moved the code nor is pending for it, and 0 otherwise.
