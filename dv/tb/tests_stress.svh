@@ -277,6 +277,39 @@ class close_tests extends extra_tests;
 
   bit table_ready;
 
+  // Every read pin of every rank moves by the same number of fine steps.
+  // Without per-bit deskew a pin moved against its lane would close the
+  // lane's window.
+  function void jump_read_delays(int steps);
+    foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] += steps * DRIFT_FRAC;
+    env.drift.recompute();
+  endfunction
+
+  // The retrain that a jump asks for, checked against the reference, which
+  // saves the live set at the retrain's bus request as the block does
+  task run_jump_retrain(output eye_result_t expected);
+    bit done;
+    bit failed;
+    bit started;
+    longint limit = env.cycle + 4 * osc_interval + 8000;
+    expected.passed = 1'b0;
+    while (env.cycle < limit && !env.vif.intr[INTR_RETRAIN]) env.wait_cycles(1);
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+    while (env.cycle < limit && !env.vif.trn_req) env.wait_cycles(1);
+    started = env.vif.trn_req && env.vif.intr[INTR_RETRAIN];
+    tb_log::check(started, "no retrain started");
+    if (!started) return;
+    env.ref_.retrain_save();
+    expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
+    env.wait_sequence_end(done, failed, 600_000);
+    check_retrain_outcome(expected, done, failed);
+    if (!expected.passed) return;
+    env.check_eye_results(expected, all_ranks, all_lanes, 1'b0);
+    env.adopt_codes(expected, all_lanes);
+    // the retrain flow ends with SAVE
+    env.eyes.save(env.ctrl.live_fsp, env.ctrl.trained);
+  endtask
+
   // START is ignored while a sub-sequence runs, so tracking is stopped and
   // its last borrow and update let go before a training or a switch
   task stress_quiet();
@@ -333,8 +366,6 @@ class close_tests extends extra_tests;
 
   task stress_sequence(int choice);
     eye_result_t expected;
-    bit done;
-    bit failed;
     longint limit;
     int other;
     stress_trained();
@@ -399,25 +430,12 @@ class close_tests extends extra_tests;
         env.apb.write_ok(REG_INTR_STATE, 32'h1F);
         env.ctrl.traffic_percent = 0;
         // the jump changes sign, so the eyes stay inside the sweep
-        foreach (env.drift.rd_offset[r, p])
-          env.drift.rd_offset[r][p] += (env.drift.rd_offset[0][0] > 0 ? -12 : 12) * DRIFT_FRAC;
-        env.drift.recompute();
-        limit = env.cycle + 4 * osc_interval + 8000;
-        while (env.cycle < limit && !env.vif.intr[INTR_RETRAIN]) env.wait_cycles(1);
-        while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
-        while (env.cycle < limit && !env.vif.trn_req) env.wait_cycles(1);
-        tb_log::check(env.vif.trn_req && env.vif.intr[INTR_RETRAIN], "no retrain started");
-        env.ref_.retrain_save();
-        env.ctrl.traffic_percent = 0;
-        expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
-        env.wait_sequence_end(done, failed, 600_000);
-        check_retrain_outcome(expected, done, failed);
-        if (expected.passed) begin
-          env.check_eye_results(expected, all_ranks, all_lanes, 1'b0);
-          env.adopt_codes(expected, all_lanes);
-          // the retrain flow ends with SAVE
-          env.eyes.save(env.ctrl.live_fsp, env.ctrl.trained);
-        end
+        jump_read_delays((env.drift.rd_offset[0][0] > 0) ? -12 : 12);
+        run_jump_retrain(expected);
+        // A failed retrain keeps the codes it started from, which are off
+        // the moved eyes, so the live reads that follow could not pass.
+        tb_log::check(expected.passed, $sformatf(
+                      "the reference fails the retrain after the jump (cause %0d)", expected.cause));
         program_tracking(1'b0, 1'b1, 1'b0);
       end
       default: begin
