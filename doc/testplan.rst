@@ -189,9 +189,12 @@ cover it. A test marked "planned" does not exist yet.
        million cycles with no read error, a fine code carried across a UI
        boundary, write-side drift followed by the DQI oscillators, a
        re-measure at the guard band, a retrain past the oscillator
-       threshold, and jitter with no drift, where the codes hold.
+       threshold, and jitter with no drift, where the codes hold. After a
+       delay jump of 12 fine steps, a retrain that fails on one narrow eye
+       keeps the codes it started from, and the next retrain's codes read
+       clean data and do not take the steps owed for the jump.
      - ``top_track_drift``, ``top_track_ui_cross``, ``top_track_write_dqi``,
-       ``top_track_remeasure``, ``top_track_retrain``,
+       ``top_track_remeasure``, ``top_track_retrain``, ``top_retrain_jump``,
        ``top_track_jitter_hold``, ``drift_unit``, ``drift_unit_lane``
    * - training_accuracy
      - Jitter of 3 fine steps and the eyes of the tracking test, several

@@ -8,7 +8,7 @@ class close_tests extends extra_tests;
   endfunction
 
   static function bit knows(string name);
-    return name inside {"phyupd_in_remeasure", "ctrlupd_retrain_wait", "stress_chain"};
+    return name inside {"phyupd_in_remeasure", "ctrlupd_retrain_wait", "retrain_jump", "stress_chain"};
   endfunction
 
   static task run(tb_env env, string name);
@@ -16,6 +16,7 @@ class close_tests extends extra_tests;
     case (name)
       "phyupd_in_remeasure": tests.test_phyupd_in_remeasure();
       "ctrlupd_retrain_wait": tests.test_ctrlupd_retrain_wait();
+      "retrain_jump": tests.test_retrain_jump();
       "stress_chain": tests.test_stress_chain();
       default: tb_log::error($sformatf("unknown test %s", name));
     endcase
@@ -261,6 +262,79 @@ class close_tests extends extra_tests;
     end
     $display("OSCILLATOR STEPS CHECKED %0d, counts %0d", env.ref_.osc_steps_checked,
              env.ref_.osc_counts_taken);
+  endtask
+
+  // RETRAIN AFTER A DELAY JUMP
+  // Every read pin jumps 12 fine steps while reads are stopped, which passes
+  // the retrain threshold. PHY and controller updates are held off, so no
+  // owed step moves a code. One pin's eye is made too narrow for the
+  // minimum margin, the first retrain fails with NO_WINDOW and the codes it
+  // started from stay live. With that eye restored the next round retrains
+  // on the moved eyes. Its codes must read clean data once reads resume,
+  // and stay put over two more rounds, because the commit forgets the
+  // steps the oscillators owed for the jump.
+  task test_retrain_jump();
+    eye_result_t expected;
+    code_set_t started;
+    code_set_t retrained;
+    logic [31:0] value;
+    int narrow_pin = rand_range(0, NUM_PINS - 1);
+    int narrow_width;
+    int unsigned checked;
+    int unsigned bad;
+    setup_tracking_env();
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    build_tracking_table();
+    train_fsp(0, 0);
+    env.ctrl.ctrlupd_interval = 0;
+    env.ctrl.ctrlupd_timer = -1;
+    env.ref_.follow_oscillators(1'b0, osc_threshold);
+    program_tracking(1'b0, 1'b1, 1'b1);
+    env.ctrl.traffic_percent = 30;
+    wait_osc_rounds(1);
+    env.ctrl.traffic_percent = 0;
+    env.ctrl.phyupd_hold = 1'b1;
+    env.apb.write_ok(REG_INTR_STATE, 32'h1F);
+
+    // failed retrain
+    jump_read_delays((rand_range(0, 1) == 0) ? -12 : 12);
+    narrow_width = env.phy.half_width[0][narrow_pin];
+    env.phy.half_width[0][narrow_pin] = env.profiles[0].min_margin - 3;
+    started = snapshot();
+    run_jump_retrain(expected);
+    tb_log::check(!expected.passed && expected.cause == CAUSE_NO_WINDOW, $sformatf(
+                  "the reference retrain with a narrow eye on rank 0 pin %0d ended with cause %0d",
+                  narrow_pin, expected.cause));
+    env.apb.read_ok(REG_ERR_INFO, value);
+    tb_log::check(value[3:0] == CAUSE_NO_WINDOW && int'(value[14:8]) == flows.train_eye
+                  && int'(value[22:16]) == expected.error_pin, $sformatf(
+                  "ERR_INFO 0x%08h after the failed retrain, expected NO_WINDOW at entry %0d pin %0d",
+                  value, flows.train_eye, expected.error_pin));
+    void'(compare_codes(started, "after the failed retrain"));
+    check_all_ports("after the failed retrain");
+
+    // retrain on the moved eyes
+    env.phy.half_width[0][narrow_pin] = narrow_width;
+    env.apb.write_ok(REG_INTR_STATE, 32'h1F);
+    run_jump_retrain(expected);
+    tb_log::check(expected.passed, $sformatf(
+                  "the reference fails the retrain after the jump (cause %0d)", expected.cause));
+    if (!expected.passed) return;
+    retrained = snapshot();
+    program_tracking(1'b0, 1'b1, 1'b0);
+    env.ctrl.phyupd_hold = 1'b0;
+
+    // reads resume with tracking on
+    checked = env.sb.live_beats_checked;
+    bad = env.sb.live_beats_bad;
+    env.ctrl.traffic_percent = 30;
+    wait_osc_rounds(2);
+    env.ctrl.traffic_percent = 0;
+    void'(compare_codes(retrained, "two oscillator rounds after the retrain"));
+    checked = env.sb.live_beats_checked - checked;
+    bad = env.sb.live_beats_bad - bad;
+    tb_log::check(checked > 0 && bad == 0, $sformatf(
+                  "%0d of %0d live reads failed after the retrain", bad, checked));
   endtask
 
   // CHAINED STRESS
