@@ -262,8 +262,9 @@ once more against the requirements and the plan before they were built.
      - A timer that predicts the cycle of an MRR answer misses an answer
        that arrives early and keeps the clock open for a late one.
      - medium
-     - The capture-flagged read valid wakes the sequencer, and the timer
-       is only the MRR time-out.
+     - A read beat (``i_rd_valid`` high with ``i_rd_capture`` low) on a
+       lane that owes an MRR beat wakes the sequencer in the cycle of the
+       beat. The deadlines on the time base serve only the MRR time-out.
      - ``top_mrr_answer_skew``, ``top_mrr_answer_skew_min``
 
 Handshake model

@@ -1428,7 +1428,12 @@ Set-point switch
    ports to the live codes, runs the step's exit sub-sequence with the old
    codes and the old DRAM write Vref, and releases the bus (its request
    and then the grant have dropped). Only then does it raise
-   ``o_ctrlupd_ack``. When the block's bus request is still waiting for
+   ``o_ctrlupd_ack``. A wait that is already counting when the switch
+   arrives runs to its end first, so a switch during a WAIT entry or the
+   wait after a frame is acknowledged up to 65,535 cycles later, plus
+   the drain and the exit sub-sequence of a search step. The 200-cycle
+   limits below count from the rise of the acknowledge, not from the
+   request. When the block's bus request is still waiting for
    its grant, the switch is acknowledged at once, and the sequence is
    aborted with ABORT_FSP without issuing a frame.
 
@@ -1913,7 +1918,9 @@ Switch
    and the live set is stored. The written-back state includes the
    tracking updates and baselines since the load. Then, when the target
    is valid, all of its stored state replaces the live state, and every
-   code is in place within 200 cycles of the grant. When the target is
+   code is in place within 200 cycles of the grant. A switch that aborts a
+   sequence is granted only after the bus is released (see Set-point
+   switch). When the target is
    untrained, the live state is kept, FSP_UNTRAINED is set and the stored
    flag is cleared. Either way the target becomes the live FSP. Because
    a core reset clears the stored flag, the first switch after a plain
@@ -1998,10 +2005,26 @@ Sequencer sleep
      beat
    * a point request, a point result, the end of a step or a Vref-set
      request from the search units, or a stray read
-   * START, RESUME, ABORT, a retrain, a sub-sequence request or a table
-     access, and a set-point switch, which holds bit 0 high until the bus
-     is released
+   * START, RESUME, a retrain or a table access
+   * a sub-sequence request while no sequence runs, so a request that
+     waited behind a sequence is taken in the cycle the sequence ends
+   * the first cycle of an abort, from CTRL.ABORT or a set-point switch
    * the rise of ``i_trn_gnt`` after ``o_trn_req``, or its fall after it
+
+   An abort does not shorten a wait that is already counting. The wait
+   after a frame and a WAIT entry run to their end with bit 0 low, and the
+   end of the count wakes the sequencer again. A set-point switch holds
+   its abort until the sequence ends, but only its first cycle is a wake
+   reason. For example, a switch that arrives 100 cycles into a WAIT
+   entry of 20,000 cycles raises bit 0 for one cycle, and bit 0 then
+   stays low until the WAIT ends.
+
+   The MRR deadlines are kept apart from the wait timer, against a time
+   base on the ungated clock, so a deadline can fall inside a WAIT entry.
+   A value that is not in by its deadline raises MRR_TIMEOUT there as it
+   would with the clock open, and a later beat is not taken. The timer
+   and the time base are core state. A core reset clears them, and they
+   are not always-on state.
 
    Sleeping moves no frame, read issue, write burst, raw request, MRR
    value or pulse of the block by a cycle. A low-power request is
@@ -2021,7 +2044,8 @@ reloaded (see Reload) before the exit sub-sequence. An abort during a
 CMD, MRR, WAIT or SAVE entry lets the current frame or save finish and
 runs no exit sub-sequence. The wait that follows the frame, or the wait
 of the WAIT entry, runs to its end before the bus is released, because it
-carries DRAM timing. An abort while an exit sub-sequence
+carries DRAM timing, and the sequencer clock stays closed meanwhile (see
+Sequencer sleep). An abort while an exit sub-sequence
 runs lets it finish. An abort when nothing runs is ignored.
 
 After an abort, STATUS.aborted is set. RESUME restarts the sequence at
@@ -2130,8 +2154,9 @@ Requests that meet
        on its port until the sequence drops it, and then shows the stepped
        live code.
    * - set-point switch while training holds a granted bus
-     - the training is aborted (ABORT_FSP), the exit sub-sequence runs with
-       the old codes, the bus is released, then the switch is acknowledged
+     - the training is aborted (ABORT_FSP), a wait that is already
+       counting runs to its end, the exit sub-sequence runs with the old
+       codes, the bus is released, then the switch is acknowledged
    * - set-point switch while the bus request waits for its grant
      - acknowledged at once, the sequence is aborted (ABORT_FSP) and drops
        its request when the grant arrives, without a frame
