@@ -55,6 +55,7 @@ module thn_seq_wake
   // TIME BASE
   logic [MRR_TIME_W-1:0] time_r;
   logic [MRR_TIME_W-1:0] time_lag_r;
+  logic                  abort_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -62,19 +63,27 @@ module thn_seq_wake
       expired_r  <= 1'b0;
       time_r     <= '0;
       time_lag_r <= '0;
+      abort_q_r  <= 1'b0;
     end else begin
       timer_r    <= timer_nxt;
       expired_r  <= timer_r == TIMER_LAST && timer_nxt == '0;
       time_r     <= time_r + 1'b1;
       time_lag_r <= time_r;
+      abort_q_r  <= i_abort;
     end
   end
 
   // WAKE REASONS
+  // Only the first cycle of an abort wakes the sequencer, which keeps the stop
+  // from then on. A switch holds its abort until the sequence ends, and its
+  // level would otherwise keep the clock open through a wait of up to 65,535
+  // cycles.
   logic answer;
+  logic abort_rise;
 
   assign answer     = (i_rd_valid & ~i_rd_capture & i_mrr_owed) != '0;
-  assign o_enable   = i_wake || i_abort || i_busy || i_event || i_mrr_due || answer || expired_r;
+  assign abort_rise = i_abort && !abort_q_r;
+  assign o_enable   = i_wake || abort_rise || i_busy || i_event || i_mrr_due || answer || expired_r;
 
   assign o_timer    = timer_r;
   assign o_time     = time_r;
@@ -94,7 +103,7 @@ module thn_seq_wake
 
   thn_seq_wake_woken_by_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    asleep_r && i_busy |-> expired_r || answer || i_mrr_due || i_event || i_abort || i_wake)
+    asleep_r && i_busy |-> expired_r || answer || i_mrr_due || i_event || abort_rise || i_wake)
   else $error("thn_seq_wake: the sequencer woke without a wake reason");
 
   thn_seq_wake_sleep_not_busy :

@@ -347,8 +347,7 @@ module thn_top
       .i_rst_n(rst_n),
       .i_scan_mode(i_scan_mode),
       .i_cfg(cfg),
-      .i_seq_wake     (fw_start | fw_abort | fw_resume | tbl_req | switch_abort | retrain_start
-                       | (sub_req & ~seq_status.busy)),
+      .i_seq_wake(fw_start | fw_resume | tbl_req | retrain_start | (sub_req & ~seq_status.busy)),
       .i_seq_busy(seq_busy),
       .i_seq_abort(fw_abort | switch_abort),
       .i_seq_event(point_req | point_valid | step_done | vref_set_req | stray_read),

@@ -264,8 +264,10 @@ module tb_pm;
   int abort_wakes = 0;
   int directed_timer = -1;  // a load value forced by the directed case
 
+  bit abort_q = 1'b0;  // abort input of the last cycle
+
   function automatic bit seq_reason_now(bit busy);
-    return seq_wake || seq_abort || busy || seq_event || seq_mrr_due
+    return seq_wake || (seq_abort && !abort_q) || busy || seq_event || seq_mrr_due
         || ((rd_valid & ~rd_capture & seq_mrr_owed) != '0) || model.expired;
   endfunction
 
@@ -450,11 +452,12 @@ module tb_pm;
         fail($sformatf("time base %0d, model %0d", seq_time, model.time_base));
       if (model.expired && !seq_busy && seq_sleep) timer_wakes++;
       if ((rd_valid & ~rd_capture & seq_mrr_owed) != '0 && seq_sleep) answer_wakes++;
-      if (seq_abort && seq_sleep && model.timer != 0) abort_wakes++;
+      if (seq_abort && !abort_q && seq_sleep && model.timer != 0) abort_wakes++;
       if (asleep_q && clk_en[0]) sleeps_woken++;
       asleep_q = seq_sleep && !clk_en[0];
       if (trace_on) trace.push_back(clk_en[0]);
       model.timer_cycle(!rst_n, seq_timer_load, seq_timer_value, clk_en[0]);
+      abort_q = rst_n && seq_abort;
       if (!rst_n) begin
         model.timer = 0;
         model.expired = 0;
@@ -614,10 +617,15 @@ module tb_pm;
     end
 
     // An abort wakes a sequencer asleep on its timer and leaves the count
-    // alone, so the wait it sleeps in runs to its end.
+    // alone, so the wait it sleeps in runs to its end. An abort held high, as
+    // a switch holds it, wakes it in its first cycle only, and the timer
+    // wakes it again at the end of the wait.
     $display("case: abort while asleep");
-    for (int trial = 0; trial < 4; trial++) begin
+    for (int trial = 0; trial < 6; trial++) begin
       int count_before;
+      int held;
+      int open;
+      held = (trial < 2) ? 1 : $urandom_range(2, 150);
       repeat (3) @(negedge clk);
       seq_count = 2;
       directed_timer = 200;
@@ -628,13 +636,53 @@ module tb_pm;
       force seq_abort = 1'b1;
       #1;
       if (clk_en[0] !== 1'b1) fail("an abort did not wake the sleeping sequencer");
-      @(negedge clk);
+      open = 0;
+      repeat (held) begin
+        @(negedge clk);
+        #1;
+        if (clk_en[0] === 1'b1) open++;
+      end
       release seq_abort;
-      #2;
-      if (seq_timer != 16'(count_before - 1)) fail("an abort changed the count of the wait");
+      #1;
+      if (seq_timer != 16'(count_before - held)) fail("an abort changed the count of the wait");
+      if (open != 0) fail($sformatf("held abort kept the gate open %0d cycles", open));
+      // The wake comes in the first cycle with the timer at 0.
+      open = 0;
+      while (seq_timer != 0) begin
+        if (clk_en[0] === 1'b1) open++;
+        @(negedge clk);
+        #1;
+      end
+      if (clk_en[0] !== 1'b1) fail("the end of the wait did not wake the sequencer after an abort");
+      if (open != 0) fail($sformatf("gate open %0d cycles in the rest of the wait", open));
       sleep_count = 0;
       seq_running = 1'b0;
-      repeat (250) @(negedge clk);
+      repeat (50) @(negedge clk);
+    end
+
+    // A core reset clears a wait that is counting, so no wake follows it.
+    $display("case: core reset during a wait");
+    for (int trial = 0; trial < 3; trial++) begin
+      int open;
+      repeat (3) @(negedge clk);
+      seq_count = 2;
+      directed_timer = 300;
+      sleep_count = 400;
+      repeat ($urandom_range(20, 200)) @(negedge clk);
+      if (seq_timer == 16'd0) fail("the wait was not counting before the reset");
+      sleep_count = 0;
+      seq_running = 1'b0;
+      hold_count  = 0;
+      apply_reset($urandom_range(1, 3));
+      #1;
+      if (seq_timer !== 16'd0) fail($sformatf("wait timer %0d after a core reset", seq_timer));
+      open = 0;
+      repeat (400) begin
+        @(negedge clk);
+        #1;
+        if (clk_en[0] === 1'b1) open++;
+      end
+      if (open != 0) fail($sformatf("sequencer gate open %0d cycles after a core reset", open));
     end
 
     $display("sleeps woken %0d (timer %0d, answer %0d, abort %0d)", sleeps_woken, timer_wakes,

@@ -101,8 +101,7 @@ module tb_seq
   logic        [  MRR_TIME_W-1:0]                          time_lag;
   logic                                                    search_event;
 
-  assign wake = i_start | i_abort | i_resume | i_tbl_req | i_switch_abort
-              | (i_sub_req & ~o_status.busy) | i_retrain_start;
+  assign wake = i_start | i_resume | i_tbl_req | (i_sub_req & ~o_status.busy) | i_retrain_start;
   assign search_event = i_point_req | i_point_valid | i_step_done | i_vref_set_req | i_stray_read;
 
   thn_seq_wake u_wake (
@@ -1359,8 +1358,11 @@ module tb_seq
       i_sub_remeasure <= 1'b0;
     end
 
-    // A request that lost to the start runs once the sequencer is idle again.
+    // A request that lost to the start is taken in the cycle the sequence
+    // ends, so the sequencer is busy again in the next one.
     if (side_sub >= 0) begin
+      @(posedge clk);
+      expect_eq(o_status.busy, 1, {name, ": waiting sub-sequence taken at the end"});
       waited = 0;
       do begin
         @(posedge clk);
@@ -1465,11 +1467,11 @@ module tb_seq
     $display("%-28s %s (%0d cycles)", name, (errors == errors_before) ? "ok" : "FAILED", waited);
   endtask
 
-  // An abort reaches a sequencer asleep in a WAIT entry of 3,000 cycles. The
-  // clock stays closed while it sleeps, the abort wakes it, the wait still
-  // runs to its end with the clock closed, then the bus is released with no
-  // further frame.
-  task automatic abort_asleep(string name, bit by_switch);
+  // An abort reaches a sequencer asleep in a long WAIT entry. The clock stays
+  // closed while it sleeps, the abort wakes it, the wait still runs to its
+  // end with the clock closed, then the bus is released with no further
+  // frame. A switch holds its abort to the end and is no different.
+  task automatic abort_asleep(string name, bit by_switch, int wait_cycles);
     int           errors_before;
     int           waited;
     longint       open_before;
@@ -1477,7 +1479,7 @@ module tb_seq
     errors_before = errors;
     want_cause = by_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW;
     put(50, make(STEP_CMD, 2'b01, random_lanes(), 0));
-    put(51, make(STEP_WAIT, 2'b00, 8'h00, 3000));
+    put(51, make(STEP_WAIT, 2'b00, 8'h00, wait_cycles));
     put(52, make(STEP_CMD, 2'b01, random_lanes(), 0));
     put(53, make(STEP_END, 2'b00, 8'h00, 0));
     randomize_operands();
@@ -1508,18 +1510,16 @@ module tb_seq
     else test_aborts <= test_aborts + 1;
     waited = 0;
     open_before = clock_cycles;
-    while (!(o_done || o_error) && waited < 4000) begin
+    while (!(o_done || o_error) && waited < wait_cycles + 1000) begin
       @(posedge clk);
       waited++;
     end
     switch_hold = 1'b0;
     // The WAIT entry began about 200 cycles before the abort.
-    if (waited < 2700 || waited > 2850) begin
+    if (waited < wait_cycles - 300 || waited > wait_cycles - 150) begin
       fail($sformatf("%s: the run ended %0d cycles after the abort", name, waited));
     end
-    // A switch holds its abort until the bus is released, and keeps the clock
-    // open meanwhile.
-    if (!by_switch && clock_cycles - open_before > 40) begin
+    if (clock_cycles - open_before > 40) begin
       fail($sformatf(
            "%s: clock open %0d cycles in the rest of the wait", name, clock_cycles - open_before));
     end
@@ -1725,9 +1725,54 @@ module tb_seq
            "abort in a frame wait: clock open %0d of %0d cycles", last_run_open, last_run_cycles));
     end
     run("resume after frame wait", RUN_RESUME, 0);
-    abort_asleep("abort asleep in wait", 1'b0);
+    abort_asleep("abort asleep in wait", 1'b0, 3000);
     run("resume after wait abort", RUN_RESUME, 0);
-    abort_asleep("switch asleep in wait", 1'b1);
+    abort_asleep("switch asleep in wait", 1'b1, 3000);
+    run("resume after wait switch", RUN_RESUME, 0);
+    abort_asleep("switch asleep in long wait", 1'b1, 20000);
+
+    // Abort two cycles after the last read of a point, with the read
+    // timeout still counting. The point's count must not shorten the wait of
+    // 200 cycles after the first exit frame.
+    put(120, make(STEP_CMD, 2'b01, random_lanes(), 200));
+    put(121, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(122, make(STEP_END, 2'b00, 8'h00, 0));
+    base = 114;
+    put(base, make(STEP_CMD, 2'b01, random_lanes(), 1));
+    entry        = search_entry(2'b01, 120);
+    entry.bursts = 4'd1;
+    put(base + 1, entry);
+    put(base + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 4; trial++) begin
+      eye             = plan_pass(2);
+      eye.abort_point = trial % 2;
+      model.eye_plans.push_back(eye);
+      run($sformatf("abort with a long exit wait %0d", trial), RUN_START, base);
+    end
+
+    // An MRR value due inside a WAIT entry, so its deadline and the wait
+    // count at once. A value that never comes or comes one cycle late raises
+    // MRR_TIMEOUT and is not taken. One at the deadline is taken. The clock
+    // stays closed through the wait apart from its wake cycles.
+    base = 114;
+    put(base, make(STEP_MRR, 2'b01, random_lanes(), 1));
+    put(base + 1, make(STEP_WAIT, 2'b00, 8'h00, 400));
+    put(base + 2, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(base + 3, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 3; trial++) begin
+      int latency;
+      latency = (trial == 0) ? MRR_DROP : RD_TIMEOUT + 1 - trial / 2;
+      model.mrr_latency.push_back(latency);
+      run($sformatf("mrr deadline in a wait %0d", trial), RUN_START, base);
+      if (last_run_cycles < 400 || last_run_open > 80) begin
+        fail($sformatf(
+             "mrr deadline in a wait %0d: clock open %0d of %0d cycles",
+             trial,
+             last_run_open,
+             last_run_cycles
+             ));
+      end
+    end
 
     // Read eye: two search entries, the second depending on the first
     put_exit(0);
