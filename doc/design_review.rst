@@ -266,6 +266,26 @@ once more against the requirements and the plan before they were built.
        lane that owes an MRR beat wakes the sequencer in the cycle of the
        beat. The deadlines on the time base serve only the MRR time-out.
      - ``top_mrr_answer_skew``, ``top_mrr_answer_skew_min``
+   * - S1
+     - A set-point switch holds its abort until the sequence ends, and the
+       held level was a wake reason. A switch 100 cycles into a WAIT entry
+       of 20,000 cycles kept the sequencer clock open for the other 19,900.
+     - low
+     - Only the first cycle of an abort wakes the sequencer, so the wait
+       runs out with the clock closed after a switch as after CTRL.ABORT.
+     - ``seq_unit``, ``seq_unit_min``, ``pm_unit``
+   * - S2
+     - The specification bounded a switch by 200 cycles only. A switch
+       during a WAIT entry or the wait after a frame is acknowledged after
+       the rest of that wait (up to 65,535 cycles) and the exit
+       sub-sequence, which a testbench built from the 200 cycles would
+       flag.
+     - low
+     - The specification states that the wait runs out before the bus is
+       released, and that the 200-cycle limits count from the rise of the
+       acknowledge.
+     - ``seq_unit``, ``seq_unit_min`` (the bus is released only once a
+       WAIT entry of 20,000 cycles has run out)
 
 Handshake model
 ---------------

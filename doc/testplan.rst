@@ -224,7 +224,12 @@ cover it. A test marked "planned" does not exist yet.
        answers. A low-power request and a switch arrive while it sleeps in
        an oscillator round, and MRR answers come early and late against
        the table's latency: no frame after the cancel, every count
-       captured, no false time-out, no hang.
+       captured, no false time-out, no hang. In the unit tests a firmware
+       abort and a held switch abort reach WAIT entries of up to 20,000
+       cycles and the clock stays closed for the rest of the wait, an MRR
+       deadline falls inside a WAIT entry, a point's read timeout is still
+       counting when an exit frame with a wait of 200 cycles leaves, and a
+       core reset clears a counting wait.
      - ``top_track_sleep_cancel``, ``top_mrr_answer_skew``, ``seq_unit``,
        ``pm_unit``
    * - borrow_collisions
