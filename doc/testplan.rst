@@ -206,7 +206,10 @@ cover it. A test marked "planned" does not exist yet.
        distance of the re-measured center one step per window, and no
        other code moves. Nudge debt and a queued re-measure are cleared by
        a switch and by a retrain's commit, and the new set point's codes
-       stay bit-exact.
+       stay bit-exact. The reference model repeats every re-measure on the
+       jitter-free eye and gives each code its debt, and the scoreboard
+       checks the direction and code of every applied nudge step and that
+       none goes beyond the debt.
      - ``top_track_nudge``, ``top_track_nudge_clear``, ``drift_unit``
    * - one_debt
      - A DQO oscillator owes two (or three) steps on a channel while a

@@ -415,6 +415,7 @@ class track_monitor;
       plan_flow(autonomous[i], full_sequence.exists(autonomous[i]), items);
       if (items.size() != 0 && sb.frame_matches(items[0], vif.trn_valid)) begin
         plans_started[autonomous[i]]++;
+        if (autonomous[i] == ref_.remeasure_flow) ref_.remeasure_begin();
         if (plans_started[autonomous[i]] <= 3 || plans_started[autonomous[i]] % 100 == 0)
           tb_log::info($sformatf(
                        "block started the flow at entry %0d (%0d times)",

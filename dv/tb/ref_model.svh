@@ -352,8 +352,13 @@ class ref_model;
       osc_commit(r, lane_mask, write_mode);
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         if (!lane_on[pin/PINS_PER_LANE]) continue;
-        if (write_mode) live_wr_code[r][pin] = result.code[r][pin];
-        else live_code[r][pin] = result.code[r][pin];
+        if (write_mode) begin
+          live_wr_code[r][pin] = result.code[r][pin];
+        end else begin
+          live_code[r][pin] = result.code[r][pin];
+          write_window(r, pin, result.left_margin[r][pin], result.right_margin[r][pin],
+                       phy.jitter == 0);
+        end
       end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (!lane_on[lane]) continue;
@@ -734,6 +739,10 @@ class ref_model;
   int saved_lat[MAX_RANKS][NUM_LANES];
   int saved_wr_code[MAX_RANKS][NUM_PINS];
   int saved_wvref[MAX_RANKS][NUM_LANES];
+  int saved_win_left[MAX_RANKS][NUM_PINS];
+  int saved_win_right[MAX_RANKS][NUM_PINS];
+  int saved_win_steps[MAX_RANKS][NUM_PINS];
+  bit saved_win_exact[MAX_RANKS][NUM_PINS];
   bit saved_changed;
 
   function void save_live();
@@ -746,6 +755,10 @@ class ref_model;
     saved_lat = live_lat;
     saved_wr_code = live_wr_code;
     saved_wvref = live_wvref;
+    saved_win_left = win_left;
+    saved_win_right = win_right;
+    saved_win_steps = win_steps;
+    saved_win_exact = win_exact;
   endfunction
 
   function void restore_live();
@@ -758,6 +771,10 @@ class ref_model;
     live_lat = saved_lat;
     live_wr_code = saved_wr_code;
     live_wvref = saved_wvref;
+    win_left = saved_win_left;
+    win_right = saved_win_right;
+    win_steps = saved_win_steps;
+    win_exact = saved_win_exact;
   endfunction
 
   // SET POINTS
@@ -775,6 +792,9 @@ class ref_model;
   int fsp_lat[NUM_FSP][MAX_RANKS][NUM_LANES];
   int fsp_wr_code[NUM_FSP][MAX_RANKS][NUM_PINS];
   int fsp_wvref[NUM_FSP][MAX_RANKS][NUM_LANES];
+  int fsp_win_left[NUM_FSP][MAX_RANKS][NUM_PINS];  // saved margins, saturated to 127
+  int fsp_win_right[NUM_FSP][MAX_RANKS][NUM_PINS];
+  bit fsp_win_exact[NUM_FSP][MAX_RANKS][NUM_PINS];
 
   function void save_fsp(int fsp);
     live_fsp = fsp;
@@ -790,6 +810,11 @@ class ref_model;
     fsp_lat[fsp] = live_lat;
     fsp_wr_code[fsp] = live_wr_code;
     fsp_wvref[fsp] = live_wvref;
+    foreach (win_left[r, p]) begin
+      fsp_win_left[fsp][r][p]  = clamp_int(win_left[r][p] + win_steps[r][p], 0, 127);
+      fsp_win_right[fsp][r][p] = clamp_int(win_right[r][p] - win_steps[r][p], 0, 127);
+      fsp_win_exact[fsp][r][p] = win_exact[r][p];
+    end
   endfunction
 
   // A switch to a trained set point loads its rows into the live set, and
@@ -828,6 +853,9 @@ class ref_model;
     live_lat = fsp_lat[fsp];
     live_wr_code = fsp_wr_code[fsp];
     live_wvref = fsp_wvref[fsp];
+    foreach (win_left[r, p])
+    write_window(r, p, fsp_win_left[fsp][r][p], fsp_win_right[fsp][r][p], fsp_win_exact[fsp][r][p]);
+    foreach (nudge_debt[r, p]) nudge_clear(r, p);
   endfunction
 
   // OSCILLATOR TRACKING
@@ -867,6 +895,16 @@ class ref_model;
       osc_cut[r][c]  = 1'b0;
       osc_open[r][c] = 1'b0;
     end
+    foreach (win_left[r, p]) write_window(r, p, 0, 0, 1'b0);
+    foreach (nudge_debt[r, p]) nudge_clear(r, p);
+    remeasure_running = 1'b0;
+  endfunction
+
+  // The reference no longer knows an oscillator, nor the nudge of its codes
+  function void osc_lose(int r, int l);
+    osc_known[r][l] = 1'b0;
+    if (l % 2 == 0) return;
+    for (int p = (l / 2) * OSC_CODES; p < (l / 2 + 1) * OSC_CODES; p++) nudge_exact[r][p] = 1'b0;
   endfunction
 
   function void osc_forget(int r, int l);
@@ -893,6 +931,8 @@ class ref_model;
       osc_valid[r][l] = 1'b0;
       osc_forget(r, l);
     end
+    if (write) return;
+    for (int p = 0; p < NUM_PINS; p++) if (lane_mask[p/PINS_PER_LANE]) nudge_clear(r, p);
   endfunction
 
   function void osc_save(int fsp);
@@ -908,20 +948,25 @@ class ref_model;
     foreach (osc_known[r, l]) osc_forget(r, l);
   endfunction
 
-  // A switch forgets every count and step in flight and cancels a round
+  // A switch forgets every count and step in flight, cancels a round and
+  // clears every nudge debt
   function void osc_switch();
     foreach (osc_known[r, l]) osc_forget(r, l);
     foreach (osc_cut[r, c]) osc_cut[r][c] = 1'b1;
+    foreach (nudge_debt[r, p]) nudge_clear(r, p);
+    remeasure_running = 1'b0;
   endfunction
 
   // A restore brings the baselines back as they were, without counts or
-  // steps in flight
+  // steps in flight. The restored windows are not followed here.
   function void osc_restore();
     foreach (osc_known[r, l]) osc_forget(r, l);
+    foreach (win_left[r, p]) win_exact[r][p] = 1'b0;
+    foreach (nudge_debt[r, p]) nudge_clear(r, p);
   endfunction
 
   function void osc_unknown();
-    foreach (osc_known[r, l]) osc_known[r][l] = 1'b0;
+    foreach (osc_known[r, l]) osc_lose(r, l);
   endfunction
 
   // Low power acknowledged cancels a round. A request that is up but not
@@ -943,10 +988,14 @@ class ref_model;
       osc_open[r][c] = 1'b0;
       return;
     end
-    // A re-measure may be followed by nudge steps on the read codes that the
-    // DQO oscillators track, which this reference does not model.
+    // The ranks of a re-measure that the reference follows. A re-measure it
+    // was not told of may be followed by nudge steps it cannot predict.
+    if (lp5x_command(frame) == LP5X_RDC && remeasure_running) begin
+      if (r < build.num_ranks) remeasure_rank[r] = 1'b1;
+      return;
+    end
     if (lp5x_command(frame) == LP5X_RDC && !training_due && dqo_tracked) begin
-      for (int l = 1; l < NUM_LANES; l += 2) osc_known[r][l] = 1'b0;
+      for (int l = 1; l < NUM_LANES; l += 2) osc_lose(r, l);
       return;
     end
     if (lp5x_command(frame) != LP5X_MRR) return;
@@ -961,7 +1010,7 @@ class ref_model;
   function void osc_count_seen(int r, int l, int count, bit cut, bit open);
     if (r >= build.num_ranks || cut) return;
     if (open) begin
-      osc_known[r][l] = 1'b0;
+      osc_lose(r, l);
       return;
     end
     osc_counts_taken++;
@@ -971,7 +1020,7 @@ class ref_model;
       osc_forget(r, l);
       return;
     end
-    if (!osc_configured) osc_known[r][l] = 1'b0;
+    if (!osc_configured) osc_lose(r, l);
     osc_count[r][l] = count;
     osc_next_step(r, l);
   endfunction
@@ -980,10 +1029,12 @@ class ref_model;
     return (l % 2 == 0) || dqo_tracked;
   endfunction
 
+  // No step starts while a nudge step of one of the 18 codes is outstanding
   function void osc_next_step(int r, int l);
     int d;
     if (osc_flight[r][l] != 0 || osc_count[r][l] < 0 || osc_threshold == 0 || !osc_tracked(l))
       return;
+    if (l % 2 == 1 && nudge_blocks(r, l)) return;
     d = osc_count[r][l] - osc_base[r][l];
     if (d <= -osc_threshold) osc_flight[r][l] = 1;
     else if (d >= osc_threshold) osc_flight[r][l] = -1;
@@ -1000,27 +1051,47 @@ class ref_model;
 
   // An applied tracking step of one code. The live set follows it. When the
   // code's oscillator is tracked and known, the step must be the one it has
-  // in flight and must not move the code twice. Returns an error message,
-  // empty when the step is allowed.
+  // in flight and must not move the code twice, unless it is the outstanding
+  // nudge step of a read code. Returns an error message, empty when the step
+  // is allowed.
   function string tracking_step(bit write, int r, int pin, int direction);
     int c = pin / (2 * PINS_PER_LANE);
     int l = 2 * c + (write ? 0 : 1);
     int k = pin % OSC_CODES;
     string why = "";
-    if (write) live_wr_code[r][pin] += direction;
-    else live_code[r][pin] += direction;
+    if (write) begin
+      live_wr_code[r][pin] += direction;
+    end else begin
+      live_code[r][pin] += direction;
+      win_steps[r][pin] += direction;
+    end
     if (!osc_configured || !osc_known[r][l] || !osc_tracked(l)) return "";
+    if (!write) begin
+      if (!nudge_exact[r][pin]) begin
+        osc_lose(r, l);
+        return "";
+      end
+      if (nudge_out[r][pin] == direction) return nudge_step(r, pin);
+      if (nudge_out[r][pin] != 0) begin
+        why = $sformatf(
+            "read code rank %0d pin %0d stepped %0d while its nudge step %0d is outstanding (debt %0d)",
+            r, pin, direction, nudge_out[r][pin], nudge_debt[r][pin]);
+        osc_lose(r, l);
+        return why;
+      end
+    end
     osc_steps_checked++;
     if (osc_flight[r][l] != direction) begin
       why = $sformatf(
           "%s code rank %0d pin %0d stepped %0d, its oscillator (lane %0d) owes %0d (count %0d, baseline %0d)",
           write ? "write" : "read", r, pin, direction, l, osc_flight[r][l], osc_count[r][l],
           osc_base[r][l]);
-      osc_known[r][l] = 1'b0;
+      if (!write) why = {why, $sformatf(" and its nudge debt is %0d", nudge_debt[r][pin])};
+      osc_lose(r, l);
       return why;
     end
     if (osc_moved[r][l][k]) begin
-      osc_known[r][l] = 1'b0;
+      osc_lose(r, l);
       return $sformatf("%s code rank %0d pin %0d stepped twice for one oscillator step",
                        write ? "write" : "read", r, pin);
     end
@@ -1032,6 +1103,250 @@ class ref_model;
     osc_flight[r][l] = 0;
     osc_next_step(r, l);
     return "";
+  endfunction
+
+  // NUDGE
+  // Written read windows of every code (distances from the code when
+  // written, and the net steps since), the re-measures of the sub-sequence
+  // the test names, and the nudge debt of each untracked read code. A
+  // window is exact when it was written without jitter, and a debt when it
+  // came from an exact re-measure of an unchanged eye.
+  int nudge_guard = 4;  // TRACK_CFG guard band
+  int nudge_distance = 1;  // NUDGE_CFG distance D
+  int remeasure_flow = -1;  // first entry of the re-measure sub-sequence
+  int remeasure_lanes = (1 << NUM_LANES) - 1;
+  bit remeasure_running;
+  bit remeasure_rank[MAX_RANKS];  // ranks whose scans were seen
+  int remeasure_eye[MAX_RANKS][NUM_PINS];  // eye centers when the scans began
+  int win_left[MAX_RANKS][NUM_PINS];
+  int win_right[MAX_RANKS][NUM_PINS];
+  int win_steps[MAX_RANKS][NUM_PINS];
+  bit win_exact[MAX_RANKS][NUM_PINS];
+  int nudge_debt[MAX_RANKS][NUM_PINS];
+  int nudge_out[MAX_RANKS][NUM_PINS];  // outstanding step, +1 up, -1 down, 0 none
+  bit nudge_free[MAX_RANKS][NUM_PINS];  // outstanding step not charged to the debt
+  bit nudge_exact[MAX_RANKS][NUM_PINS];
+  int unsigned remeasures_predicted;
+  int unsigned nudge_debts_set;
+  int unsigned nudge_steps_checked;
+
+  function void write_window(int r, int p, int left, int right, bit exact);
+    win_left[r][p]  = left;
+    win_right[r][p] = right;
+    win_steps[r][p] = 0;
+    win_exact[r][p] = exact;
+  endfunction
+
+  function void nudge_clear(int r, int p);
+    nudge_debt[r][p]  = 0;
+    nudge_out[r][p]   = 0;
+    nudge_free[r][p]  = 1'b0;
+    nudge_exact[r][p] = 1'b1;
+  endfunction
+
+  // A nudge step of one of the oscillator's 18 codes is outstanding
+  function bit nudge_blocks(int r, int l);
+    for (int p = (l / 2) * OSC_CODES; p < (l / 2 + 1) * OSC_CODES; p++)
+    if (nudge_out[r][p] != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // THE o OF THE NUDGE DEBT
+  // Every step the code's DQO oscillator still owes it: the step in flight
+  // unless it has moved the code, and every further whole threshold of its
+  // count difference not yet stepped. The in-flight step may already be
+  // pending, so this is p and o together for the oscillator's steps.
+  function int owed_oscillator_steps(int r, int p);
+    int l = 2 * (p / OSC_CODES) + 1;
+    int base = osc_base[r][l];
+    int owed = 0;
+    if (!osc_tracked(l) || !osc_valid[r][l] || osc_threshold == 0) return 0;
+    if (osc_flight[r][l] != 0) begin
+      if (!osc_moved[r][l][p%OSC_CODES]) owed = osc_flight[r][l];
+      base = clamp_int(base - osc_flight[r][l] * osc_threshold, 0, 65535);
+    end
+    if (osc_count[r][l] < 0) return owed;
+    for (int step = 0; step < 65536 / osc_threshold + 1; step++) begin
+      int d = osc_count[r][l] - base;
+      int direction = (d <= -osc_threshold) ? 1 : (d >= osc_threshold) ? -1 : 0;
+      int next = clamp_int(base - direction * osc_threshold, 0, 65535);
+      if (direction == 0 || next == base) break;
+      owed += direction;
+      base = next;
+    end
+    return owed;
+  endfunction
+
+  // Debt of an offset d from the re-measured center, saturated
+  function int nudge_debt_of(int d);
+    int debt = 0;
+    if (d > nudge_distance) debt = d - nudge_distance;
+    else if (d < -nudge_distance) debt = d + nudge_distance;
+    return clamp_int(debt, -31, 31);
+  endfunction
+
+  // The re-measure sub-sequence has begun
+  function void remeasure_begin();
+    if (!osc_configured || !dqo_tracked) return;
+    remeasure_running = 1'b1;
+    foreach (remeasure_rank[r]) remeasure_rank[r] = 1'b0;
+    foreach (remeasure_eye[r, p]) remeasure_eye[r][p] = phy.center_of(TIMING_RD, r, p);
+  endfunction
+
+  // The bus was released after a re-measure: the commits of its ranks in
+  // order, then the nudge steps they ask for. Returns an error message.
+  function string remeasure_end();
+    string why = "";
+    bit failed = 1'b0;
+    if (!remeasure_running) return "";
+    remeasure_running = 1'b0;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      if (!remeasure_rank[r]) continue;
+      if (failed)
+        why = $sformatf(
+            "rank %0d was re-measured after a lower rank lost a side in the reference", r);
+      else failed = !remeasure_commit(r);
+    end
+    nudge_ask();
+    return why;
+  endfunction
+
+  // A point of the scans passes, for the lane as a whole without per-bit deskew
+  function bit remeasure_pass(int r, int p, int code);
+    int lane = p / PINS_PER_LANE;
+    if (build.per_bit_deskew) return phy.nominal_pass(r, p, code, live_vref[r][lane]);
+    for (int q = lane * PINS_PER_LANE; q < (lane + 1) * PINS_PER_LANE; q++)
+    if (!phy.nominal_pass(r, q, code, live_vref[r][lane])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The eye of a lane did not move during the scans, and no burst can vary
+  function bit remeasure_exact(int r, int lane);
+    if (phy.jitter != 0) return 1'b0;
+    for (int p = lane * PINS_PER_LANE; p < (lane + 1) * PINS_PER_LANE; p++) begin
+      if (remeasure_eye[r][p] != phy.center_of(TIMING_RD, r, p)) return 1'b0;
+      if (phy.hole_mode[r][p] == HOLE_INTERMITTENT) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Re-measure of one rank as the Scans, Edges and Commit rules give it,
+  // then the nudge debt of every code it wrote. Returns 0 when a pin of the
+  // mask certainly lost a side, so nothing is written.
+  function bit remeasure_commit(int r);
+    int h = nudge_guard + 3;
+    int left[NUM_PINS];
+    int right[NUM_PINS];
+    bit lost[NUM_PINS];
+    bit exact = 1'b1;
+    bit any_lost = 1'b0;
+    for (int p = 0; p < NUM_PINS; p++) begin
+      int lane = p / PINS_PER_LANE;
+      int q = build.per_bit_deskew ? p : lane * PINS_PER_LANE;
+      int c = live_code[r][q];
+      int start;
+      int fail;
+      bit pass;
+      bit counted;
+      lost[p] = 1'b0;
+      if (!remeasure_lanes[lane]) continue;
+      if (!win_exact[r][q] || !remeasure_exact(r, lane)) exact = 1'b0;
+
+      // left scan, points at or below the code
+      start = clamp_int(c - win_left[r][q] - h, 0, 1023 - 2 * h);
+      fail = -1;
+      for (int k = 0; k <= 2 * h && start + k <= c; k++) begin
+        pass = remeasure_pass(r, p, start + k);
+        if (!pass) fail = start + k;
+        lost[p] = !pass;
+      end
+      left[p] = (fail >= 0) ? fail + 1 : start;
+
+      // right scan, points at or above the code
+      start = clamp_int(c + win_right[r][q] - h, 0, 1023 - 2 * h);
+      fail = -1;
+      counted = 1'b0;
+      for (int k = 0; k <= 2 * h; k++) begin
+        if (start + k < c) continue;
+        pass = remeasure_pass(r, p, start + k);
+        if (!counted && !pass) lost[p] = 1'b1;
+        counted = 1'b1;
+        if (!pass && fail < 0) fail = start + k;
+      end
+      right[p] = (fail >= 0) ? fail - 1 : start + 2 * h;
+      if (lost[p]) any_lost = 1'b1;
+    end
+    if (any_lost && exact) return 1'b0;
+    remeasures_predicted++;
+
+    // new windows and debts, or neither known when the outcome was not exact
+    for (int p = 0; p < NUM_PINS; p++) begin
+      int c = live_code[r][p];
+      int e;
+      int d;
+      if (!remeasure_lanes[p/PINS_PER_LANE]) continue;
+      write_window(r, p, clamp_int(c - left[p], 0, 127), clamp_int(right[p] - c, 0, 127), exact);
+      nudge_exact[r][p] = exact && osc_known[r][2*(p/OSC_CODES)+1];
+      if (!nudge_exact[r][p]) continue;
+      e = (win_right[r][p] - win_left[r][p]) / 2;
+      d = e - owed_oscillator_steps(r, p) - nudge_out[r][p];
+      nudge_free[r][p] = nudge_out[r][p] != 0;
+      nudge_debt[r][p] = nudge_debt_of(d);
+      if (nudge_debt[r][p] != 0) nudge_debts_set++;
+    end
+    return 1'b1;
+  endfunction
+
+  // Oscillators start the steps they owe first, then every code with a debt
+  // whose oscillator has none in flight asks for a nudge step
+  function void nudge_ask();
+    if (!osc_configured || !dqo_tracked) return;
+    for (int r = 0; r < build.num_ranks; r++)
+    for (int l = 1; l < NUM_LANES; l += 2) if (osc_known[r][l]) osc_next_step(r, l);
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        int l = 2 * (p / OSC_CODES) + 1;
+        if (!osc_known[r][l] || !nudge_exact[r][p] || nudge_out[r][p] != 0) continue;
+        if (nudge_debt[r][p] == 0 || osc_flight[r][l] != 0) continue;
+        nudge_out[r][p]  = (nudge_debt[r][p] > 0) ? 1 : -1;
+        nudge_free[r][p] = 1'b0;
+      end
+    end
+  endfunction
+
+  // An applied nudge step moves the debt one toward 0, unless it was
+  // outstanding at the re-measure that set the debt
+  function string nudge_step(int r, int p);
+    nudge_steps_checked++;
+    if (!nudge_free[r][p]) nudge_debt[r][p] -= nudge_out[r][p];
+    nudge_out[r][p]  = 0;
+    nudge_free[r][p] = 1'b0;
+    return "";
+  endfunction
+
+  // A window would drop the outstanding step at the code range or the guard band
+  function bit nudge_dropped(int r, int p);
+    int direction = nudge_out[r][p];
+    int code = live_code[r][p] + direction;
+    if (code < 0 || code > 1023) return 1'b1;
+    if (direction > 0) return win_right[r][p] - win_steps[r][p] <= nudge_guard;
+    return win_left[r][p] + win_steps[r][p] <= nudge_guard;
+  endfunction
+
+  // After an update window whose steps were followed. An outstanding step
+  // that the window left alone was not yet pending, or was dropped, which
+  // ends the debt.
+  function void window_end();
+    if (!osc_configured || !dqo_tracked) return;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        if (nudge_out[r][p] == 0 || !nudge_exact[r][p] || !nudge_dropped(r, p)) continue;
+        nudge_debt[r][p] = 0;
+        nudge_out[r][p]  = 0;
+        nudge_free[r][p] = 1'b0;
+      end
+    end
+    nudge_ask();
   endfunction
 
   // CA, WCK, GATE AND READ-LATENCY STEPS

@@ -488,7 +488,13 @@ class scoreboard;
       return;
     end
 
-    if (ref_ != null) ref_.osc_cycle(vif.lp_req, vif.lp_ack, prev_trn_gnt && !vif.trn_gnt);
+    if (ref_ != null) begin
+      ref_.osc_cycle(vif.lp_req, vif.lp_ack, prev_trn_gnt && !vif.trn_gnt);
+      if (prev_trn_gnt && !vif.trn_gnt) begin
+        string why = ref_.remeasure_end();
+        if (why != "") tb_log::error(why);
+      end
+    end
 
     // PHY update
     if (!in_reset) begin
@@ -506,6 +512,8 @@ class scoreboard;
       phyupd_grant_age = 0;
       window_open_cycle = cycle;
       window_changed = 1'b0;
+      // trial codes can hide the steps of a window while the bus is held
+      if (cycles_since_held <= 3 && ref_ != null) ref_.osc_unknown();
     end else if (phyupd_grant_age >= 0) begin
       phyupd_grant_age++;
     end
@@ -555,6 +563,7 @@ class scoreboard;
       ctrlupd_ack_cycles = 0;
     end
     if (!vif.ctrlupd_req) ctrlupd_seen_ack = 1'b0;
+    if (ref_ != null && cycle == window_open_cycle + 6) ref_.window_end();
 
     // low power
     if (vif.lp_ack && !prev_lp_ack && !in_reset) begin

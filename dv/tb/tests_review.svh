@@ -55,6 +55,22 @@ class review_tests extends extra_tests;
     tb_log::check(env.vif.phyupd_req, $sformatf("%s raised no PHY-update request", what));
   endtask
 
+  // The reference follows the oscillators and predicts the nudge debt of
+  // every re-measure from here on
+  function void follow_nudge();
+    env.ref_.follow_oscillators(1'b0, osc_threshold);
+  endfunction
+
+  function void report_nudge(bit steps_due);
+    $display("NUDGE re-measures predicted %0d, debts %0d, nudge steps checked %0d, oscillator steps checked %0d",
+             env.ref_.remeasures_predicted, env.ref_.nudge_debts_set, env.ref_.nudge_steps_checked,
+             env.ref_.osc_steps_checked);
+    tb_log::check(env.ref_.remeasures_predicted > 0,
+                  "the reference predicted no re-measure, so no nudge debt was checked");
+    if (steps_due)
+      tb_log::check(env.ref_.nudge_steps_checked > 0, "no nudge step was checked against the reference");
+  endfunction
+
   // HIDDEN CENTERS
   // Edges of the eye that a read code of a pin answers to: the pin's own eye
   // with per-bit deskew, the common window of its lane without
@@ -282,6 +298,7 @@ class review_tests extends extra_tests;
     train_read_eye(expected);
     if (!expected.passed) return;
     check_centered(0, first, first + PINS_PER_LANE - 1, "after training");
+    follow_nudge();
     program_tracking(1'b0, 1'b1, 1'b0);
     program_nudge(nudge_interval, nudge_distance);
     env.ctrl.traffic_percent = 30;
@@ -295,6 +312,8 @@ class review_tests extends extra_tests;
         "rank 0 lane %0d skew moves %0d fine steps, nudge distance %0d", lane, shift, nudge_distance
         ));
     start_watch();
+    // the reference predicts a re-measure only on an eye that holds through it
+    while (env.vif.trn_req || env.vif.trn_gnt) env.wait_cycles(1);
     env.phy.shift_lane(0, lane, shift);
     wait_remeasures(1, 2 * nudge_interval, "after the skew change");
     env.wait_cycles((owed + 1) * (upd_age + 400));
@@ -304,6 +323,7 @@ class review_tests extends extra_tests;
     report_handshakes("nudge");
     check_moves(start, steps, "nudge of one lane");
     check_remeasured_lane(0, lane);
+    report_nudge(owed != 0);
     tb_log::check(env.sb.live_beats_bad == 0, "live reads failed around the nudge");
   endtask
 
@@ -355,6 +375,7 @@ class review_tests extends extra_tests;
     train_read_eye(expected);
     if (!expected.passed) return;
     check_centered(0, first, last, "after training");
+    follow_nudge();
     program_tracking(1'b0, 1'b1, 1'b0);
     program_nudge(nudge_interval, nudge_distance);
     env.ctrl.traffic_percent = 30;
@@ -385,6 +406,7 @@ class review_tests extends extra_tests;
     report_handshakes("one debt");
     check_moves(start, steps, "oscillator steps owed through a re-measure");
     check_centered(0, first, last, "after the owed steps");
+    report_nudge(1'b0);
     tb_log::check(env.sb.live_beats_bad == 0, "live reads failed around the owed steps");
   endtask
 
@@ -606,6 +628,7 @@ class review_tests extends extra_tests;
     switch_to(0);
     void'(compare_codes(set_zero, "after the switch back to set point 0"));
 
+    follow_nudge();
     program_tracking(1'b0, 1'b1, 1'b0);
     program_nudge(nudge_interval, nudge_distance);
     env.ctrl.traffic_percent = 30;
@@ -614,6 +637,7 @@ class review_tests extends extra_tests;
 
     // debt on set point 0, then a switch
     hold_phyupd();
+    while (env.vif.trn_req || env.vif.trn_gnt) env.wait_cycles(1);
     env.phy.shift_lane(0, lane, shift);
     env.eyes.save(0, env.ctrl.trained);
     tb_log::info($sformatf("rank 0 lane %0d of set point 0 moves %0d fine steps", lane, shift));
@@ -653,6 +677,7 @@ class review_tests extends extra_tests;
     check_moves(start, steps, "set point 0 after the retrain");
     check_ports_committed("two re-measures after the retrain");
     report_handshakes("nudge debt across a switch and a retrain");
+    report_nudge(1'b0);
   endtask
 
   // START of the training flow once no sub-sequence runs. START is ignored

@@ -335,6 +335,8 @@ class track_tests extends tb_train_tests;
     env.table_.load(env.apb);
     eye_index  = flows.train_eye;
     flow_start = flows.train_start;
+    env.ref_.remeasure_flow = flows.remeasure;
+    env.ref_.remeasure_lanes = all_lanes;
 
     env.monitor.autonomous.delete();
     env.monitor.autonomous.push_back(flows.osc_start);
@@ -362,6 +364,7 @@ class track_tests extends tb_train_tests;
     env.apb.write_ok(
         REG_TRACK_CFG, {
         8'(el_hysteresis), 8'(el_threshold), 2'b0, 6'(guard), 5'b0, retrain, oscillator, inband});
+    env.ref_.nudge_guard = guard;
   endtask
 
   // Periodic re-measure interval and nudge distance
@@ -371,6 +374,7 @@ class track_tests extends tb_train_tests;
     env.apb.write(NUDGE_CFG_ADDRESS, value, error);
     tb_log::check(!error, $sformatf("NUDGE_CFG write of 0x%08h got PSLVERR", value));
     env.apb.read_expect(NUDGE_CFG_ADDRESS, value, "NUDGE_CFG");
+    env.ref_.nudge_distance = distance;
   endtask
 
   // Trains every rank and lane against the reference and makes the result
