@@ -969,6 +969,14 @@ class ref_model;
     foreach (osc_known[r, l]) osc_lose(r, l);
   endfunction
 
+  // A window whose steps trial codes may have hidden. The live codes the
+  // windows and re-measures are placed around are no longer known.
+  function void steps_hidden();
+    osc_unknown();
+    foreach (win_exact[r, p]) win_exact[r][p] = 1'b0;
+    remeasure_running = 1'b0;
+  endfunction
+
   // Low power acknowledged cancels a round. A request that is up but not
   // yet acknowledged may be taken as accepted, so its round is left open.
   function void osc_cycle(bit lp_req, bit lp_ack, bit released);
@@ -1277,7 +1285,7 @@ class ref_model;
       if (lost[p]) any_lost = 1'b1;
     end
     if (any_lost && exact) return 1'b0;
-    remeasures_predicted++;
+    if (exact) remeasures_predicted++;
 
     // new windows and debts, or neither known when the outcome was not exact
     for (int p = 0; p < NUM_PINS; p++) begin

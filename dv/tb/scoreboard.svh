@@ -352,7 +352,7 @@ class scoreboard;
         // Trial codes and commits while the bus is held. A window here can
         // step a code out of sight, so the oscillators are no longer known.
         if (cycle - window_open_cycle <= 5 && cycle > window_open_cycle && ref_ != null)
-          ref_.osc_unknown();
+          ref_.steps_hidden();
       end else if (codes_free) begin
         // a set-point switch or a restore, checked by the tests that make them
       end else if (cycle - window_open_cycle <= 5 && cycle > window_open_cycle) begin
@@ -513,7 +513,7 @@ class scoreboard;
       window_open_cycle = cycle;
       window_changed = 1'b0;
       // trial codes can hide the steps of a window while the bus is held
-      if (cycles_since_held <= 3 && ref_ != null) ref_.osc_unknown();
+      if (cycles_since_held <= 3 && ref_ != null) ref_.steps_hidden();
     end else if (phyupd_grant_age >= 0) begin
       phyupd_grant_age++;
     end

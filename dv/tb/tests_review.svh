@@ -56,9 +56,11 @@ class review_tests extends extra_tests;
   endtask
 
   // The reference follows the oscillators and predicts the nudge debt of
-  // every re-measure from here on
+  // every re-measure from here on. Windows are granted clear of a bus
+  // borrow, whose trial codes would hide their steps from it.
   function void follow_nudge();
     env.ref_.follow_oscillators(1'b0, osc_threshold);
+    env.ctrl.phyupd_outside_borrow = 1'b1;
   endfunction
 
   function void report_nudge(bit steps_due);
