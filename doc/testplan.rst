@@ -227,9 +227,14 @@ cover it. A test marked "planned" does not exist yet.
    * - borrow_collisions
      - A waiting PHY update granted while a re-measure drives trial read
        codes, and a controller update that arrives while a retrain's bus
-       request waits, for the live and for another set point.
-     - ``top_phyupd_in_remeasure``, ``top_ctrlupd_retrain_wait``,
-       ``top_phyupd_during_borrow``
+       request waits, for the live and for another set point. For the
+       trial-code clause the grant is forced in the middle of rank 0's
+       scans. Every rank must show each point of its scans in order and
+       never its live codes in the middle of them, codes outside the scans
+       step in the second cycle after the grant, and after the release
+       every read code shows its stepped live code.
+     - ``top_phyupd_in_remeasure``, ``top_phyupd_remeasure_trial``,
+       ``top_ctrlupd_retrain_wait``, ``top_phyupd_during_borrow``
    * - stress_chain
      - Training with SAVE, switch, tracking, re-measure, retrain and
        collapse with restore in random order, with a reset of one domain

@@ -8,13 +8,15 @@ class close_tests extends extra_tests;
   endfunction
 
   static function bit knows(string name);
-    return name inside {"phyupd_in_remeasure", "ctrlupd_retrain_wait", "stress_chain"};
+    return name inside {"phyupd_in_remeasure", "phyupd_remeasure_trial", "ctrlupd_retrain_wait",
+                        "stress_chain"};
   endfunction
 
   static task run(tb_env env, string name);
     close_tests tests = new(env);
     case (name)
       "phyupd_in_remeasure": tests.test_phyupd_in_remeasure();
+      "phyupd_remeasure_trial": tests.test_phyupd_remeasure_trial();
       "ctrlupd_retrain_wait": tests.test_ctrlupd_retrain_wait();
       "stress_chain": tests.test_stress_chain();
       default: tb_log::error($sformatf("unknown test %s", name));
@@ -157,6 +159,210 @@ class close_tests extends extra_tests;
       steps[r][p] = (complete[r][p/(2*PINS_PER_LANE)] && right_distance(r, p) - 1 > guard) ? 1 : 0;
     end
     expect_read_steps(live, steps, "after the re-measure with a window inside it");
+    env.ctrl.phyupd_hold = 1'b0;
+  endtask
+
+  // PHY-UPDATE WINDOW UNDER THE SCAN POINTS OF A RE-MEASURE
+  // The read delay of every pin drops 2 fine steps, so each DQO oscillator
+  // owes a step down on its 18 codes. PHY updates are held off until the
+  // periodic re-measure, which starts after the request, drives its scan
+  // points on rank 0. The grant is then forced. Every rank must show each
+  // point of its scans in order, the live codes step down in the second
+  // cycle after the grant, no rank shows its live codes in the middle of
+  // its scans, and after the release every read code shows its stepped
+  // live code. Codes held for a few cycles between points are not given by
+  // the specification, so they are counted and reported, not failed.
+  int trial_h;
+  int trial_left[MAX_RANKS][NUM_PINS];  // written distances of the trained windows
+  int trial_right[MAX_RANKS][NUM_PINS];
+  code_set_t trial_before;
+  code_set_t trial_after;
+  longint trial_ack_cycle;  // first cycle i_phyupd_ack is seen high
+  bit trial_watching;
+  int trial_point[MAX_RANKS];  // last scan point shown, -1 before the first
+  int trial_points_seen[MAX_RANKS];
+  bit trial_window_in_scan;
+  int trial_window_point;
+  int unsigned trial_cycles;
+  int unsigned trial_errors;
+  int unsigned trial_strays;
+
+  function int scan_code(int r, int p, int base, int point);
+    int q = build.per_bit_deskew ? p : (p / PINS_PER_LANE) * PINS_PER_LANE;
+    int span = 2 * trial_h + 1;
+    if (point < span) return clamp_int(base - trial_left[r][q] - trial_h, 0, 1023 - 2 * trial_h) + point;
+    return clamp_int(base + trial_right[r][q] - trial_h, 0, 1023 - 2 * trial_h) + point - span;
+  endfunction
+
+  // First scan point at or after from that every read code of the rank
+  // shows, with the scans placed around the live codes before or after the
+  // window, or -1
+  function int shown_point(int r, int from);
+    for (int point = from; point <= 4 * trial_h + 1; point++) begin
+      for (int after = 0; after < 2; after++) begin
+        bit all = 1'b1;
+        for (int p = 0; p < NUM_PINS && all; p++) begin
+          int base = after ? trial_after.rd_code[r][p] : trial_before.rd_code[r][p];
+          all = int'(env.vif.rd_code[r][p]) == scan_code(r, p, base, point);
+        end
+        if (all) return point;
+      end
+    end
+    return -1;
+  endfunction
+
+  function void trial_error(string message, int r);
+    trial_errors++;
+    if (trial_errors <= 8) tb_log::error(message);
+    else tb_log::errors++;
+    if (trial_errors <= 2) show_lanes(r);
+  endfunction
+
+  function void show_lanes(int r);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int p = lane * PINS_PER_LANE;
+      tb_log::info($sformatf("  lane %0d pin %0d at %0d, live %0d, scans from %0d and %0d",
+                             lane, p, env.vif.rd_code[r][p], trial_before.rd_code[r][p],
+                             scan_code(r, p, trial_before.rd_code[r][p], 0),
+                             scan_code(r, p, trial_before.rd_code[r][p], 2 * trial_h + 1)));
+    end
+  endfunction
+
+  // The live codes step in the second cycle after the grant, which this
+  // sampling sees within a cycle of the acknowledge or the one after
+  function void check_trial_cycle();
+    bit granted = trial_ack_cycle >= 0 && env.cycle >= trial_ack_cycle;
+    bit stepped = granted && env.cycle > trial_ack_cycle + 2;
+    trial_cycles++;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      bit old_live = env.vif.rd_code[r] == trial_before.rd_code[r];
+      bit new_live = env.vif.rd_code[r] == trial_after.rd_code[r];
+      bit live = stepped ? new_live : granted ? old_live || new_live : old_live;
+      bit scanning = trial_point[r] >= 0 && trial_point[r] < 4 * trial_h + 1;
+      int point = shown_point(r, max_int(trial_point[r], 0));
+      if (point >= 0 && !(live && !scanning)) begin
+        if (point != trial_point[r]) trial_points_seen[r]++;
+        trial_point[r] = point;
+      end else if (live && scanning) begin
+        trial_error($sformatf(
+                    "cycle %0d: rank %0d read codes show the live codes in the middle of the scans, after point %0d of %0d",
+                    env.cycle, r, trial_point[r], 4 * trial_h + 2), r);
+      end else if (stepped && old_live) begin
+        trial_error($sformatf(
+                    "cycle %0d: rank %0d read codes still show the unstepped live codes (pin 0 at %0d) after the window",
+                    env.cycle, r, env.vif.rd_code[r][0]), r);
+      end else if (!live) begin
+        trial_strays++;
+        if (trial_strays <= 4) begin
+          tb_log::info($sformatf(
+                       "cycle %0d: rank %0d read codes (pin 0 at %0d) are neither a later point of the scans nor the %s live codes (pin 0 at %0d), last point %0d",
+                       env.cycle, r, env.vif.rd_code[r][0],
+                       stepped ? "stepped" : granted ? "either" : "unstepped",
+                       stepped ? trial_after.rd_code[r][0] : trial_before.rd_code[r][0],
+                       trial_point[r]));
+          show_lanes(r);
+        end
+      end
+    end
+    if (trial_ack_cycle >= 0 && env.cycle == trial_ack_cycle + 1) begin
+      trial_window_point = trial_point[0];
+      trial_window_in_scan = trial_point[0] >= 0 && trial_point[0] < 4 * trial_h + 1;
+    end
+    tb_log::check(env.vif.wr_code == trial_before.wr_code && env.vif.rd_vref == trial_before.rd_vref,
+                  $sformatf("cycle %0d: write codes or read Vref moved under the re-measure", env.cycle));
+  endfunction
+
+  task test_phyupd_remeasure_trial();
+    eye_result_t expected;
+    int interval = 24_000;
+    int unsigned remeasures;
+    bit flag;
+    longint limit;
+    setup_tracking_env();
+    default_eyes(0);
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    trial_h = guard + 3;
+    foreach (trial_left[r, p]) begin
+      trial_left[r][p]  = expected.left_margin[r][p];
+      trial_right[r][p] = expected.right_margin[r][p];
+    end
+
+    upd_age = 256;
+    env.ctrl.ctrlupd_interval = 0;
+    env.ctrl.ctrlupd_timer = -1;
+    env.ref_.follow_oscillators(1'b0, osc_threshold);
+    program_tracking(1'b0, 1'b1, 1'b0);
+    program_nudge(interval, 1);
+    wait_osc_rounds(1);
+    env.ctrl.phyupd_hold = 1'b1;
+
+    // every DQO oscillator owes two steps down, the first pending at the grant
+    foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = -2 * DRIFT_FRAC;
+    env.drift.recompute();
+    limit = env.cycle + 3 * osc_interval;
+    while (env.cycle < limit && !env.vif.phyupd_req) env.wait_cycles(1);
+    tb_log::check(env.vif.phyupd_req, "the owed DQO steps raised no PHY-update request");
+    remeasures = env.monitor.plans_started.exists(flows.remeasure) ?
+        env.monitor.plans_started[flows.remeasure] : 0;
+    tb_log::check(remeasures == 0, $sformatf(
+                  "%0d re-measure(s) ran before the PHY-update request, so the scans are not known",
+                  remeasures));
+    if (!env.vif.phyupd_req || remeasures != 0) return;
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+    trial_before = snapshot();
+    trial_after = trial_before;
+    foreach (trial_after.rd_code[r, p]) begin
+      if (r < build.num_ranks) trial_after.rd_code[r][p] = code_t'(int'(trial_before.rd_code[r][p]) - 1);
+    end
+
+    // the periodic re-measure, with the grant forced while rank 0 shows a scan point
+    trial_ack_cycle = -1;
+    trial_window_in_scan = 1'b0;
+    foreach (trial_point[r]) begin
+      trial_point[r] = -1;
+      trial_points_seen[r] = 0;
+    end
+    trial_watching = 1'b1;
+    fork
+      while (trial_watching) begin
+        env.wait_cycles(1);
+        if (env.vif.phyupd_ack && trial_ack_cycle < 0) trial_ack_cycle = env.cycle;
+        if (env.vif.trn_req || env.vif.trn_gnt || env.monitor.cycles_since_held <= 3)
+          check_trial_cycle();
+      end
+    join_none
+    limit = env.cycle + interval + 2 * osc_interval;
+    while (env.cycle < limit && !(env.monitor.plans_started.exists(flows.remeasure)
+                                  && trial_point[0] >= 2 * trial_h - 2))
+      env.wait_cycles(1);
+    flag = trial_point[0] >= 0 && env.vif.trn_gnt && env.vif.phyupd_req;
+    tb_log::check(flag, "no re-measure drove scan points on rank 0 while the PHY update waited");
+    if (!flag) begin
+      trial_watching = 1'b0;
+      return;
+    end
+    env.ctrl.force_phyupd = 1'b1;
+    limit = env.cycle + 100;
+    while (env.cycle < limit && !env.vif.phyupd_ack) env.wait_cycles(1);
+    tb_log::check(env.vif.phyupd_ack && env.vif.trn_gnt, "the PHY update was not granted under the re-measure");
+    limit = env.cycle + 50_000;
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+    env.wait_cycles(8);
+    trial_watching = 1'b0;
+    env.wait_cycles(2);
+
+    tb_log::check(trial_window_in_scan, "the window did not fall inside the scans of rank 0");
+    for (int r = 0; r < build.num_ranks; r++)
+      tb_log::check(trial_points_seen[r] == 4 * trial_h + 2, $sformatf(
+                    "rank %0d showed %0d of the %0d scan points", r, trial_points_seen[r],
+                    4 * trial_h + 2));
+    void'(compare_codes(trial_after, "after the re-measure with a window under its scan points"));
+    $display(
+        "TRIAL CHECK cycles %0d, window under scan point %0d of rank 0, errors %0d, cycles off the scan points and live codes %0d",
+        trial_cycles, trial_window_point, trial_errors, trial_strays);
     env.ctrl.phyupd_hold = 1'b0;
   endtask
 
