@@ -350,7 +350,7 @@ class scoreboard;
     if ((rd_changed || wr_changed || other_changed) && cycles_since_reset > 4) begin
       if (cycles_since_held <= 3) begin
         // Trial codes and commits while the bus is held. A window here can
-        // step a code out of sight, so the oscillators are no longer known.
+        // step a code out of sight, so the reference stops following them.
         if (cycle - window_open_cycle <= 5 && cycle > window_open_cycle && ref_ != null)
           ref_.steps_hidden();
       end else if (codes_free) begin
