@@ -233,8 +233,8 @@ module thn_eye
   pin_mask_t                has_window;
   pin_mask_t                two_region;
   code_t     [NUM_PINS-1:0] pin_code;
-  code_t     [NUM_PINS-1:0] pin_left;
-  code_t     [NUM_PINS-1:0] pin_right;
+  edge_sum_t [NUM_PINS-1:0] pin_left;
+  edge_sum_t [NUM_PINS-1:0] pin_right;
   pin_mask_t                pin_inner_fail;
   code_t     [NUM_PINS-1:0] best_left;
   code_t     [NUM_PINS-1:0] best_right;
@@ -276,12 +276,13 @@ module thn_eye
         .i_live_code     (window_live_code[pin_index/WINDOW_PINS]),
         .i_setup         (lane_cmd[LANE].setup),
         .i_setup_right   (lane_cmd[LANE].setup_right),
+        .i_setup_first   (lane_cmd[LANE].setup_first),
         .i_setup_offset  (lane_cmd[LANE].setup_offset),
         .i_left_result   (lane_cmd[LANE].left_result),
         .i_right_result  (lane_cmd[LANE].right_result),
         .o_code          (pin_code[pin_index]),
-        .o_left          (pin_left[pin_index]),
-        .o_right         (pin_right[pin_index]),
+        .o_left_sum      (pin_left[pin_index]),
+        .o_right_sum     (pin_right[pin_index]),
         .o_inner_fail    (pin_inner_fail[pin_index])
     );
   end
@@ -301,11 +302,11 @@ module thn_eye
 
   // WINDOWS
   code_t [NUM_PINS-1:0] trial_code;
-  code_t [ WINDOWS-1:0] window_low;
-  code_t [ WINDOWS-1:0] window_high;
-  logic  [ WINDOWS-1:0] window_empty;
-  logic  [ WINDOWS-1:0] window_inner_fail;
-  logic  [ WINDOWS-1:0] window_mask;
+  edge_sum_t [WINDOWS-1:0] window_low;
+  edge_sum_t [WINDOWS-1:0] window_high;
+  logic [WINDOWS-1:0] window_empty;
+  logic [WINDOWS-1:0] window_inner_fail;
+  logic [WINDOWS-1:0] window_mask;
 
   if (PER_BIT_DESKEW) begin : g_pin_window
     assign trial_code        = pin_code;
@@ -336,13 +337,14 @@ module thn_eye
           .i_live_code   (window_live_code[lane]),
           .i_setup       (lane_cmd[lane].setup),
           .i_setup_right (lane_cmd[lane].setup_right),
+          .i_setup_first (lane_cmd[lane].setup_first),
           .i_setup_offset(lane_cmd[lane].setup_offset),
           .i_left_result (lane_cmd[lane].left_result),
           .i_right_result(lane_cmd[lane].right_result),
           .i_pass        (pin_pass[lane*PINS_PER_LANE+:PINS_PER_LANE]),
           .o_code        (lane_code[lane]),
-          .o_left        (window_low[lane]),
-          .o_right       (window_high[lane]),
+          .o_left_sum    (window_low[lane]),
+          .o_right_sum   (window_high[lane]),
           .o_empty       (window_empty[lane]),
           .o_inner_fail  (window_inner_fail[lane])
       );

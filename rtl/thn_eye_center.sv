@@ -4,46 +4,54 @@ module thn_eye_center
 #(
     parameter int COUNT = NUM_PINS
 ) (
-    input  logic                i_clk,
-    input  code_t   [COUNT-1:0] i_left,
-    input  code_t   [COUNT-1:0] i_right,
-    input  logic    [COUNT-1:0] i_empty,
-    input  logic    [COUNT-1:0] i_mask,
-    input  logic                i_fixed,
-    input  code_t   [COUNT-1:0] i_fixed_code,
-    input  margin_t             i_min_margin,
-    output code_t   [COUNT-1:0] o_center,
-    output margin_t [COUNT-1:0] o_win_left,
-    output margin_t [COUNT-1:0] o_win_right,
-    output logic    [COUNT-1:0] o_fail
+    input  logic                  i_clk,
+    input  edge_sum_t [COUNT-1:0] i_left,
+    input  edge_sum_t [COUNT-1:0] i_right,
+    input  logic      [COUNT-1:0] i_empty,
+    input  logic      [COUNT-1:0] i_mask,
+    input  logic                  i_fixed,
+    input  code_t     [COUNT-1:0] i_fixed_code,
+    input  margin_t               i_min_margin,
+    output code_t     [COUNT-1:0] o_center,
+    output margin_t   [COUNT-1:0] o_win_left,
+    output margin_t   [COUNT-1:0] o_win_right,
+    output logic      [COUNT-1:0] o_fail
 );
 
-  localparam int SUM_W = CODE_W + 1;
-  localparam int DIFF_W = CODE_W + 1;
+  // The edges arrive as sums over the fine passes, scaled by 2**SHIFT.
+  localparam int SHIFT = FINE_PASSES_W;
+  localparam int SUM_W = CODE_W + SHIFT + 1;
+  localparam int DIFF_W = CODE_W + SHIFT + 1;
 
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [DIFF_W-SHIFT-1:0] steps_t;
 
-  localparam diff_t MARGIN_TOP = diff_t'(2 ** MARGIN_W - 1);
+  localparam steps_t MARGIN_TOP = steps_t'(2 ** MARGIN_W - 1);
 
   // The whole unit is a data pipeline without reset. The search waits for
   // its full depth after the edges settle before it reads any output.
 
   // CENTER
+  // The left sum carries 2**SHIFT - 1 from the edge units, so the shift
+  // rounds the mean of the two edges to the nearest code, a half going down.
   code_t [COUNT-1:0] center_r;
 
   always_ff @(posedge i_clk) begin
     for (int window = 0; window < COUNT; window++) begin
       center_r[window] <= i_fixed ? i_fixed_code[window] :
-          code_t'((sum_t'(i_left[window]) + sum_t'(i_right[window])) >> 1);
+          code_t'((sum_t'(i_left[window]) + sum_t'(i_right[window])) >> (SHIFT + 1));
     end
   end
 
   // MARGINS
-  // A margin below zero means the code lies outside its window. The search
-  // only meets it in an empty window, a re-measure when an edge crossed the
-  // live code, and both fail.
-  function automatic margin_t clamp(diff_t value);
+  // Each margin is the distance from the code to the mean edge, rounded
+  // toward the code. Filling the low bits of the scaled code with ones
+  // takes out the rounding offset of the left sum. A margin below zero means
+  // the code lies outside its window. The search only meets it in an empty
+  // or a single-code window, or a re-measure when an edge crossed the live
+  // code, and all fail.
+  function automatic margin_t clamp(steps_t value);
     if (value < 0) begin
       return '0;
     end else if (value > MARGIN_TOP) begin
@@ -55,12 +63,19 @@ module thn_eye_center
   margin_t [COUNT-1:0] win_left_r;
   margin_t [COUNT-1:0] win_right_r;
   logic    [COUNT-1:0] empty_r;
-  diff_t   [COUNT-1:0] diff_left;
-  diff_t   [COUNT-1:0] diff_right;
+  steps_t  [COUNT-1:0] diff_left;
+  steps_t  [COUNT-1:0] diff_right;
 
   for (genvar window = 0; window < COUNT; window++) begin : g_diff
-    assign diff_left[window] = diff_t'({1'b0, center_r[window]}) - diff_t'({1'b0, i_left[window]});
-    assign diff_right[window] = diff_t'({1'b0, i_right[window]}) - diff_t'({1'b0, center_r[window]});
+    diff_t scaled_left;
+    diff_t scaled_right;
+
+    assign scaled_left = diff_t'({1'b0, center_r[window], {SHIFT{1'b1}}}) -
+        diff_t'({1'b0, i_left[window]});
+    assign scaled_right = diff_t'({1'b0, i_right[window]}) -
+        diff_t'({1'b0, center_r[window], {SHIFT{1'b0}}});
+    assign diff_left[window] = steps_t'(scaled_left >>> SHIFT);
+    assign diff_right[window] = steps_t'(scaled_right >>> SHIFT);
   end
 
   always_ff @(posedge i_clk) begin
@@ -87,14 +102,17 @@ module thn_eye_center
   assign o_fail      = fail_r;
 
   // ASSERTIONS
+  // A window whose mean edges lie at least two codes apart gets its code
+  // strictly inside them.
 `ifndef SYNTHESIS
   for (genvar window = 0; window < COUNT; window++) begin : g_check
     // verilog_format: off
     property center_within_window;
       @(posedge i_clk)
         !i_fixed && $stable(i_left[window]) && $stable(i_right[window]) &&
-            i_left[window] <= i_right[window]
-        |=> center_r[window] >= $past(i_left[window]) && center_r[window] <= $past(i_right[window]);
+            sum_t'(i_left[window]) + sum_t'(2 ** SHIFT + 1) <= sum_t'(i_right[window])
+        |=> !$stable(i_left[window]) || !$stable(i_right[window]) ||
+            (diff_left[window] >= 0 && diff_right[window] >= 0);
     endproperty
     // verilog_format: on
 

@@ -68,7 +68,7 @@ module thn_eye_ctrl
   // margin pipeline, the lowest-pin finder and the span start pipeline.
   // Every wait on a pin result adds PIN_LATENCY.
   localparam int TREE_LATENCY = $clog2(PINS_PER_LANE);
-  localparam int CENTER_LATENCY = 3;
+  localparam int CENTER_LATENCY = 4;  // edge sum register and the margin pipeline
   localparam int FIRST_LATENCY = 2;
   localparam int SPAN_LATENCY = 4;
 
@@ -84,6 +84,9 @@ module thn_eye_ctrl
   typedef logic [WAIT_W-1:0] wait_t;
   typedef logic [SCAN_W-1:0] scan_t;
   typedef logic [HALF_W-1:0] half_t;
+  typedef logic [FINE_PASSES_W-1:0] pass_t;
+
+  localparam pass_t LAST_PASS = '1;
 
   // STEP AND PROFILE
   eye_state_e state_r;
@@ -99,6 +102,7 @@ module thn_eye_ctrl
   pin_mask_t  pin_mask;
   profile_t   step_profile;
   count_t     fine_points;
+  code_t      left_offset;
   scan_t      scan_points;
 
   half_t      span_half_r;
@@ -113,7 +117,8 @@ module thn_eye_ctrl
   assign result_ok = i_point_valid && i_point_tag == o_tag;
   assign vset_done = i_vref_set_done && vset_r;
   assign step_profile = i_cfg.profile[i_step.profile];
-  assign fine_points = profile_r.dly_step - count_t'(1);
+  assign fine_points = (profile_r.dly_step > count_t'(1)) ? count_t'(profile_r.dly_step) : '0;
+  assign left_offset = code_t'(1) - code_t'(profile_r.dly_step);
   assign scan_points = remeasure_r ? {span_half_r, 1'b1} : scan_t'(fine_points);
 
   for (genvar pin = 0; pin < NUM_PINS; pin++) begin : g_pin_mask
@@ -153,6 +158,9 @@ module thn_eye_ctrl
   wait_t            wait_nxt;
   scan_t            scan_k_r;
   scan_t            scan_k_nxt;
+  pass_t            pass_r;
+  pass_t            pass_nxt;
+  logic             passes_done;
   logic             check_start;
   logic             lone_capture;
   logic             profile_bad;
@@ -178,6 +186,7 @@ module thn_eye_ctrl
   pin_t             pin_nxt;
 
   assign lone_capture = state_r == EYE_SCAN_START && wait_r == wait_t'(LONE_LATENCY);
+  assign passes_done  = remeasure_r || pass_r == LAST_PASS;
   assign score_valid  = state_r == EYE_SCORE && wait_r == wait_t'(TREE_LATENCY + PIN_LATENCY);
 
   // COARSE PASS
@@ -244,6 +253,7 @@ module thn_eye_ctrl
     state_nxt      = state_r;
     wait_nxt       = wait_r;
     scan_k_nxt     = scan_k_r;
+    pass_nxt       = pass_r;
     span_right_nxt = span_right_r;
     vset_nxt       = vset_r;
     check_start    = 1'b0;
@@ -258,6 +268,7 @@ module thn_eye_ctrl
 
     case (state_r)
       EYE_IDLE: begin
+        pass_nxt = '0;
         if (step_accept && i_step.kind == STEP_RD_EYE && i_step.remeasure) begin
           span_right_nxt = 1'b0;
           wait_nxt       = '0;
@@ -378,14 +389,15 @@ module thn_eye_ctrl
         end
       end
 
-      // Fine delay pass, left edges then right edges
+      // Fine delay passes, each with the left edges then the right edges.
+      // Only the first pass of a write eye follows a Vref-set run.
       EYE_LEFT_SETUP: begin
         scan_k_nxt = scan_t'(1);
         if (remeasure_r) begin
           state_nxt = EYE_LEFT_REQ;
         end else if (fine_points == '0) begin
           state_nxt = EYE_RIGHT_SETUP;
-        end else if (write_r) begin
+        end else if (write_r && pass_r == '0) begin
           vset_nxt  = 1'b1;
           state_nxt = EYE_VSET_FINE;
         end else begin
@@ -411,14 +423,24 @@ module thn_eye_ctrl
       EYE_RIGHT_SETUP: begin
         scan_k_nxt = scan_t'(1);
         wait_nxt   = '0;
-        state_nxt  = (scan_points != '0) ? EYE_RIGHT_REQ : EYE_CENTER;
+        if (scan_points != '0) begin
+          state_nxt = EYE_RIGHT_REQ;
+        end else begin
+          pass_nxt  = pass_r + pass_t'(1);
+          state_nxt = passes_done ? EYE_CENTER : EYE_LEFT_SETUP;
+        end
       end
 
       EYE_RIGHT_WAIT: begin
         if (result_ok) begin
           scan_k_nxt = scan_k_r + scan_t'(1);
           wait_nxt   = '0;
-          state_nxt  = (scan_k_r == scan_points) ? EYE_CENTER : EYE_RIGHT_REQ;
+          if (scan_k_r != scan_points) begin
+            state_nxt = EYE_RIGHT_REQ;
+          end else begin
+            pass_nxt  = pass_r + pass_t'(1);
+            state_nxt = passes_done ? EYE_CENTER : EYE_LEFT_SETUP;
+          end
         end
       end
 
@@ -445,6 +467,7 @@ module thn_eye_ctrl
     // back, so the tags on the port stay consecutive.
     if (i_step_abort) begin
       state_nxt     = EYE_IDLE;
+      pass_nxt      = '0;
       tag_nxt       = req_hidden ? tag_r - tag_t'(1) : tag_r;
       point_req_nxt = 1'b0;
       vset_nxt      = 1'b0;
@@ -460,6 +483,7 @@ module thn_eye_ctrl
       state_r      <= EYE_IDLE;
       wait_r       <= '0;
       scan_k_r     <= '0;
+      pass_r       <= '0;
       span_right_r <= 1'b0;
       vset_r       <= 1'b0;
       tag_r        <= '0;
@@ -474,6 +498,7 @@ module thn_eye_ctrl
       state_r      <= state_nxt;
       wait_r       <= wait_nxt;
       scan_k_r     <= scan_k_nxt;
+      pass_r       <= pass_nxt;
       span_right_r <= span_right_nxt;
       vset_r       <= vset_nxt;
       tag_r        <= tag_nxt;
@@ -511,7 +536,8 @@ module thn_eye_ctrl
     cmd_nxt.remeasure    = remeasure_r;
     cmd_nxt.setup        = state_r == EYE_LEFT_SETUP || state_r == EYE_RIGHT_SETUP;
     cmd_nxt.setup_right  = state_r == EYE_RIGHT_SETUP;
-    cmd_nxt.setup_offset = cmd_nxt.setup_right ? code_t'(1) : -code_t'(fine_points);
+    cmd_nxt.setup_first  = pass_r == '0;
+    cmd_nxt.setup_offset = cmd_nxt.setup_right ? '0 : left_offset;
     cmd_nxt.left_result  = state_r == EYE_LEFT_WAIT && result_ok;
     cmd_nxt.right_result = state_r == EYE_RIGHT_WAIT && result_ok;
   end

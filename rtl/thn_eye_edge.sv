@@ -12,6 +12,7 @@ module thn_eye_edge
     // SCAN SETUP
     input logic  i_setup,
     input logic  i_setup_right,
+    input logic  i_setup_first,
     input logic  i_has_scan,
     input code_t i_setup_code,
     input code_t i_hold_code,
@@ -20,13 +21,13 @@ module thn_eye_edge
     input code_t i_limit,
 
     // SCAN RESULTS
-    input  logic  i_left_result,
-    input  logic  i_right_result,
-    input  logic  i_pass,
-    output code_t o_code,
-    output code_t o_left,
-    output code_t o_right,
-    output logic  o_inner_fail
+    input  logic      i_left_result,
+    input  logic      i_right_result,
+    input  logic      i_pass,
+    output code_t     o_code,
+    output edge_sum_t o_left_sum,
+    output edge_sum_t o_right_sum,
+    output logic      o_inner_fail
 );
 
   // A scan without a point on its side holds i_hold_code, which passed in the
@@ -34,6 +35,7 @@ module thn_eye_edge
   // left scan only counts points at or below it and a right scan only points
   // at or above it.
   code_t code_inc;
+  code_t code_dec;
   logic  left_counts;
   logic  right_counts;
 
@@ -55,6 +57,7 @@ module thn_eye_edge
   logic  right_fail_nxt;
 
   assign code_inc     = code_r + code_t'(1);
+  assign code_dec     = code_r - code_t'(1);
   assign left_counts  = !i_limit_en || code_r <= i_limit;
   assign right_counts = !i_limit_en || code_r >= i_limit;
 
@@ -93,8 +96,8 @@ module thn_eye_edge
       code_nxt = code_inc;
       if (right_counts) begin
         first_nxt = 1'b0;
-        if (!found_r && i_pass) begin
-          right_nxt = code_r;
+        if (!found_r) begin
+          right_nxt = i_pass ? code_r : code_dec;
         end
         if (!i_pass) begin
           found_nxt = 1'b1;
@@ -130,9 +133,39 @@ module thn_eye_edge
     right_r <= right_nxt;
   end
 
+  // EDGE SUMS
+  // Each fine pass adds its edges to the sums at the setup of the same side
+  // in the next pass. The left sum starts at 2**FINE_PASSES_W - 1, which
+  // rounds the center to the nearest code with a half going down. A
+  // re-measure runs one pass and weights its edges as all passes. The sums
+  // trail the edges by one register, so a setup must not follow the setup of
+  // its own side in the next cycle.
+  localparam edge_sum_t LEFT_ROUND = edge_sum_t'(2 ** FINE_PASSES_W - 1);
+
+  edge_sum_t left_weight;
+  edge_sum_t right_weight;
+  edge_sum_t left_base_r;
+  edge_sum_t right_base_r;
+  edge_sum_t left_sum_r;
+  edge_sum_t right_sum_r;
+
+  assign left_weight  = i_limit_en ? {left_r, FINE_PASSES_W'(0)} : edge_sum_t'(left_r);
+  assign right_weight = i_limit_en ? {right_r, FINE_PASSES_W'(0)} : edge_sum_t'(right_r);
+
+  always_ff @(posedge i_clk) begin
+    if (i_setup && !i_setup_right) begin
+      left_base_r <= i_setup_first ? LEFT_ROUND : left_sum_r;
+    end
+    if (i_setup && i_setup_right) begin
+      right_base_r <= i_setup_first ? '0 : right_sum_r;
+    end
+    left_sum_r  <= left_base_r + left_weight;
+    right_sum_r <= right_base_r + right_weight;
+  end
+
   assign o_code       = code_r;
-  assign o_left       = left_r;
-  assign o_right      = right_r;
+  assign o_left_sum   = left_sum_r;
+  assign o_right_sum  = right_sum_r;
   assign o_inner_fail = left_fail_r || right_fail_r;
 
   // ASSERTIONS
@@ -150,6 +183,13 @@ module thn_eye_edge
     i_right_result && has_scan_r && right_counts && !found_r && i_pass |->
         code_r >= right_r || first_r)
   else $error("thn_eye_edge: right edge moved down");
+
+  thn_eye_edge_setup_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_setup |=> !(i_setup && i_setup_right == $past(
+      i_setup_right
+  )))
+  else $error("thn_eye_edge: setup of one side in two consecutive cycles");
 `endif
 
 endmodule

@@ -12,22 +12,23 @@ module thn_eye_lane
     input logic  [PINS_PER_LANE-1:0] i_best_last,
 
     // TRIAL CODE AND FINE EDGES
-    input  logic                      i_code_load,
-    input  code_t                     i_code,
-    input  logic                      i_remeasure,
-    input  code_t                     i_span_start,
-    input  code_t                     i_live_code,
-    input  logic                      i_setup,
-    input  logic                      i_setup_right,
-    input  code_t                     i_setup_offset,
-    input  logic                      i_left_result,
-    input  logic                      i_right_result,
-    input  logic  [PINS_PER_LANE-1:0] i_pass,
-    output code_t                     o_code,
-    output code_t                     o_left,
-    output code_t                     o_right,
-    output logic                      o_empty,
-    output logic                      o_inner_fail
+    input  logic                          i_code_load,
+    input  code_t                         i_code,
+    input  logic                          i_remeasure,
+    input  code_t                         i_span_start,
+    input  code_t                         i_live_code,
+    input  logic                          i_setup,
+    input  logic                          i_setup_right,
+    input  logic                          i_setup_first,
+    input  code_t                         i_setup_offset,
+    input  logic                          i_left_result,
+    input  logic                          i_right_result,
+    input  logic      [PINS_PER_LANE-1:0] i_pass,
+    output code_t                         o_code,
+    output edge_sum_t                     o_left_sum,
+    output edge_sum_t                     o_right_sum,
+    output logic                          o_empty,
+    output logic                          o_inner_fail
 );
 
   // COMMON COARSE RUN
@@ -96,6 +97,7 @@ module thn_eye_lane
       .i_code        (i_code),
       .i_setup       (i_setup),
       .i_setup_right (i_setup_right),
+      .i_setup_first (i_setup_first),
       .i_has_scan    (has_scan),
       .i_setup_code  (setup_code),
       .i_hold_code   (run_left),
@@ -106,8 +108,8 @@ module thn_eye_lane
       .i_right_result(i_right_result),
       .i_pass        (lane_pass),
       .o_code        (o_code),
-      .o_left        (o_left),
-      .o_right       (o_right),
+      .o_left_sum    (o_left_sum),
+      .o_right_sum   (o_right_sum),
       .o_inner_fail  (o_inner_fail)
   );
 

@@ -28,6 +28,7 @@ package thn_pkg;
   localparam int TAG_W = 8;
   localparam int ERRCNT_W = 16;
   localparam int MAX_COARSE_POINTS = 32;
+  localparam int FINE_PASSES_W = 2;  // the fine delay pass runs 2**FINE_PASSES_W times
 
   localparam logic [CODE_W-1:0] CODE_MAX = '1;
   localparam logic [VREF_W-1:0] VREF_MAX = '1;
@@ -36,6 +37,7 @@ package thn_pkg;
   typedef logic [CODE_W-1:0] code_t;  // {UI[3:0], fine[5:0]}, one linear number
   typedef logic [VREF_W-1:0] vref_t;
   typedef logic [MARGIN_W-1:0] margin_t;
+  typedef logic [CODE_W+FINE_PASSES_W-1:0] edge_sum_t;  // window edge summed over the fine passes
   typedef logic [RDLAT_W-1:0] rdlat_t;
   typedef logic [$clog2(MAX_RANKS)-1:0] rank_t;
   typedef logic [$clog2(NUM_LANES)-1:0] lane_t;
@@ -315,6 +317,7 @@ package thn_pkg;
     logic                         remeasure;
     logic                         setup;
     logic                         setup_right;
+    logic                         setup_first;   // setup of the first fine pass
     code_t                        setup_offset;
     logic                         left_result;
     logic                         right_result;

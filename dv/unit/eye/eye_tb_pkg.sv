@@ -44,6 +44,12 @@ package eye_tb_pkg;
     return (value < 0) ? -value : value;
   endfunction
 
+  function automatic int floor_div(int value, int divisor);
+    return (value >= 0) ? value / divisor : -((-value + divisor - 1) / divisor);
+  endfunction
+
+  localparam int FINE_PASSES = 2 ** FINE_PASSES_W;
+
   // SEARCH PROFILE
   class eye_profile;
     int dly_start;
@@ -442,9 +448,10 @@ package eye_tb_pkg;
       int high_index[NUM_PINS];
       int left[NUM_PINS];
       int right[NUM_PINS];
+      int left_sum[NUM_PINS];
+      int right_sum[NUM_PINS];
       int center[NUM_PINS];
-      int lane_left[NUM_LANES];
-      int lane_right[NUM_LANES];
+      int fine_points;
       bit fail[NUM_PINS];
       int step;
       int last_vref;
@@ -528,76 +535,92 @@ package eye_tb_pkg;
         end
       end
 
-      // Fine delay pass
-      foreach (fail_left[pin]) begin
-        fail_left[pin]  = 0;
-        fail_right[pin] = step;
+      // Fine delay passes. Each scans the coarse boundary point and the
+      // step - 1 codes beyond it, and the window edges are summed over the
+      // passes.
+      fine_points = (step > 1) ? step : 0;
+      foreach (left_sum[pin]) begin
+        left_sum[pin]  = 0;
+        right_sum[pin] = 0;
       end
-      for (int k = 1; k < step; k++) begin
-        foreach (code[pin]) begin
-          code[pin] = (low_index[pin] > 0) ? delay[low_index[pin]] - step + k : delay[low_index[pin]];
+      for (int pass = 0; pass < FINE_PASSES; pass++) begin
+        foreach (fail_left[pin]) begin
+          fail_left[pin]  = 0;
+          fail_right[pin] = step;
         end
-        take($sformatf("left scan %0d", k), code, fine_vref, k == 1);
-        foreach (code[pin]) if (low_index[pin] > 0 && !taken[pin]) fail_left[pin] = k;
-      end
-      for (int k = 1; k < step; k++) begin
-        foreach (code[pin]) begin
-          code[pin] = (high_index[pin] < count - 1) ? delay[high_index[pin]] + k : delay[low_index[pin]];
+        for (int k = 1; k <= fine_points; k++) begin
+          foreach (code[pin]) begin
+            code[pin] = (low_index[pin] > 0) ? delay[low_index[pin]] - step + k : delay[low_index[pin]];
+          end
+          take($sformatf("pass %0d left scan %0d", pass, k), code, fine_vref, pass == 0 && k == 1);
+          foreach (code[pin]) if (low_index[pin] > 0 && !taken[pin]) fail_left[pin] = k;
         end
-        take($sformatf("right scan %0d", k), code, fine_vref);
-        foreach (code[pin]) begin
-          if (high_index[pin] < count - 1 && !taken[pin] && fail_right[pin] == step)
-            fail_right[pin] = k;
+        for (int k = 0; k < fine_points; k++) begin
+          foreach (code[pin]) begin
+            code[pin] = (high_index[pin] < count - 1) ? delay[high_index[pin]] + k : delay[low_index[pin]];
+          end
+          take($sformatf("pass %0d right scan %0d", pass, k), code, fine_vref);
+          foreach (code[pin]) begin
+            if (high_index[pin] < count - 1 && !taken[pin] && fail_right[pin] == step)
+              fail_right[pin] = k;
+          end
+        end
+        foreach (left[pin]) begin
+          left[pin] = (low_index[pin] == 0) ? delay[0] :
+              delay[low_index[pin]] - step + 1 + fail_left[pin];
+          right[pin] = (high_index[pin] == count - 1) ? delay[count-1] :
+              delay[high_index[pin]] + fail_right[pin] - 1;
+        end
+        // Without deskew every pin of a lane takes the lane window of the
+        // pass, the largest left edge and the smallest right edge of its pins.
+        if (!per_bit) begin
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            int base;
+            int lane_left;
+            int lane_right;
+            base       = lane * PINS_PER_LANE;
+            lane_left  = 0;
+            lane_right = CODE_TOP;
+            for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
+              if (left[pin] > lane_left) lane_left = left[pin];
+              if (right[pin] < lane_right) lane_right = right[pin];
+            end
+            for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
+              left[pin]  = lane_left;
+              right[pin] = lane_right;
+            end
+          end
+        end
+        foreach (left[pin]) begin
+          left_sum[pin] += left[pin];
+          right_sum[pin] += right[pin];
         end
       end
       if (used != points.size())
         error($sformatf("%0d points measured, expected %0d", points.size(), used));
 
-      // Edges, centers and margins
-      foreach (left[pin]) begin
-        left[pin] = (low_index[pin] == 0) ? delay[0] : delay[low_index[pin]] - step + 1 + fail_left[pin];
-        right[pin] = (high_index[pin] == count - 1) ? delay[count-1] :
-            delay[high_index[pin]] + fail_right[pin] - 1;
-      end
+      // Centers and margins. The center is the mean of the two mean edges
+      // rounded to the nearest code, a half going down. A margin is the
+      // distance from the center to a mean edge rounded toward the center,
+      // and a negative one fails the window.
       foreach (fail[pin]) fail[pin] = 0;
-      if (per_bit) begin
-        foreach (center[pin]) center[pin] = (left[pin] + right[pin]) / 2;
-      end else begin
-        // Every pin of a lane takes the lane window, for its code and for
-        // both margins.
-        for (int lane = 0; lane < NUM_LANES; lane++) begin
-          int base;
-          base             = lane * PINS_PER_LANE;
-          lane_left[lane]  = 0;
-          lane_right[lane] = CODE_TOP;
-          for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
-            if (left[pin] > lane_left[lane]) lane_left[lane] = left[pin];
-            if (right[pin] < lane_right[lane]) lane_right[lane] = right[pin];
-          end
-          for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
-            center[pin] = (lane_left[lane] + lane_right[lane]) / 2;
-            left[pin]   = lane_left[lane];
-            right[pin]  = lane_right[lane];
-            if (pin_on(
-                    pin
-                ) && (lane_left[lane] > lane_right[lane] ||
-                      low_index[base] > high_index[base])) begin
-              fail[pin] = 1;
-            end
-          end
-        end
-      end
       foreach (center[pin]) begin
-        result.code[pin]       = center[pin];
-        result.win_left[pin]   = clip(center[pin] - left[pin], 0, WIN_TOP);
-        result.win_right[pin]  = clip(right[pin] - center[pin], 0, WIN_TOP);
+        int margin_left;
+        int margin_right;
+        center[pin] = (left_sum[pin] + right_sum[pin] + FINE_PASSES - 1) / (2 * FINE_PASSES);
+        margin_left = floor_div(FINE_PASSES * center[pin] - left_sum[pin], FINE_PASSES);
+        margin_right = floor_div(right_sum[pin] - FINE_PASSES * center[pin], FINE_PASSES);
+        result.code[pin] = center[pin];
+        result.win_left[pin] = clip(margin_left, 0, WIN_TOP);
+        result.win_right[pin] = clip(margin_right, 0, WIN_TOP);
         result.two_region[pin] = best_runs[pin] >= 2;
         if (pin_on(
                 pin
-            ) && (result.win_left[pin] < prof.min_margin ||
-                  result.win_right[pin] < prof.min_margin)) begin
+            ) && (margin_left < 0 || margin_right < 0 || margin_left < prof.min_margin ||
+                  margin_right < prof.min_margin)) begin
           fail[pin] = 1;
         end
+        if (!per_bit && pin_on(pin) && low_index[pin] > high_index[pin]) fail[pin] = 1;
       end
       foreach (result.vref[lane]) result.vref[lane] = best_vref[lane];
 
@@ -768,7 +791,7 @@ package eye_tb_pkg;
           if (want[pin] >= live[pin]) begin
             if (!right_seen[pin] && !pass[pin]) right_fail[pin] = 1;
             right_seen[pin] = 1;
-            if (!found[pin] && pass[pin]) right_edge[pin] = want[pin];
+            if (!found[pin]) right_edge[pin] = pass[pin] ? want[pin] : want[pin] - 1;
             if (!pass[pin]) found[pin] = 1;
           end
         end
