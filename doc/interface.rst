@@ -957,49 +957,77 @@ Search order
    #. A lane whose best score is 0 fails the step (NO_WINDOW, with the
       lane's lowest pin that has no passing point in the lane's best row,
       which is the first row when every row scored 0).
-   #. Fine delay pass, every lane at its best Vref, over the best row's
-      widest run [L, R] of each pin. A left scan, when L > 0, measures
-      codes d_L - step + k for k from 1 to step-1. Then a right scan, when
-      R < last, measures d_R + k for k from 1 to step-1. Every pin scans
-      at once. A pin without a scan holds code d_L and its results are
-      ignored. With a delay step of 1 there is no fine delay pass.
+   #. Fine delay passes, every lane at its best Vref, over the best row's
+      widest run [L, R] of each pin. The pass runs four times in a row. In
+      each, a left scan, when L > 0, measures codes d_L - step + k for k
+      from 1 to step, ending on d_L. Then a right scan, when R < last,
+      measures d_R + k for k from 0 to step-1, starting on d_R. Every pin
+      scans at once. A pin without a scan holds code d_L and its results
+      are ignored. With a delay step of 1 there is no fine delay pass.
+      The error counters count the bursts of every pass.
+
+   The scans measure the coarse run ends d_L and d_R again because a point
+   on the edge of the eye can win its vote by chance, and the codes beyond
+   it would then not be scanned at all.
 
 Edges, center and margin
+   Every edge comes from voted points, whether coarse, lone re-measured or
+   fine. Each fine delay pass gives a left and a right edge per pin:
+
    * Left edge: d_0 when L = 0. Otherwise d_L - step + 1 + f, where f is
-     the largest k at which the left scan failed, or 0.
+     the largest k at which the left scan failed, or 0. A failing d_L
+     gives d_L + 1.
    * Right edge: d_last when R = last. Otherwise d_R + g - 1, where g is
-     the smallest k at which the right scan failed, or step.
-   * With per-bit deskew the pin's new code is floor((left + right) / 2).
-     With per-lane deskew the lane's window is the largest left edge to
-     the smallest right edge of its pins, its code is the floor of their
-     mean, and every pin of the lane gets it. An empty lane window fails
-     the step (NO_WINDOW, the lane's pin 0).
-   * With per-lane deskew the fine delay pass drives one code per lane. The
-     left scan runs below the largest d_L of the lane's pins and the right
-     scan above the smallest d_R, so the scans find the edges of the lane
-     window. A lane without a left or right scan holds its largest d_L
-     during it. A lane whose largest d_L is above its smallest d_R has no
-     window (NO_WINDOW, the lane's pin 0). Every pin of the lane gets the
-     lane window's margins.
-   * A pin's left margin is code minus left edge, its right margin is
-     right edge minus code, each saturated to 0 to 127. Its margin is the
-     smaller of the two.
+     the smallest k at which the right scan failed, or step. A failing d_R
+     gives d_R - 1.
+   * With a delay step of 1 the edges of every pass are d_L and d_R, or
+     d_0 and d_last as above.
+
+   Let SL and SR be the sums of the left and of the right edges over the
+   four passes. Then:
+
+   * The new code is floor((SL + SR + 3) / 8). It is the mean of the two
+     mean edges rounded to the nearest code, and an exact half is rounded
+     down.
+   * The left margin is floor((4 * code - SL) / 4) and the right margin is
+     floor((SR - 4 * code) / 4), the distances from the code to the mean
+     edges rounded toward the code. Each is saturated to 0 to 127 when
+     stored. A pin's margin is the smaller of the two.
+   * With per-lane deskew the fine delay passes drive one code per lane.
+     The left scan runs below the largest d_L of the lane's pins and the
+     right scan above the smallest d_R, and the lane fails a fine point
+     when any of its pins fails it. The lane's edges of a pass are
+     therefore the largest left edge and the smallest right edge of its
+     pins in that pass, and SL and SR sum these lane edges. The code and
+     margins follow as above, and every pin of the lane gets them. A lane
+     without a left or right scan holds its largest d_L during it. A lane
+     whose largest d_L is above its smallest d_R has no window (NO_WINDOW,
+     the lane's pin 0).
    * The two-region flag of a pin is set when the best row's run count for
      that pin is 2 or more.
 
+   Without jitter the four passes find the same edges, so the code is
+   floor((left + right) / 2) and the margins are the distances to the
+   edges.
+
 Commit
    When every pin of every lane in the mask has a margin of at least the
-   profile's minimum, the codes, the per-lane read Vref, the windows and
-   the two-region flags of the rank and lanes are written into the live
-   set in one cycle. Otherwise nothing is written and the step fails with
-   NO_WINDOW and the lowest failing pin. The next rank follows, and after
-   the last rank the exit sub-sequence.
+   profile's minimum, and neither margin below 0 before saturation, the
+   codes, the per-lane read Vref, the windows and the two-region flags of
+   the rank and lanes are written into the live set in one cycle.
+   Otherwise nothing is written and the step fails with NO_WINDOW and the
+   lowest failing pin. The next rank follows, and after the last rank the
+   exit sub-sequence.
 
 Example
    An eye that passes from code 10 to 50, measured with delay start 0,
    step 4 and count 16, with an intermittent failure at 28: the coarse
-   point 28 is measured again and passes, the left scan finds the edge at
-   10 and the right scan at 50, so the code is 30 and the margin 20.
+   point 28 is measured again and passes. Each left scan measures 9 to 12
+   and finds the edge at 10, and each right scan measures 48 to 51 and
+   finds 50, so the code is 30 and the margin 20. With edge jitter the
+   passes could instead find left edges 11, 12, 11 and 11 (SL = 45) and
+   right edges 49, 48, 49 and 49 (SR = 195). The code is then
+   floor(243 / 8) = 30 and both margins are 18.
 
 Timing of trial codes
    A trial code reaches the code ports 3 cycles after the search unit
@@ -1014,7 +1042,7 @@ Write-eye search
 A write-eye step (kind 10) runs the read-eye search on the write side. The
 write code of each pin takes the place of the read code, and the DRAM
 write Vref of each lane takes the place of the read Vref. The profile
-check, the point order, rows, lone failing points, both fine passes,
+check, the point order, rows, lone failing points, the fine passes,
 edges, centers, margins, two-region flags, the minimum-margin check, the
 step errors and the per-lane form without per-bit deskew are those of the
 read eye.
@@ -1029,15 +1057,15 @@ Measurement point
 
 Vref-set runs
    A Vref-set run (see Vref-set run) comes before the first point of every
-   coarse and fine Vref row, and before the first point of the fine delay
-   pass when there is one. No point is measured during a run, and a run is
-   never followed by another without a point between them. The trial
+   coarse and fine Vref row, and before the first point of the first fine
+   delay pass when there is one. No point is measured during a run, and a
+   run is never followed by another without a point between them. The trial
    write Vref of a lane in the run is the Vref at which the lane measures
    the points that follow:
 
    * the row's Vref, or the lane's best Vref so far when its fine row falls
      outside 0 to 127,
-   * the lane's best Vref for the fine delay pass,
+   * the lane's best Vref for the fine delay passes,
    * for a lane outside the lane mask, v_i in the coarse pass and v_last
      from then on.
 
