@@ -54,6 +54,8 @@ function automatic logic [31:0] profile_word(profile_cfg_t profile, int word);
 endfunction
 
 // RESULT OF ONE READ-EYE ENTRY
+localparam int FINE_PASSES = 4;  // fine delay passes of a read or write eye
+
 typedef struct {
   bit passed;                             // every rank committed
   int cause;                              // CAUSE_NONE when passed
@@ -353,6 +355,9 @@ class ref_model;
     int step = profile.delay_step;
     int left_fail[NUM_PINS];
     int right_fail[NUM_PINS];
+    int sum_left[NUM_PINS];  // edges summed over the fine passes
+    int sum_right[NUM_PINS];
+    int fail_pin;
     int scan_left[NUM_PINS];  // run positions the fine scans start from
     int scan_right[NUM_PINS];
     int code[NUM_PINS];
@@ -412,7 +417,7 @@ class ref_model;
       end
     end
 
-    // fine delay pass, logged as a row of its own without a Vref change
+    // fine delay passes, logged as one row without a Vref change
     begin
       row_log_t entry;
       foreach (entry.vref[lane]) entry.vref[lane] = lane_on[lane] ? best_vref[lane] : off_vref;
@@ -426,8 +431,8 @@ class ref_model;
       int lane = pin / PINS_PER_LANE;
       scan_left[pin]  = best_row[lane].run_left[pin];
       scan_right[pin] = best_row[lane].run_right[pin];
-      left_fail[pin]  = 0;
-      right_fail[pin] = step;
+      sum_left[pin]   = 0;
+      sum_right[pin]  = 0;
     end
     if (!build.per_bit_deskew) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -443,86 +448,102 @@ class ref_model;
         end
       end
     end
-    if (step > 1) begin
-      any_scan = 1'b0;
+    for (int pass_index = 0; pass_index < FINE_PASSES; pass_index++) begin
       for (int pin = 0; pin < NUM_PINS; pin++) begin
-        if (lane_on[pin/PINS_PER_LANE] && scan_left[pin] > 0) any_scan = 1'b1;
+        left_fail[pin]  = 0;
+        right_fail[pin] = step;
       end
-      if (any_scan) begin
-        for (int k = 1; k < step; k++) begin
-          for (int pin = 0; pin < NUM_PINS; pin++) begin
-            code[pin] = (scan_left[pin] > 0) ? delay_at(scan_left[pin]) - step + k :
-                delay_at(max_int(scan_left[pin], 0));
+      if (step > 1) begin
+        // left scan, ending on d_L
+        any_scan = 1'b0;
+        for (int pin = 0; pin < NUM_PINS; pin++) begin
+          if (lane_on[pin/PINS_PER_LANE] && scan_left[pin] > 0) any_scan = 1'b1;
+        end
+        if (any_scan) begin
+          for (int k = 1; k <= step; k++) begin
+            for (int pin = 0; pin < NUM_PINS; pin++) begin
+              code[pin] = (scan_left[pin] > 0) ? delay_at(scan_left[pin]) - step + k :
+                  delay_at(max_int(scan_left[pin], 0));
+            end
+            point(code, vref, pass);
+            for (int pin = 0; pin < NUM_PINS; pin++) begin
+              if (scan_left[pin] > 0 && !pass[pin]) left_fail[pin] = k;
+            end
           end
-          point(code, vref, pass);
-          for (int pin = 0; pin < NUM_PINS; pin++) begin
-            if (scan_left[pin] > 0 && !pass[pin]) left_fail[pin] = k;
+        end
+
+        // right scan, starting on d_R
+        any_scan = 1'b0;
+        for (int pin = 0; pin < NUM_PINS; pin++) begin
+          if (lane_on[pin/PINS_PER_LANE] && scan_right[pin] < last) any_scan = 1'b1;
+        end
+        if (any_scan) begin
+          for (int k = 0; k < step; k++) begin
+            for (int pin = 0; pin < NUM_PINS; pin++) begin
+              code[pin] = (scan_right[pin] < last) ? delay_at(scan_right[pin]) + k :
+                  delay_at(max_int(scan_left[pin], 0));
+            end
+            point(code, vref, pass);
+            for (int pin = 0; pin < NUM_PINS; pin++) begin
+              if (scan_right[pin] < last && !pass[pin] && right_fail[pin] == step)
+                right_fail[pin] = k;
+            end
           end
         end
       end
-      any_scan = 1'b0;
-      for (int pin = 0; pin < NUM_PINS; pin++) begin
-        if (lane_on[pin/PINS_PER_LANE] && scan_right[pin] < last) any_scan = 1'b1;
-      end
-      if (any_scan) begin
-        for (int k = 1; k < step; k++) begin
-          for (int pin = 0; pin < NUM_PINS; pin++) begin
-            code[pin] = (scan_right[pin] < last) ? delay_at(scan_right[pin]) + k :
-                delay_at(max_int(scan_left[pin], 0));
-          end
-          point(code, vref, pass);
-          for (int pin = 0; pin < NUM_PINS; pin++) begin
-            if (scan_right[pin] < last && !pass[pin] && right_fail[pin] == step)
-              right_fail[pin] = k;
-          end
+
+      // edges of this pass, the lane's narrowest without per-bit deskew
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        int lane_left = -1;
+        int lane_right = 4096;
+        int pass_left[PINS_PER_LANE];
+        int pass_right[PINS_PER_LANE];
+        if (!lane_on[lane]) continue;
+        for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+          int index = lane * PINS_PER_LANE + pin;
+          pass_left[pin] = (scan_left[index] == 0) ? delay_at(0) :
+              delay_at(scan_left[index]) - step + 1 + left_fail[index];
+          pass_right[pin] = (scan_right[index] == last) ? delay_at(last) :
+              delay_at(scan_right[index]) + right_fail[index] - 1;
+          lane_left = max_int(lane_left, pass_left[pin]);
+          lane_right = min_int(lane_right, pass_right[pin]);
+        end
+        for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+          int index = lane * PINS_PER_LANE + pin;
+          sum_left[index] += build.per_bit_deskew ? pass_left[pin] : lane_left;
+          sum_right[index] += build.per_bit_deskew ? pass_right[pin] : lane_right;
         end
       end
     end
 
-    // edges, codes and margins
+    // codes and margins from the summed edges
+    fail_pin = -1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      int lane_left = -1;
-      int lane_right = 4096;
       if (!lane_on[lane]) continue;
       for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
         int index = lane * PINS_PER_LANE + pin;
-        result.left[r][index] = (scan_left[index] == 0) ? delay_at(0) :
-            delay_at(scan_left[index]) - step + 1 + left_fail[index];
-        result.right[r][index] = (scan_right[index] == last) ? delay_at(last) :
-            delay_at(scan_right[index]) + right_fail[index] - 1;
+        int code_here = floor_div(sum_left[index] + sum_right[index] + 3, 2 * FINE_PASSES);
+        int left_margin = floor_div(FINE_PASSES * code_here - sum_left[index], FINE_PASSES);
+        int right_margin = floor_div(sum_right[index] - FINE_PASSES * code_here, FINE_PASSES);
+        bit lane_empty = !build.per_bit_deskew && scan_left[index] > scan_right[index];
+        result.code[r][index] = code_here;
+        result.left[r][index] = code_here - left_margin;
+        result.right[r][index] = code_here + right_margin;
+        result.left_margin[r][index] = clamp_int(left_margin, 0, 127);
+        result.right_margin[r][index] = clamp_int(right_margin, 0, 127);
         result.two_region[r][index] = best_row[lane].run_count[index] >= 2;
-        lane_left = max_int(lane_left, result.left[r][index]);
-        lane_right = min_int(lane_right, result.right[r][index]);
-      end
-      if (!build.per_bit_deskew && lane_left > lane_right) begin
-        result.cause = CAUSE_NO_WINDOW;
-        result.error_pin = lane * PINS_PER_LANE;
-        return 1'b0;
-      end
-      for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
-        int index = lane * PINS_PER_LANE + pin;
-        if (!build.per_bit_deskew) begin
-          result.left[r][index]  = lane_left;
-          result.right[r][index] = lane_right;
-        end
-        result.code[r][index] = floor_half(result.left[r][index] + result.right[r][index]);
-        result.left_margin[r][index] =
-            clamp_int(result.code[r][index] - result.left[r][index], 0, 127);
-        result.right_margin[r][index] =
-            clamp_int(result.right[r][index] - result.code[r][index], 0, 127);
+        if (fail_pin < 0 && (lane_empty || left_margin < 0 || right_margin < 0 || min_int(
+                left_margin, right_margin
+            ) < profile.min_margin))
+          fail_pin = index;
       end
     end
 
     // commit check
-    for (int pin = 0; pin < NUM_PINS; pin++) begin
-      if (!lane_on[pin/PINS_PER_LANE]) continue;
-      if (min_int(
-              result.left_margin[r][pin], result.right_margin[r][pin]
-          ) < profile.min_margin) begin
-        result.cause = CAUSE_NO_WINDOW;
-        result.error_pin = pin;
-        return 1'b0;
-      end
+    if (fail_pin >= 0) begin
+      result.cause = CAUSE_NO_WINDOW;
+      result.error_pin = fail_pin;
+      return 1'b0;
     end
     return 1'b1;
   endfunction

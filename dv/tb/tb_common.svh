@@ -53,3 +53,7 @@ endfunction
 function automatic int floor_half(int value);
   return (value >= 0) ? value / 2 : -((-value + 1) / 2);
 endfunction
+
+function automatic int floor_div(int value, int divisor);
+  return (value >= 0) ? value / divisor : -((-value + divisor - 1) / divisor);
+endfunction

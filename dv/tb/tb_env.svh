@@ -408,6 +408,9 @@ class tb_env;
         row_log_t one;
         foreach (one.vref[lane]) one.vref[lane] = -1;
         one.points = 2 * max_int(profile.delay_count, profile.delay_step) + 2;
+        // the last row stands for the fine delay passes
+        if (row == row_count - 1)
+          one.points = max_int(one.points, 2 * FINE_PASSES * profile.delay_step + 2);
         rows.push_back(one);
       end
       writes.min_count = 0;
