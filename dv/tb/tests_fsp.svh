@@ -9,6 +9,7 @@ typedef struct {
 class fsp_tests extends track_tests;
   code_set_t fsp_codes[NUM_FSP];
   window_set_t fsp_windows[NUM_FSP];
+  code_set_t lp_ack_codes;  // live codes when the collapse request is acknowledged
   int max_switch_cycles;
 
   function new(tb_env env);
@@ -184,6 +185,7 @@ class fsp_tests extends track_tests;
     limit = env.cycle + 3000;
     while (env.cycle < limit && !env.vif.lp_ack) env.wait_cycles(1);
     acked = env.vif.lp_ack;
+    lp_ack_codes = snapshot();
     tb_log::check(acked, "collapse-level low-power request not acknowledged");
     env.wait_cycles(rand_range(5, 50));
     env.monitor.restoring = 1'b1;

@@ -430,8 +430,10 @@ class close_tests extends extra_tests;
         while (env.vif.trn_req || env.vif.trn_gnt || env.vif.phyupd_req || env.vif.ctrlupd_req)
           env.wait_cycles(1);
         env.apb.read_ok(REG_SEQ_CFG, seq_cfg);
-        prior = snapshot();
+        // Tracking still runs, so a PHY update can move a code until the
+        // collapse save. The codes to restore are taken at the acknowledge.
         collapse(rand_range(0, 1), rand_range(8, 60), acked);
+        prior = lp_ack_codes;
         restore(env.apb_vif.pclk_enable, seq_cfg, prior, refused);
         env.ref_.osc_restore();
         limit = env.cycle + 2000;
