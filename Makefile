@@ -42,7 +42,7 @@ elab:
 # make coverage merges and checks what that run wrote.
 test:
 	python3 dv/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS)) \
-	  $(if $(filter 1,$(COVERAGE)),--coverage)
+	  $(if $(SEED),--seed $(SEED)) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 coverage:
 	python3 dv/coverage/report.py --build-dir $(BUILD_DIR)

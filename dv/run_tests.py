@@ -76,8 +76,9 @@ def build(filelist, top, build_dir, timeout, env, coverage):
     return binary, "OK", ""
 
 
-def run_test(name, binary, plusargs, build_dir, timeout, coverage):
-    seed = zlib.crc32(name.encode()) % 2147483646 + 1
+def run_test(name, binary, plusargs, build_dir, timeout, coverage, seed):
+    if not seed:
+        seed = zlib.crc32(name.encode()) % 2147483646 + 1
     log_path = os.path.join(build_dir, "logs", name + ".log")
     cmd = [os.path.abspath(binary), "+verilator+rand+reset+2",
            "+verilator+seed+%d" % seed] + plusargs
@@ -122,6 +123,9 @@ def main():
                         "(default: <build-dir>/ccache)")
     parser.add_argument("--no-cache", action="store_true",
                         help="compile without ccache")
+    parser.add_argument("--seed", type=int, default=0,
+                        help="seed of every run (default: one drawn from "
+                        "each test's name)")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and covergroup coverage and "
                         "write <build-dir>/coverage/<test>.dat per test")
@@ -219,7 +223,7 @@ def main():
                     outcome = run_test(name, binary, tests[name][2],
                                        args.build_dir,
                                        timeouts.get(name, args.timeout),
-                                       args.coverage)
+                                       args.coverage, args.seed)
                 except Exception as error:
                     outcome = ("FAIL", 0.0, repr(error))
                 with lock:
