@@ -5,8 +5,9 @@ PROOF_TIMEOUT ?= 2400
 
 export TMPDIR := /tmp
 
-# Each proof is an sby file and one of its tasks
-PROOFS := thn_apply thn_fsp_atomic thn_fsp_bound thn_regs thn_seq_bound thn_seq_reach
+# Each proof is an sby file and one of its tasks. The longest come first,
+# so they start at once when JOBS is below the number of proofs.
+PROOFS := thn_regs thn_fsp_bound thn_seq_bound thn_apply thn_seq_reach thn_fsp_atomic
 
 file_thn_apply := thn_apply.sby
 file_thn_fsp_atomic := thn_fsp.sby atomic
