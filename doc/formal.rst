@@ -25,31 +25,32 @@ reset and no further.
    * - ``thn_apply``, update rules
      - full, k-induction of depth 4
      - smtbmc yices
-     - 266 s
+     - 101 s
    * - ``thn_fsp_atomic``, atomic SAVE
      - full, k-induction of depth 4
      - smtbmc yices
-     - 16 s
+     - 3 s
    * - ``thn_fsp_bound``, switch bound
      - bounded, 72 cycles
      - smtbmc yices
-     - 712 s
+     - 168 s
    * - ``thn_regs``, bridge transfers, resets and completion bound
      - bounded, 50 solver steps
      - smtbmc yices
-     - about 700 s, taken as the first 50 steps of a longer run
+     - 188 s
    * - ``thn_seq_bound``, frames and exit sub-sequences
      - bounded, 22 cycles
      - smtbmc yices
-     - 306 s
+     - 115 s
    * - ``thn_seq_reach``, release after an abort reached
      - cover, 22 cycles
      - smtbmc yices
-     - 27 s
+     - 8 s
 
-The run times were taken on a machine shared with other jobs, under a
-load of about 30 on 8 cores, and ``make formal`` was not run end to end. ``make formal`` runs the proofs in parallel, as many
-at once as ``JOBS`` allows.
+``make formal`` runs the proofs in parallel, as many at once as ``JOBS``
+allows, and starts the longest first. The run times above are from one
+run with two jobs on a machine shared with other jobs, under a load of
+about 16 on 8 cores, which took 295 s in all.
 
 thn_apply
 ---------

@@ -1,6 +1,7 @@
 BUILD_DIR ?= ../build/formal
-# The longest proofs took about 1,150 s on a loaded machine, so the limit
-# leaves room for a slower CI host. A proof that reaches it fails.
+# The longest proofs have taken up to about 1,150 s on a heavily loaded
+# machine, so the limit leaves room for a slower CI host. A proof that
+# reaches it fails.
 PROOF_TIMEOUT ?= 2400
 
 export TMPDIR := /tmp
