@@ -1,12 +1,14 @@
 BUILD_DIR ?= ../build/formal
-# The longest proofs took about 1,150 s on a loaded machine, so the limit
-# leaves room for a slower CI host. A proof that reaches it fails.
+# The longest proofs have taken up to about 1,150 s on a heavily loaded
+# machine, so the limit leaves room for a slower CI host. A proof that
+# reaches it fails.
 PROOF_TIMEOUT ?= 2400
 
 export TMPDIR := /tmp
 
-# Each proof is an sby file and one of its tasks
-PROOFS := thn_apply thn_fsp_atomic thn_fsp_bound thn_regs thn_seq_bound thn_seq_reach
+# Each proof is an sby file and one of its tasks. The longest come first,
+# so they start at once when JOBS is below the number of proofs.
+PROOFS := thn_regs thn_fsp_bound thn_seq_bound thn_apply thn_seq_reach thn_fsp_atomic
 
 file_thn_apply := thn_apply.sby
 file_thn_fsp_atomic := thn_fsp.sby atomic
