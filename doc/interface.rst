@@ -1608,11 +1608,20 @@ Owed steps
 
    A step dropped at the guard band or discarded by a switch stays owed.
    The codes that an update window found pending and dropped are asked
-   for once more right after that window. If a window drops them again,
-   they are asked for again only when the oscillator's next count
+   for once more right after that window. A code whose pending step the
+   window kept (a re-measure commit in the window cycle) is not dropped
+   and waits for the next window. If a window drops codes of a DQI step
+   again, they are asked for again only when the oscillator's next count
    arrives, and then once. A step that cannot be applied is therefore
-   tried once per round, and does not raise a PHY update, a re-measure or
-   a retrain event every batching age. A switch forgets every count and
+   tried once per round, and does not raise a PHY update or a retrain
+   event every batching age.
+
+   A DQO step whose codes are dropped a second time hands those codes to
+   the nudge instead. They count as moved for the baseline, and the
+   step's direction is added to the nudge debt of each of them (see
+   Nudge). The oscillator is then free to make its next step, and the
+   nudge makes the missed one or, at the guard band, drops it and asks
+   for a re-measure. A switch forgets every count and
    every step in flight, so the count of the next round decides again
    against the baseline of the new set point. A commit that invalidates a
    baseline also forgets the oscillator's count and step.
@@ -1671,20 +1680,24 @@ Debt after a re-measure
    untracked read code of rank r in those lanes gets a new nudge debt,
    which replaces its old one. Let a and b be the code's left and right
    distances in that cycle (the values written by the commit), p its
-   pending step (+1 up, -1 down, 0 none) and o the steps that the DQO
-   oscillator of the code's channel and rank still owes it in that cycle,
-   steps up counting +1 and steps down -1. o is the sum of two parts:
+   pending step (+1 up, -1 down, 0 none), whether it came from the nudge
+   or the oscillator, and o the steps still owed to it in that cycle,
+   steps up counting +1 and steps down -1. o is the sum of three parts:
 
-   * The step in flight counts +1 (up) or -1 (down) while it has neither
-     moved the code nor is pending for it, and 0 otherwise.
+   * A nudge step of the code that is outstanding and not pending counts
+     +1 (up) or -1 (down).
+   * The step in flight of the DQO oscillator of the code's channel and
+     rank counts +1 (up) or -1 (down) while it has neither moved the code
+     nor is pending for it, and 0 otherwise.
    * The further steps are the whole thresholds between the count and the
-     baseline that the step in flight leaves behind, at most 15. That
+     baseline that the step in flight leaves behind. That
      baseline is the present one moved one threshold as under Owed steps
      (down after a step up, up after a step down, clamped to 0 and 65535),
      or the present one when no step is in flight. They count positive
      when the count is below that baseline and negative when it is above.
      They are 0 unless the oscillator is tracked, its count and baseline
-     are valid and the step threshold is not 0.
+     are valid and the step threshold is not 0. When there are more than
+     15, the new debt is 0, and the code waits for the next re-measure.
 
    Then
 
@@ -1699,24 +1712,33 @@ Debt after a re-measure
 
    Codes outside the commit's rank and lanes keep their debt. The new debt
    is in place in the sixth cycle after the commit. In the cycles between,
-   a clear below removes it and the codes of the commit ask for no nudge
-   step. A nudge step of the code that is
-   outstanding in the cycle after the commit and not yet pending counts in
-   o like an oscillator step. It is not charged to the new debt when it is
-   applied.
+   a clear below removes it, the codes of the commit ask for no nudge
+   step, and additions to the debt (see Steps) are kept and added to the
+   new debt when it is placed, saturated as above.
+
+   A nudge step outstanding in the cycle after the commit is counted
+   exactly once, in p or in o, and is detached from the debt. A window
+   that applies it charges nothing, and a window that drops it adds its
+   direction to the debt rather than setting the debt to 0.
 
 Steps
    A code with a debt other than 0 asks for one step toward the center
    (up for a positive debt) through the step queue, in a cycle in which
    it has no pending step, no nudge step outstanding, and its oscillator
    has no step in flight and starts none in that cycle. The step is
-   outstanding from that cycle until the first update window after it has
-   become pending. If the window moves the code, the step is charged and
-   the debt moves one toward 0. If the window drops it (code range end or guard band), the debt becomes 0
-   and no more steps are asked for until the next re-measure, which the
-   dropped step asks for. A clear below also ends an outstanding step
-   without a charge. A code whose debt is paid therefore sits D steps from
-   e, unless another loop has moved it since.
+   outstanding from that cycle until an update window applies or drops
+   it, or a clear below ends it. A window that keeps it pending (a
+   re-measure commit in the window cycle) leaves it outstanding. If a
+   window moves the code, the step is charged and the debt moves one
+   toward 0. If a window drops it (code range end or guard band), the
+   debt becomes 0 and no more steps are asked for until the next
+   re-measure, which the dropped step asks for. A step detached by a
+   re-measure is handled as described above. A code whose debt is paid
+   therefore sits D steps from e, unless another loop has moved it since.
+
+   A DQO step handed to the nudge (see Owed steps) and a dropped detached
+   step add their direction to the debt (+1 up, -1 down), held saturated
+   to -31 to +31.
 
 Clears
    The nudge debt of a code becomes 0, and an outstanding nudge step ends,
