@@ -285,6 +285,9 @@ module thn_drift
   pin_mask_t [NUM_RANKS-1:0]                   owe_up;
   pin_mask_t [NUM_RANKS-1:0]                   owe_down;
   further_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] owe_further;
+  logic      [NUM_RANKS-1:0][NUM_CHANNELS-1:0] owe_further_full;
+  pin_mask_t [NUM_RANKS-1:0]                   osc_missed_up;
+  pin_mask_t [NUM_RANKS-1:0]                   osc_missed_down;
   pin_mask_t [NUM_RANKS-1:0]                   osc_rd_busy;
   logic      [NUM_RANKS-1:0][   NUM_LANES-1:0] osc_hold;
 
@@ -300,37 +303,42 @@ module thn_drift
   thn_drift_osc #(
       .NUM_RANKS(NUM_RANKS)
   ) u_osc (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_wr_track   (osc_on),
-      .i_rd_track   (osc_on && !inband_on),
-      .i_step_thr   (i_cfg.osc_step_thr),
-      .i_retrain_thr(i_cfg.osc_retrain_thr),
-      .i_take       (take),
-      .i_mrr_valid  (i_mrr_valid),
-      .i_mrr_data   (i_mrr_data),
-      .i_mrr_dst    (i_mrr_dst),
-      .i_mrr_lane   (i_mrr_lane),
-      .i_mrr_rank   (i_mrr_rank),
-      .i_clear      (i_switch),
-      .i_forget     (forget),
-      .o_set_up     (osc_up),
-      .o_set_down   (osc_down),
-      .i_sent       (sent),
-      .i_trk_applied(i_trk_applied),
-      .o_rd_owe_up  (owe_up),
-      .o_rd_owe_down(owe_down),
-      .o_rd_further (owe_further),
-      .o_rd_busy    (osc_rd_busy),
-      .i_hold       (osc_hold),
-      .o_osc_base   (o_osc_base),
-      .o_osc_valid  (o_osc_valid),
-      .i_base_load  (i_base_load),
-      .i_base_sel   (i_base_sel),
-      .i_base_value (i_base_value),
-      .i_base_valid (i_base_valid),
-      .o_retrain    (osc_retrain),
-      .o_busy       (osc_busy)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wr_track       (osc_on),
+      .i_rd_track       (osc_on && !inband_on),
+      .i_step_thr       (i_cfg.osc_step_thr),
+      .i_retrain_thr    (i_cfg.osc_retrain_thr),
+      .i_take           (take),
+      .i_mrr_valid      (i_mrr_valid),
+      .i_mrr_data       (i_mrr_data),
+      .i_mrr_dst        (i_mrr_dst),
+      .i_mrr_lane       (i_mrr_lane),
+      .i_mrr_rank       (i_mrr_rank),
+      .i_clear          (i_switch),
+      .i_forget         (forget),
+      .o_set_up         (osc_up),
+      .o_set_down       (osc_down),
+      .i_sent           (sent),
+      .i_trk_applied    (i_trk_applied),
+      .i_rd_pend_up     (i_live_rd_pend_up),
+      .i_rd_pend_down   (i_live_rd_pend_down),
+      .o_rd_owe_up      (owe_up),
+      .o_rd_owe_down    (owe_down),
+      .o_rd_further     (owe_further),
+      .o_rd_further_full(owe_further_full),
+      .o_rd_missed_up   (osc_missed_up),
+      .o_rd_missed_down (osc_missed_down),
+      .o_rd_busy        (osc_rd_busy),
+      .i_hold           (osc_hold),
+      .o_osc_base       (o_osc_base),
+      .o_osc_valid      (o_osc_valid),
+      .i_base_load      (i_base_load),
+      .i_base_sel       (i_base_sel),
+      .i_base_value     (i_base_value),
+      .i_base_valid     (i_base_valid),
+      .o_retrain        (osc_retrain),
+      .o_busy           (osc_busy)
   );
 
   // IN-BAND FILTERS
@@ -446,7 +454,10 @@ module thn_drift
       .i_owe_up         (owe_up_free),
       .i_owe_down       (owe_down_free),
       .i_further        (owe_further),
+      .i_further_full   (owe_further_full),
       .i_osc_busy       (osc_rd_busy),
+      .i_missed_up      (osc_missed_up),
+      .i_missed_down    (osc_missed_down),
       .o_set_up         (nudge_up),
       .o_set_down       (nudge_down),
       .i_sent           (nudge_sent),

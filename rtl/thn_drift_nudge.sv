@@ -25,7 +25,10 @@ module thn_drift_nudge
     input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_up,
     input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_down,
     input further_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] i_further,  // four cycles late
+    input logic [NUM_RANKS-1:0][NUM_CHANNELS-1:0] i_further_full,
     input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_osc_busy,
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_missed_up,  // oscillator steps handed over
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_missed_down,
 
     // Steps to the queue, read steps on the step port, and window results
     output pin_mask_t    [NUM_RANKS-1:0] o_set_up,
@@ -46,6 +49,9 @@ module thn_drift_nudge
   localparam logic signed [DEBT_W-1:0] DEBT_MIN = -6'sd31;
   localparam logic signed [DIFF_W-1:0] DIFF_DEBT_MAX = DIFF_W'(31);
   localparam logic signed [DIFF_W-1:0] DIFF_DEBT_MIN = -DIFF_W'(31);
+  localparam int LATE_W = 3;
+  localparam logic signed [LATE_W-1:0] LATE_MAX = 3'sd3;
+  localparam logic signed [LATE_W-1:0] LATE_MIN = -3'sd3;
 
   // Progress of an outstanding step
   localparam logic [1:0] STAGE_ASKED = 2'd0;  // in the queue
@@ -66,10 +72,11 @@ module thn_drift_nudge
   end
 
   // DEBT PIPELINE
-  // Stage 0 samples the written windows and the pending and owed steps, and
-  // stage 1 forms the offset from the center. The further oscillator steps
-  // of the sampled cycle arrive four cycles after it, so the last stage
-  // takes them off together with the distance.
+  // Stage 0 samples the written windows and the pending and owed steps,
+  // stage 1 forms the offset from the center and stage 2 moves it by the
+  // distance both ways. The further oscillator steps of the sampled cycle
+  // arrive four cycles after it, so the last stage takes them off and adds
+  // what the debt gained in the meantime.
   localparam int LAST_STAGE = 4;
   localparam int CHAN_PINS = 2 * PINS_PER_LANE;
 
@@ -77,12 +84,15 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] width_diff_r;  // right minus left
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][2:0] made_r;  // pending plus owed
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] offset_r;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] above_r;  // offset minus the distance
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] below_r;  // offset plus the distance
   logic signed [DIFF_W-1:0] distance_r;
 
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] outstanding_r;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] up_r;  // direction of the outstanding step
-  logic [NUM_RANKS-1:0][NUM_CODES-1:0] charge_r;  // charged to the present debt
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] charge_r;  // not detached by a re-measure
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][1:0] stage_r;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][LATE_W-1:0] late_r;  // gained while a debt is formed
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -90,6 +100,8 @@ module thn_drift_nudge
       width_diff_r <= '0;
       made_r       <= '0;
       offset_r     <= '0;
+      above_r      <= '0;
+      below_r      <= '0;
       distance_r   <= '0;
     end else begin
       distance_r <= $signed(DIFF_W'(i_distance));
@@ -108,10 +120,11 @@ module thn_drift_nudge
             hit_r[rank][code][stage] <= hit_r[rank][code][stage-1] && !clear[rank][code];
           end
 
-          // Sampled in the cycle after the commit
+          // Sampled in the cycle after the commit. A nudge step that is
+          // already pending counts in the pending step only.
           pend = i_pend_up[rank][pin] ? 3'sd1 : (i_pend_down[rank][pin] ? -3'sd1 : 3'sd0);
           owe = i_owe_up[rank][pin] ? 3'sd1 : (i_owe_down[rank][pin] ? -3'sd1 : 3'sd0);
-          own = (outstanding_r[rank][code] && stage_r[rank][code] != STAGE_PENDING) ?
+          own = (outstanding_r[rank][code] && pend == 3'sd0) ?
               (up_r[rank][code] ? 3'sd1 : -3'sd1) : 3'sd0;
           if (hit_r[rank][code][0]) begin
             width_diff_r[rank][code] <= {1'b0, i_right[rank][pin]} - {1'b0, i_left[rank][pin]};
@@ -122,6 +135,10 @@ module thn_drift_nudge
           half = (diff + $signed(DIFF_W'(diff[DIFF_W-1]))) >>> 1;
           if (hit_r[rank][code][1]) begin
             offset_r[rank][code] <= $unsigned(half - DIFF_W'($signed(made_r[rank][code])));
+          end
+          if (hit_r[rank][code][2]) begin
+            above_r[rank][code] <= $unsigned($signed(offset_r[rank][code]) - distance_r);
+            below_r[rank][code] <= $unsigned($signed(offset_r[rank][code]) + distance_r);
           end
         end
       end
@@ -135,6 +152,7 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] up_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] charge_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][1:0] stage_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][LATE_W-1:0] late_nxt;
   pin_mask_t [NUM_RANKS-1:0] set_up_nxt;
   pin_mask_t [NUM_RANKS-1:0] set_down_nxt;
 
@@ -144,22 +162,32 @@ module thn_drift_nudge
     up_nxt          = up_r;
     charge_nxt      = charge_r;
     stage_nxt       = stage_r;
+    late_nxt        = late_r;
     set_up_nxt      = '0;
     set_down_nxt    = '0;
 
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int code = 0; code < NUM_CODES; code++) begin
         automatic pin_t pin = pin_t'(code * STRIDE);
-        automatic logic signed [DIFF_W-1:0] offset = $signed(offset_r[rank][code]);
         automatic int chan = (code * STRIDE) / CHAN_PINS;
         automatic logic signed [DIFF_W-1:0] further = DIFF_W'(i_further[rank][chan]);
-        automatic logic signed [DIFF_W-1:0] above = offset - further - distance_r;
-        automatic logic signed [DIFF_W-1:0] below = offset - further + distance_r;
+        automatic logic signed [DIFF_W-1:0] above = $signed(above_r[rank][code]) - further;
+        automatic logic signed [DIFF_W-1:0] below = $signed(below_r[rank][code]) - further;
         automatic
         logic
         moved = i_trk_applied.valid && (up_r[rank][code] ?
             i_trk_applied.up[rank][KIND_RD][pin] : i_trk_applied.down[rank][KIND_RD][pin]);
         automatic logic pending = i_pend_up[rank][pin] || i_pend_down[rank][pin];
+        automatic logic kept = up_r[rank][code] ? i_pend_up[rank][pin] : i_pend_down[rank][pin];
+        automatic
+        logic
+        result = outstanding_r[rank][code] && stage_r[rank][code] == STAGE_PENDING
+            && i_trk_applied.valid;
+        automatic logic forming = hit_r[rank][code][LAST_STAGE:1] != '0;
+        automatic logic signed [DIFF_W-1:0] gain = '0;  // added to the debt
+        automatic logic signed [DIFF_W-1:0] carry;
+        automatic logic signed [DIFF_W-1:0] placed;
+        automatic logic signed [DIFF_W-1:0] sum;
 
         // Outstanding step through the queue, the port and the window
         case (stage_r[rank][code])
@@ -171,27 +199,56 @@ module thn_drift_nudge
           STAGE_SENT: stage_nxt[rank][code] = STAGE_PENDING;
           default: ;
         endcase
-        if (outstanding_r[rank][code] && stage_r[rank][code] == STAGE_PENDING
-            && i_trk_applied.valid) begin
+
+        // Window result. A step that a re-measure commit kept pending stays
+        // outstanding. A charged step pays the debt, a detached one only
+        // gives its direction back when it is dropped.
+        if (result && (moved || !kept)) begin
           outstanding_nxt[rank][code] = 1'b0;
-          if (moved && charge_r[rank][code]) begin
-            debt_nxt[rank][code] = up_r[rank][code] ? debt_r[rank][code] - 1'b1 :
-                debt_r[rank][code] + 1'b1;
-          end else if (!moved) begin
-            debt_nxt[rank][code] = '0;
-          end
+        end
+        if (result && !moved && !kept && !charge_r[rank][code]) begin
+          gain = up_r[rank][code] ? DIFF_W'(1) : -DIFF_W'(1);
+        end else if (result && moved && charge_r[rank][code]) begin
+          gain = up_r[rank][code] ? -DIFF_W'(1) : DIFF_W'(1);
+        end
+        if (i_missed_up[rank][pin]) begin
+          gain = DIFF_W'(1);
+        end else if (i_missed_down[rank][pin]) begin
+          gain = -DIFF_W'(1);
+        end
+
+        sum = $signed(DIFF_W'($signed(debt_r[rank][code]))) + gain;
+        if (result && !moved && !kept && charge_r[rank][code]) begin
+          debt_nxt[rank][code] = '0;
+        end else if (!forming && gain != '0) begin
+          debt_nxt[rank][code] = $unsigned(
+              sum > DIFF_DEBT_MAX ? DEBT_MAX : (sum < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(sum)));
+        end
+
+        // A step outstanding at the commit is detached from the debt
+        if (hit_r[rank][code][0]) begin
+          charge_nxt[rank][code] = 1'b0;
+        end
+
+        // Gains while a new debt is formed wait for it
+        carry = $signed(DIFF_W'($signed(late_r[rank][code]))) + gain;
+        if (forming && !hit_r[rank][code][LAST_STAGE]) begin
+          late_nxt[rank][code] = $unsigned(carry > DIFF_W'(LATE_MAX) ? LATE_MAX :
+              (carry < DIFF_W'(LATE_MIN) ? LATE_MIN : LATE_W'(carry)));
         end
 
         // New debt after a re-measure, which replaces the old one
+        if (i_further_full[rank][chan] || (above <= 0 && below >= 0)) begin
+          placed = carry;
+        end else if (above > 0) begin
+          placed = $signed(above_r[rank][code]) - further + carry;
+        end else begin
+          placed = $signed(below_r[rank][code]) - further + carry;
+        end
         if (hit_r[rank][code][LAST_STAGE]) begin
-          charge_nxt[rank][code] = 1'b0;
-          if (above > 0) begin
-            debt_nxt[rank][code] = $unsigned(above > DIFF_DEBT_MAX ? DEBT_MAX : DEBT_W'(above));
-          end else if (below < 0) begin
-            debt_nxt[rank][code] = $unsigned(below < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(below));
-          end else begin
-            debt_nxt[rank][code] = '0;
-          end
+          late_nxt[rank][code] = '0;
+          debt_nxt[rank][code] = $unsigned(placed > DIFF_DEBT_MAX ? DEBT_MAX :
+              (placed < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(placed)));
         end
 
         // A step toward the center when the code is free of other steps
@@ -210,6 +267,7 @@ module thn_drift_nudge
 
         if (clear[rank][code]) begin
           debt_nxt[rank][code]            = '0;
+          late_nxt[rank][code]            = '0;
           outstanding_nxt[rank][code]     = 1'b0;
           set_up_nxt[rank][pin+:STRIDE]   = '0;
           set_down_nxt[rank][pin+:STRIDE] = '0;
@@ -225,6 +283,7 @@ module thn_drift_nudge
       up_r          <= '0;
       charge_r      <= '0;
       stage_r       <= '0;
+      late_r        <= '0;
       o_set_up      <= '0;
       o_set_down    <= '0;
     end else begin
@@ -233,6 +292,7 @@ module thn_drift_nudge
       up_r          <= up_nxt;
       charge_r      <= charge_nxt;
       stage_r       <= stage_nxt;
+      late_r        <= late_nxt;
       o_set_up      <= set_up_nxt;
       o_set_down    <= set_down_nxt;
     end

@@ -30,11 +30,16 @@ module thn_drift_osc
     output pin_mask_t    [NUM_RANKS-1:0][1:0] o_set_down,
     input  pin_mask_t    [NUM_RANKS-1:0][1:0] i_sent,
     input  trk_applied_t                      i_trk_applied,
+    input  pin_mask_t    [NUM_RANKS-1:0]      i_rd_pend_up,
+    input  pin_mask_t    [NUM_RANKS-1:0]      i_rd_pend_down,
 
     // Read steps owed for the nudge, and nudge steps that hold new ones
     output pin_mask_t [NUM_RANKS-1:0]                   o_rd_owe_up,
     output pin_mask_t [NUM_RANKS-1:0]                   o_rd_owe_down,
     output further_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] o_rd_further,
+    output logic      [NUM_RANKS-1:0][NUM_CHANNELS-1:0] o_rd_further_full,  // more than the cap
+    output pin_mask_t [NUM_RANKS-1:0]                   o_rd_missed_up,     // handed to the nudge
+    output pin_mask_t [NUM_RANKS-1:0]                   o_rd_missed_down,
     output pin_mask_t [NUM_RANKS-1:0]                   o_rd_busy,
     input  logic      [NUM_RANKS-1:0][   NUM_LANES-1:0] i_hold,
 
@@ -122,6 +127,8 @@ module thn_drift_osc
   logic retrain_nxt;
   pin_mask_t [NUM_RANKS-1:0][1:0] set_up_nxt;
   pin_mask_t [NUM_RANKS-1:0][1:0] set_down_nxt;
+  pin_mask_t [NUM_RANKS-1:0] missed_up;
+  pin_mask_t [NUM_RANKS-1:0] missed_down;
 
   always_comb begin
     base_nxt        = base_r;
@@ -140,6 +147,8 @@ module thn_drift_osc
     retrain_nxt     = 1'b0;
     set_up_nxt      = '0;
     set_down_nxt    = '0;
+    missed_up       = '0;
+    missed_down     = '0;
     base_after      = base_r;
 
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
@@ -157,6 +166,8 @@ module thn_drift_osc
             && i_base_sel.lane == lane_t'(lane);
         automatic logic [CHAN_PINS-1:0] applied;
         automatic logic [CHAN_PINS-1:0] left;
+        automatic logic [CHAN_PINS-1:0] held;
+        automatic logic [CHAN_PINS-1:0] dropped;
         automatic logic [OSC_W:0] moved;
         automatic logic new_count;
         automatic logic signed [DIFF_W-1:0] diff = $signed(diff_r[rank][lane]);
@@ -222,14 +233,22 @@ module thn_drift_osc
 
         // Codes stepped by a window. The baseline moves in the same cycle, so
         // a switch right after the window keeps it. Codes that a window found
-        // pending and did not move were dropped. They are asked for once more,
-        // and after a second drop only when the next count arrives, because a
-        // step asked again after every window would keep the PHY updates and
-        // the re-measures running while the code sits at the guard band.
+        // pending and neither moved nor kept pending were dropped. They are
+        // asked for once more. After a second drop a DQI step waits for the
+        // next count, because a step asked again after every window would keep
+        // the PHY updates running while the code sits at the guard band. A
+        // DQO step hands its dropped codes to the nudge instead, so that a
+        // code stuck at its guard band never holds the other 17 back.
         applied = owed_up_r[rank][lane] ?
             i_trk_applied.up[rank][kind][first_pin+:CHAN_PINS] :
             i_trk_applied.down[rank][kind][first_pin+:CHAN_PINS];
         left = remain_r[rank][lane] & ~applied;
+        held = '0;
+        if (kind == KIND_RD) begin
+          held = owed_up_r[rank][lane] ? i_rd_pend_up[rank][first_pin+:CHAN_PINS] :
+              i_rd_pend_down[rank][first_pin+:CHAN_PINS];
+        end
+        dropped = left & ~held;
         case (stage_r[rank][lane])
           STAGE_ASKED: begin
             if (|i_sent[rank][kind][first_pin+:CHAN_PINS]) begin
@@ -245,9 +264,23 @@ module thn_drift_osc
             base_nxt[rank][lane]  = base_after[rank][lane];
             owed_nxt[rank][lane]  = 1'b0;
             stale_nxt[rank][lane] = 1'b1;
-          end else if (stage_r[rank][lane] == STAGE_PENDING && retried_r[rank][lane]) begin
+          end else if (stage_r[rank][lane] != STAGE_PENDING || dropped == '0) begin
+            // Still on its way, or kept pending for the next window
+          end else if (retried_r[rank][lane] && kind == KIND_RD) begin
+            remain_nxt[rank][lane] = left & held;
+            if (owed_up_r[rank][lane]) begin
+              missed_up[rank][first_pin+:CHAN_PINS] = dropped;
+            end else begin
+              missed_down[rank][first_pin+:CHAN_PINS] = dropped;
+            end
+            if (held == '0) begin
+              base_nxt[rank][lane]  = base_after[rank][lane];
+              owed_nxt[rank][lane]  = 1'b0;
+              stale_nxt[rank][lane] = 1'b1;
+            end
+          end else if (retried_r[rank][lane]) begin
             stage_nxt[rank][lane] = STAGE_PARKED;
-          end else if (stage_r[rank][lane] == STAGE_PENDING) begin
+          end else begin
             stage_nxt[rank][lane]   = STAGE_ASKED;
             retried_nxt[rank][lane] = 1'b1;
             if (owed_up_r[rank][lane]) begin
@@ -268,6 +301,10 @@ module thn_drift_osc
 
         // Forgetting and loading win over the steps above
         if (i_clear || i_forget[rank][lane] || load_hit) begin
+          if (kind == KIND_RD) begin
+            missed_up[rank][first_pin+:CHAN_PINS]   = '0;
+            missed_down[rank][first_pin+:CHAN_PINS] = '0;
+          end
           count_valid_nxt[rank][lane]                    = 1'b0;
           check_nxt[rank][lane]                          = 1'b0;
           owed_nxt[rank][lane]                           = 1'b0;
@@ -337,7 +374,8 @@ module thn_drift_osc
   // A step that starts in this cycle counts as busy already, so the nudge
   // never asks for a step of the same code in the same cycle. Codes that the
   // window result of this cycle reports as moved are no longer owed, because
-  // the live code and its pending step already show the move.
+  // the live code and its pending step already show the move, and codes
+  // handed to the nudge in this cycle are owed by the nudge.
   always_comb begin
     o_rd_owe_up   = '0;
     o_rd_owe_down = '0;
@@ -345,7 +383,7 @@ module thn_drift_osc
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
         automatic int   lane = 2 * chan + 1;
-        automatic logic out = owed_r[rank][lane] && i_rd_track;
+        automatic logic out = owed_r[rank][lane] && owed_nxt[rank][lane] && i_rd_track;
         o_rd_owe_up[rank][chan*CHAN_PINS+:CHAN_PINS] =
             remain_nxt[rank][lane] & {CHAN_PINS{out && owed_up_r[rank][lane]}};
         o_rd_owe_down[rank][chan*CHAN_PINS+:CHAN_PINS] =
@@ -378,22 +416,24 @@ module thn_drift_osc
   logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0][      1:0] high_digit_r;
   logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0][REM_W-1:0] high_rem_r;
   further_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            further_r;  // stage 4
+  logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0]            further_full_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      thr_triple_r <= '0;
-      far_live_r   <= '0;
-      far_count_r  <= '0;
-      far_base_r   <= '0;
-      dist_live_r  <= '0;
-      dist_up_r    <= '0;
-      dist_r       <= '0;
-      high_live_r  <= '0;
-      high_up_r    <= '0;
-      high_full_r  <= '0;
-      high_digit_r <= '0;
-      high_rem_r   <= '0;
-      further_r    <= '0;
+      thr_triple_r   <= '0;
+      far_live_r     <= '0;
+      far_count_r    <= '0;
+      far_base_r     <= '0;
+      dist_live_r    <= '0;
+      dist_up_r      <= '0;
+      dist_r         <= '0;
+      high_live_r    <= '0;
+      high_up_r      <= '0;
+      high_full_r    <= '0;
+      high_digit_r   <= '0;
+      high_rem_r     <= '0;
+      further_r      <= '0;
+      further_full_r <= '0;
     end else begin
       thr_triple_r <= REM_W'(step_thr_r) + REM_W'({step_thr_r, 1'b0});
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
@@ -460,6 +500,7 @@ module thn_drift_osc
             low_digit = 2'd0;
           end
           steps = high_full_r[rank][chan] ? FURTHER_TOP : {high_digit_r[rank][chan], low_digit};
+          further_full_r[rank][chan] <= high_live_r[rank][chan] && high_full_r[rank][chan];
           if (!high_live_r[rank][chan]) begin
             further_r[rank][chan] <= '0;
           end else if (high_up_r[rank][chan]) begin
@@ -472,11 +513,14 @@ module thn_drift_osc
     end
   end
 
-  assign o_rd_further = further_r;
+  assign o_rd_further      = further_r;
+  assign o_rd_further_full = further_full_r;
+  assign o_rd_missed_up    = missed_up;
+  assign o_rd_missed_down  = missed_down;
 
-  assign o_osc_base   = base_r;
-  assign o_osc_valid  = base_valid_r;
-  assign o_busy       = (|owed_r) || (|check_r) || (|o_set_up) || (|o_set_down);
+  assign o_osc_base        = base_r;
+  assign o_osc_valid       = base_valid_r;
+  assign o_busy            = (|owed_r) || (|check_r) || (|o_set_up) || (|o_set_down);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
