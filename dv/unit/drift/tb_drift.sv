@@ -284,6 +284,7 @@ module tb_drift #(
   bit parked[MAX_RANKS][NUM_LANES];  // dropped twice, waits for the next count
   int asked_at[MAX_RANKS][NUM_LANES];
   int osc_parks = 0;
+  int osc_handoffs = 0;
   int owed_since[MAX_RANKS][NUM_LANES];
   int base_change[MAX_RANKS][NUM_LANES];
   int hidden[MAX_RANKS][NUM_LANES];  // counts the DRAM reports
@@ -308,7 +309,12 @@ module tb_drift #(
     return 0;
   endfunction
 
+  // A load or commit does not empty the queue, so a step queued before it
+  // still reaches the port
+  int forgot_at[MAX_RANKS][NUM_LANES];
+
   function automatic void forget_osc(input int rank, input int lane);
+    forgot_at[rank][lane] = cycle;
     count_ok[rank][lane]   = 1'b0;
     in_flight[rank][lane]  = 1'b0;
     owed_since[rank][lane] = -1;
@@ -349,6 +355,13 @@ module tb_drift #(
       automatic int lane = 2 * chan + (kind == KIND_RD ? 1 : 0);
       automatic logic [CHAN_PINS-1:0] part = pins[chan*CHAN_PINS+:CHAN_PINS];
       if (part == '0) continue;
+      if (kind == KIND_RD && nudge_held(rank, chan)) begin
+        fail($sformatf("oscillator step of rank %0d channel %0d while a nudge step is outstanding",
+                       rank, chan));
+      end
+      if (!in_flight[rank][lane] && cycle - forgot_at[rank][lane] <= 2 * NUM_RANKS + 4) begin
+        continue;
+      end
       if (!in_flight[rank][lane]) begin
         automatic int due = owes(rank, lane);
         if (due == 0 || (due == 1) != up) begin
@@ -384,6 +397,8 @@ module tb_drift #(
         automatic int kind = (lane % 2 == 0) ? KIND_WR : KIND_RD;
         automatic int chan = lane / 2;
         automatic logic [CHAN_PINS-1:0] moved;
+        automatic logic [CHAN_PINS-1:0] held = '0;
+        automatic logic [CHAN_PINS-1:0] dropped;
         if (!in_flight[rank][lane]) continue;
         moved = flight_up[rank][lane] ? applied.up[rank][kind][chan*CHAN_PINS+:CHAN_PINS]
             : applied.down[rank][kind][chan*CHAN_PINS+:CHAN_PINS];
@@ -391,9 +406,24 @@ module tb_drift #(
         trace($sformatf(
               "applied rank %0d lane %0d moved %h remain %h", rank, lane, moved, remain[rank][lane]
               ));
-        if (remain[rank][lane] != '0 && was_pending[rank][lane]) begin
-          // Dropped: asked again once, then only after the next count
-          if (retried_osc[rank][lane]) begin
+        for (int bit_index = 0; bit_index < CHAN_PINS; bit_index++) begin
+          held[bit_index] = pending[rank][kind][chan*CHAN_PINS+bit_index]
+              == (flight_up[rank][lane] ? 1 : 2);
+        end
+        dropped = remain[rank][lane] & ~held;
+        if (dropped != '0 && was_pending[rank][lane]) begin
+          // Dropped: asked again once, then a DQO step hands the codes to the
+          // nudge and a DQI step waits for the next count
+          if (retried_osc[rank][lane] && kind == KIND_RD) begin
+            remain[rank][lane] &= ~dropped;
+            osc_handoffs++;
+            for (int bit_index = 0; bit_index < CHAN_PINS; bit_index++) begin
+              automatic int pin = chan * CHAN_PINS + bit_index;
+              if (dropped[bit_index] && code_first(pin) == pin) begin
+                nudge_gain(rank, pin, flight_up[rank][lane] ? 1 : -1);
+              end
+            end
+          end else if (retried_osc[rank][lane]) begin
             parked[rank][lane] = 1'b1;
             osc_parks++;
           end else begin
@@ -418,7 +448,7 @@ module tb_drift #(
   function automatic void check_osc(input int now);
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (owes(rank, lane) != 0) begin
+        if (owes(rank, lane) != 0 && !(lane % 2 == 1 && nudge_held(rank, lane / 2))) begin
           if (owed_since[rank][lane] < 0) owed_since[rank][lane] = now;
           else if (now - owed_since[rank][lane] > 14) begin
             fail($sformatf("owed step of rank %0d lane %0d not made", rank, lane));
@@ -474,7 +504,15 @@ module tb_drift #(
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int kind = 0; kind < 2; kind++) begin
         for (int pin = 0; pin < NUM_PINS; pin++) begin
-          if (pending[rank][kind][pin] != 0 && int'($urandom_range(99)) >= drop_percent) begin
+          automatic bit kept = kind == KIND_RD && commit && commit_data.win_only
+              && target_e'(commit_data.target) == TGT_RD && int'(commit_data.rank) == rank
+              && commit_data.lane_mask[pin/PINS_PER_LANE];
+          automatic bit drop = int'($urandom_range(99)) < drop_percent
+              && (kind == KIND_WR || read_drops);
+          if (kind == KIND_RD && pending[rank][kind][pin] == 1 && stuck_up[rank][pin]) drop = 1'b1;
+          if (kept) continue;
+          if (kind == KIND_RD) nudge_out[rank][pin] = 0;
+          if (pending[rank][kind][pin] != 0 && !drop) begin
             if (pending[rank][kind][pin] == 1) applied_next.up[rank][kind][pin] = 1'b1;
             else applied_next.down[rank][kind][pin] = 1'b1;
             if (kind == KIND_RD) begin
@@ -530,6 +568,31 @@ module tb_drift #(
     return PER_BIT_DESKEW ? pin : (pin / PINS_PER_LANE) * PINS_PER_LANE;
   endfunction
 
+  // A handed-over oscillator step adds its direction to the debt, or to the
+  // debt being formed after a re-measure
+  int   debt_forming [MAX_RANKS][NUM_PINS];  // cycle the new debt is in place, or -1
+  int   nudge_out    [MAX_RANKS][NUM_PINS];  // nudge step seen and not applied or dropped
+  bit   stuck_up     [MAX_RANKS][NUM_PINS];  // up read steps are dropped
+  bit   read_drops = 1'b1;
+  bit   mixed_mode = 1'b0;  // read steps of the oscillator and the nudge
+
+  function automatic void nudge_gain(input int rank, input int pin, input int direction);
+    int left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
+    int raw = left + direction;
+    if (debt_forming[rank][pin] < 0 || cycle >= debt_forming[rank][pin]) begin
+      if (raw > 31) raw = 31;
+      if (raw < -31) raw = -31;
+    end
+    debt_model[rank][pin] += raw - left;
+  endfunction
+
+  function automatic bit nudge_held(input int rank, input int chan);
+    for (int pin = chan * CHAN_PINS; pin < (chan + 1) * CHAN_PINS; pin++) begin
+      if (nudge_out[rank][pin] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Steps the DQO oscillator of a code's channel still owes it, up positive
   function automatic int osc_owed(input int rank, input int pin);
     int lane = 2 * (pin / CHAN_PINS) + 1;
@@ -548,7 +611,7 @@ module tb_drift #(
     if (thr == 0 || !base_ok[rank][lane] || !count_ok[rank][lane]) return owed;
     whole = (count[rank][lane] < left_base ? left_base - count[rank][lane]
         : count[rank][lane] - left_base) / thr;
-    if (whole > 15) whole = 15;
+    if (whole > 15) return 1000;  // past the cap
     return owed + (count[rank][lane] < left_base ? whole : -whole);
   endfunction
 
@@ -566,15 +629,59 @@ module tb_drift #(
       made = pend_up[nudge_rank][pin] ? 1 : (pend_down[nudge_rank][pin] ? -1 : 0);
       made += osc_owed(nudge_rank, pin);
       offset = center - made;
-      if (offset > distance) debt = offset - distance;
+      if (made > 100 || made < -100) debt = 0;
+      else if (offset > distance) debt = offset - distance;
       else if (offset < -distance) debt = offset + distance;
-      if (debt > 31) debt = 31;
-      if (debt < -31) debt = -31;
+      debt_forming[nudge_rank][pin] = cycle + 5;
       debt_model[nudge_rank][pin] = debt;
       debt_base[nudge_rank][pin]  = net_applied[nudge_rank][pin];
       port_steps[nudge_rank][pin] = 0;
     end
     nudge_due = -1;
+  endfunction
+
+  // A new debt is saturated when it is in place
+  function automatic void place_debts();
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        automatic int left;
+        if (debt_forming[rank][pin] != cycle) continue;
+        debt_forming[rank][pin] = -1;
+        left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
+        if (left > 31) debt_model[rank][pin] -= left - 31;
+        if (left < -31) debt_model[rank][pin] -= left + 31;
+      end
+    end
+  endfunction
+
+  // Read steps of both loops. A step of a channel whose oscillator has a step
+  // in flight, or the first step of an owed one on all 18 codes, is the
+  // oscillator's. Any other is a nudge step, outstanding until a window
+  // applies or drops it.
+  int mixed_nudge_steps = 0;
+
+  function automatic void match_mixed(input int rank, input pin_mask_t pins, input bit up);
+    for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
+      automatic int lane = 2 * chan + 1;
+      automatic logic [CHAN_PINS-1:0] part = pins[chan*CHAN_PINS+:CHAN_PINS];
+      automatic pin_mask_t mask = '0;
+      if (part == '0) continue;
+      if (in_flight[rank][lane] || (owes(rank, lane) == (up ? 1 : 2) && part == '1)) begin
+        mask[chan*CHAN_PINS+:CHAN_PINS] = part;
+        match_osc(rank, KIND_RD, mask, up);
+        continue;
+      end
+      for (int bit_index = 0; bit_index < CHAN_PINS; bit_index++) begin
+        automatic int pin = chan * CHAN_PINS + bit_index;
+        if (!part[bit_index]) continue;
+        if (pending[rank][KIND_RD][pin] != 0 || nudge_out[rank][pin] != 0) begin
+          fail($sformatf("nudge step of rank %0d pin %0d while a step is pending or outstanding",
+                         rank, pin));
+        end
+        nudge_out[rank][pin] = up ? 1 : 2;
+        if (code_first(pin) == pin) mixed_nudge_steps++;
+      end
+    end
   endfunction
 
   // A nudge step goes toward the center, on every pin of a lane code
@@ -690,6 +797,9 @@ module tb_drift #(
       end
       if (!trk_wr && INBAND_TRACKING && cfg.inband_en) begin
         // Followed below with every pin's queue
+      end else if (!trk_wr && mixed_mode) begin
+        if (trk_up != '0) match_mixed(int'(trk_rank), trk_up, 1'b1);
+        if (trk_down != '0) match_mixed(int'(trk_rank), trk_down, 1'b0);
       end else if (!trk_wr && nudge_mode) begin
         match_nudge(int'(trk_rank), trk_up, trk_down);
       end else begin
@@ -878,6 +988,7 @@ module tb_drift #(
         for (int kind = 0; kind < 2; kind++) begin
           for (int pin = 0; pin < NUM_PINS; pin++) pending[rank][kind][pin] = 0;
         end
+        for (int pin = 0; pin < NUM_PINS; pin++) nudge_out[rank][pin] = 0;
       end
     end
 
@@ -904,6 +1015,7 @@ module tb_drift #(
     end
 
     if (nudge_due == cycle) model_nudge_debt();
+    place_debts();
     if (commit && commit_data.win_only && target_e'(commit_data.target) == TGT_RD) begin
       nudge_due  = cycle + 1;
       nudge_rank = int'(commit_data.rank);
@@ -981,10 +1093,15 @@ module tb_drift #(
         debt_model[rank][pin]  = 0;
         debt_base[rank][pin]   = 0;
         port_steps[rank][pin]  = 0;
+        debt_forming[rank][pin] = -1;
+        nudge_out[rank][pin]   = 0;
+        stuck_up[rank][pin]    = 1'b0;
       end
     end
     jitter_units = 0;
     nudge_mode = 1'b0;
+    mixed_mode = 1'b0;
+    read_drops = 1'b1;
     nudge_due = -1;
     remeasure_ends.delete();
     live_left = '0;
@@ -1156,6 +1273,8 @@ module tb_drift #(
     osc_parks = 0;
     reset_all();
     cfg.inband_en = inband;
+    mixed_mode = !(INBAND_TRACKING && inband);  // DQO steps dropped twice become nudge steps
+    osc_handoffs = 0;
     cfg.osc_en = 1'b1;
     cfg.osc_interval = 16'd300;
     cfg.osc_run = 16'd40;
@@ -1182,8 +1301,8 @@ module tb_drift #(
     drop_percent = 0;
     run(600);
     $display(
-        "oscillator tracking (in-band %0d): %0d rounds, %0d steps, %0d baseline moves, %0d parked",
-        inband, rounds, osc_steps, baseline_moves, osc_parks);
+        "oscillator tracking (in-band %0d): %0d rounds, %0d steps, %0d baseline moves, %0d parked, %0d handed to the nudge, %0d nudge steps",
+        inband, rounds, osc_steps, baseline_moves, osc_parks, osc_handoffs, mixed_nudge_steps);
     if (osc_steps < 10 || baseline_moves < 10 || osc_parks < 2)
       fail("too few oscillator steps to mean anything");
   endtask
@@ -1419,9 +1538,10 @@ module tb_drift #(
     cfg.osc_step_thr = 8'd8;
     cfg.osc_retrain_thr = 12'd200;
     cfg.nudge_dist = 4'd1;
+    read_drops = 1'b0;  // no step handed to the nudge, so every read step is the oscillator's
     osc_set_hidden(20000, 0);
     wait_rounds(1, 2000);  // baselines
-    for (int round = 0; round < 24; round++) begin
+    for (int round = 0; round < 40; round++) begin
       // Up to five thresholds either way on the DQO oscillators
       for (int rank = 0; rank < MAX_RANKS; rank++) begin
         for (int lane = 1; lane < NUM_LANES; lane += 2) begin
@@ -1447,6 +1567,152 @@ module tb_drift #(
     $display("nudge with oscillator steps owed: %0d debts counted more than one owed step",
              owed_debts);
     if (owed_debts < 20) fail("too few debts with several owed steps to mean anything");
+  endtask
+
+  // Windows of every read code of a rank, and of the code of pin 0 alone
+  task automatic set_windows(input int left, input int right);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        live_left[rank][pin]  = span_t'(left);
+        live_right[rank][pin] = span_t'(right);
+      end
+    end
+  endtask
+
+  task automatic set_first_code(input int left, input int right, input bit stuck);
+    for (int pin = 0; pin < (PER_BIT_DESKEW ? 1 : PINS_PER_LANE); pin++) begin
+      live_left[0][pin]  = span_t'(left);
+      live_right[0][pin] = span_t'(right);
+      stuck_up[0][pin]   = stuck;
+    end
+  endtask
+
+  // Oscillators with baselines of 20000, steps of 8 and a nudge distance of 1
+  task automatic osc_nudge_setup();
+    reset_all();
+    cfg.osc_en = 1'b1;
+    cfg.osc_interval = 16'd200;
+    cfg.osc_run = 16'd40;
+    cfg.osc_step_thr = 8'd8;
+    cfg.osc_retrain_thr = 12'd200;
+    cfg.nudge_dist = 4'd1;
+    mixed_mode = 1'b1;
+    set_windows(20, 20);
+    osc_set_hidden(20000, 0);
+    wait_rounds(1, 2000);
+  endtask
+
+  function automatic void check_moved(input string label, input int start_net[NUM_PINS],
+                                      input int first_code, input int others);
+    for (int pin = 0; pin < CHAN_PINS; pin++) begin
+      automatic int expected = (code_first(pin) == 0) ? first_code : others;
+      if (net_applied[0][pin] - start_net[pin] != expected) begin
+        fail($sformatf("%s: pin %0d moved %0d, expected %0d", label, pin,
+                       net_applied[0][pin] - start_net[pin], expected));
+      end
+    end
+  endfunction
+
+  // A code at its guard band drops its part of three DQO steps up twice
+  // each. The steps go to its nudge debt, so the baseline still follows the
+  // count, and a re-measure 11 steps below the code is then paid in full.
+  task automatic case_nudge_stuck();
+    int start_net[NUM_PINS];
+    $display("[cycle %0d] nudge with a code stuck at its guard band", cycle);
+    osc_nudge_setup();
+    foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+    set_first_code(20, 20, 1'b1);
+    hidden[0][1] = base[0][1] - 24;
+    window_gap = 8;
+    next_window = cycle + 8;
+    wait_rounds(1, 2000);
+    run(800);
+    if (int'(osc_base[0][1]) != 20000 - 24) begin
+      fail($sformatf("DQO baseline %0d with a code stuck, expected %0d", osc_base[0][1],
+                     20000 - 24));
+    end
+    check_moved("stuck code", start_net, 0, 3);
+    if (osc_handoffs < 3) fail($sformatf("%0d steps handed to the nudge, expected 3", osc_handoffs));
+    foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+    set_first_code(26, 4, 1'b1);
+    remeasure_commit(0, 8'h01);
+    run(800);
+    check_moved("re-measure of the stuck code", start_net, -10, 0);
+    window_gap = 0;
+  endtask
+
+  // A nudge step still outstanding at a re-measure commit is counted once
+  // and then detached. Applied, the code ends one below the center 154. Dropped
+  // at the guard band, its step comes back to the new debt of -13.
+  task automatic case_nudge_detached(input bit stuck);
+    int start_net[NUM_PINS];
+    $display("[cycle %0d] nudge step across a re-measure, dropped %0d", cycle, stuck);
+    for (int delay = 0; delay < 10; delay++) begin
+      reset_all();
+      mixed_mode = 1'b1;
+      cfg.nudge_dist = 4'd1;
+      set_windows(20, 20);
+      set_first_code(10, 14, 1'b0);
+      foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+      remeasure_commit(0, 8'h01);
+      run(5 + delay);
+      if (stuck) set_first_code(30, 4, 1'b1);
+      else set_first_code(9, 17, 1'b0);
+      remeasure_commit(0, 8'h01);
+      run($urandom_range(1, 8));
+      window_gap  = 8;
+      next_window = cycle + 1;
+      run(600);
+      check_moved($sformatf("detached step %0d cycles after the debt", delay), start_net,
+                  stuck ? -12 : 3, 0);
+    end
+    window_gap = 0;
+  endtask
+
+  // A window in the cycle of a re-measure commit keeps the nudge step
+  // pending, so it stays outstanding and holds the oscillator's step down.
+  task automatic case_nudge_held();
+    int start_net[NUM_PINS];
+    $display("[cycle %0d] nudge step kept by a re-measure in the window cycle", cycle);
+    osc_nudge_setup();
+    foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+    set_first_code(10, 14, 1'b0);
+    remeasure_commit(0, 8'h01);
+    run(20);
+    if (nudge_out[0][0] == 0) fail("no nudge step before the held window");
+    hidden[0][1] = base[0][1] + 8;
+    wait_rounds(1, 2000);
+    run(10);
+    set_first_code(20, 20, 1'b0);
+    window_gap  = 100000;
+    next_window = cycle + 1;
+    remeasure_commit(0, 8'h01);
+    run(40);
+    if (nudge_out[0][0] == 0) fail("nudge step no longer pending after the held window");
+    window_gap  = 8;
+    next_window = cycle + 1;
+    run(600);
+    check_moved("held nudge step", start_net, 0, -1);
+    window_gap = 0;
+  endtask
+
+  // With 18 DQO steps owed, more than 15 beyond the one in flight, the new
+  // debt is 0
+  task automatic case_nudge_full();
+    $display("[cycle %0d] nudge with more owed steps than the cap", cycle);
+    osc_nudge_setup();
+    window_gap = 0;
+    hidden[0][1] = base[0][1] - 18 * 8;
+    wait_rounds(1, 2000);
+    run(20);
+    if (!in_flight[0][1]) fail("no DQO step in flight before the re-measure");
+    remeasure_commit(0, 8'h03);
+    run(5);
+    check_new_debts(1'b0);
+    step_cycle();
+    check_new_debts(1'b1);
+    step_cycle(1'b1);
+    run(4);
   endtask
 
   // Periodic re-measure: a request once the interval has passed since the last one ended
@@ -1576,6 +1842,11 @@ module tb_drift #(
     end
     case_nudge();
     case_nudge_owed();
+    case_nudge_stuck();
+    case_nudge_detached(1'b0);
+    case_nudge_detached(1'b1);
+    case_nudge_held();
+    case_nudge_full();
     case_periodic();
     case_osc(1'b1);
     if (INBAND_TRACKING) case_osc(1'b0);
