@@ -265,6 +265,43 @@ once more against the requirements and the plan before they were built.
      - The capture-flagged read valid wakes the sequencer, and the timer
        is only the MRR time-out.
      - ``top_mrr_answer_skew``, ``top_mrr_answer_skew_min``
+   * - T6
+     - A read code at its guard band drops its part of a DQO step twice.
+       The step waits for the next count, the baseline cannot move and
+       the nudge may not ask while the step is in flight, so the other 17
+       codes of the channel stop tracking until a switch or retrain.
+     - high
+     - On the second drop the DQO step counts the dropped codes as moved
+       and adds its direction to their nudge debt. The nudge makes the
+       step or drops it at the band and asks for a re-measure.
+     - ``drift_unit`` (stuck code)
+   * - T7
+     - A nudge step outstanding at a re-measure commit is counted in the
+       new debt and then charged against it again, or its drop after the
+       commit sets the new debt to 0 and the code stays off center until
+       the next periodic re-measure.
+     - medium
+     - The step is counted once, in p if pending and in o if not, and is
+       then detached. Applied it charges nothing, dropped it adds its
+       direction to the debt. Additions while the debt is formed are kept
+       for it.
+     - ``drift_unit`` (detached step, applied and dropped)
+   * - T8
+     - A window in the cycle of a re-measure commit keeps a nudge step
+       pending, but the step stopped being outstanding, so the oscillator
+       steps the same code and the two merge or cancel.
+     - medium
+     - A nudge step is outstanding until a window applies or drops it, or
+       a clear ends it. A kept oscillator code is not counted as dropped.
+     - ``drift_unit`` (held step)
+   * - T9
+     - With a guard band of about 14 or more, a re-measure can succeed
+       while the oscillator owes more than 15 further steps, and the cap
+       makes the debt push the code past the center.
+     - low
+     - When more than 15 further steps are owed, the new debt is 0 and
+       the code waits for the next re-measure.
+     - ``drift_unit`` (owed-step cap)
 
 Handshake model
 ---------------

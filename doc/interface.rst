@@ -1713,8 +1713,8 @@ Debt after a re-measure
    Codes outside the commit's rank and lanes keep their debt. The new debt
    is in place in the sixth cycle after the commit. In the cycles between,
    a clear below removes it, the codes of the commit ask for no nudge
-   step, and additions to the debt (see Steps) are kept and added to the
-   new debt when it is placed, saturated as above.
+   step, and additions to the debt (see Steps) are kept and added to
+   d - D, d + D or 0 before the saturation.
 
    A nudge step outstanding in the cycle after the commit is counted
    exactly once, in p or in o, and is detached from the debt. A window
