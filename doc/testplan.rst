@@ -209,7 +209,10 @@ cover it. A test marked "planned" does not exist yet.
        distance of the re-measured center one step per window, and no
        other code moves. Nudge debt and a queued re-measure are cleared by
        a switch and by a retrain's commit, and the new set point's codes
-       stay bit-exact.
+       stay bit-exact. The reference model repeats every re-measure on the
+       jitter-free eye and gives each code its debt, and the scoreboard
+       checks the direction and code of every applied nudge step and that
+       none goes beyond the debt.
      - ``top_track_nudge``, ``top_track_nudge_clear``, ``drift_unit``
    * - one_debt
      - A DQO oscillator owes two (or three) steps on a channel while a
@@ -224,15 +227,25 @@ cover it. A test marked "planned" does not exist yet.
        answers. A low-power request and a switch arrive while it sleeps in
        an oscillator round, and MRR answers come early and late against
        the table's latency: no frame after the cancel, every count
-       captured, no false time-out, no hang.
+       captured, no false time-out, no hang. In the unit tests a firmware
+       abort and a held switch abort reach WAIT entries of up to 20,000
+       cycles and the clock stays closed for the rest of the wait, an MRR
+       deadline falls inside a WAIT entry, a point's read timeout is still
+       counting when an exit frame with a wait of 200 cycles leaves, and a
+       core reset clears a counting wait.
      - ``top_track_sleep_cancel``, ``top_mrr_answer_skew``, ``seq_unit``,
        ``pm_unit``
    * - borrow_collisions
      - A waiting PHY update granted while a re-measure drives trial read
        codes, and a controller update that arrives while a retrain's bus
-       request waits, for the live and for another set point.
-     - ``top_phyupd_in_remeasure``, ``top_ctrlupd_retrain_wait``,
-       ``top_phyupd_during_borrow``
+       request waits, for the live and for another set point. For the
+       trial-code clause the grant is forced in the middle of rank 0's
+       scans. Every rank must show each point of its scans in order and
+       never its live codes in the middle of them, codes outside the scans
+       step in the second cycle after the grant, and after the release
+       every read code shows its stepped live code.
+     - ``top_phyupd_in_remeasure``, ``top_phyupd_remeasure_trial``,
+       ``top_ctrlupd_retrain_wait``, ``top_phyupd_during_borrow``
    * - stress_chain
      - Training with SAVE, switch, tracking, re-measure, retrain and
        collapse with restore in random order, with a reset of one domain
