@@ -1624,9 +1624,9 @@ Owed steps
    A DQO step whose codes are dropped a second time hands those codes to
    the nudge instead. They count as moved for the baseline, and the
    step's direction is added to the nudge debt of each of them (see
-   Nudge). The oscillator is then free to make its next step, and the
-   nudge makes the missed one or, at the guard band, drops it and asks
-   for a re-measure. A switch forgets every count and
+   Nudge). The oscillator is then free to make its next step, and once it
+   owes none the nudge makes the missed one or, at the guard band, drops
+   it and asks for a re-measure. A switch forgets every count and
    every step in flight, so the count of the next round decides again
    against the baseline of the new set point. A commit that invalidates a
    baseline also forgets the oscillator's count and step.
@@ -1730,7 +1730,9 @@ Steps
    A code with a debt other than 0 asks for one step toward the center
    (up for a positive debt) through the step queue, in a cycle in which
    it has no pending step, no nudge step outstanding, and its oscillator
-   has no step in flight and starts none in that cycle. The step is
+   has no step in flight and owes none (see Owed steps). The oscillator's
+   steps therefore go first, and a step of all 18 codes of a channel in the
+   direction its oscillator owes is always the oscillator's. The step is
    outstanding from that cycle until an update window applies or drops
    it, or a clear below ends it. A window that keeps it pending (a
    re-measure commit in the window cycle) leaves it outstanding. If a

@@ -123,6 +123,7 @@ module thn_drift_osc
   logic [NUM_RANKS-1:0][NUM_LANES-1:0][CHAN_PINS-1:0] remain_nxt;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0][1:0] stage_nxt;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] retried_nxt;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] owing;  // owes a step, or its difference is settling
   osc_t [NUM_RANKS-1:0][NUM_LANES-1:0] base_after;  // once the step in flight has moved every code
   logic retrain_nxt;
   pin_mask_t [NUM_RANKS-1:0][1:0] set_up_nxt;
@@ -150,6 +151,7 @@ module thn_drift_osc
     missed_up       = '0;
     missed_down     = '0;
     base_after      = base_r;
+    owing           = '0;
 
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -198,6 +200,10 @@ module thn_drift_osc
           check_nxt[rank][lane] = 1'b0;
           retrain_nxt |= track && (diff > retrain_pos_r || diff < retrain_neg_r);
         end
+
+        owing[rank][lane] = track && step_on_r && (stale_r[rank][lane] || new_count
+            || (base_valid_r[rank][lane] && count_valid_r[rank][lane]
+            && (diff >= step_pos_r || diff <= step_neg_r)));
 
         // Steps owed: a count below its baseline steps the codes up
         if (track && step_on_r && base_valid_r[rank][lane] && count_valid_r[rank][lane]
@@ -372,7 +378,9 @@ module thn_drift_osc
 
   // READ STEPS IN FLIGHT
   // A step that starts in this cycle counts as busy already, so the nudge
-  // never asks for a step of the same code in the same cycle. Codes that the
+  // never asks for a step of the same code in the same cycle. An oscillator
+  // that owes a step, or whose difference is being recomputed, also holds the
+  // nudge back, so its step always goes first. Codes that the
   // window result of this cycle reports as moved are no longer owed, because
   // the live code and its pending step already show the move, and codes
   // handed to the nudge in this cycle are owed by the nudge.
@@ -389,7 +397,7 @@ module thn_drift_osc
         o_rd_owe_down[rank][chan*CHAN_PINS+:CHAN_PINS] =
             remain_nxt[rank][lane] & {CHAN_PINS{out && !owed_up_r[rank][lane]}};
         o_rd_busy[rank][chan*CHAN_PINS+:CHAN_PINS] =
-            {CHAN_PINS{owed_r[rank][lane] || owed_nxt[rank][lane]}};
+            {CHAN_PINS{owed_r[rank][lane] || owed_nxt[rank][lane] || owing[rank][lane]}};
       end
     end
   end

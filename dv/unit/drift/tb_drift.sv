@@ -286,6 +286,7 @@ module tb_drift #(
   int osc_parks = 0;
   int osc_handoffs = 0;
   int owed_since[MAX_RANKS][NUM_LANES];
+  int owing_since[MAX_RANKS][NUM_LANES];  // first cycle of the present owed step, or -1
   int base_change[MAX_RANKS][NUM_LANES];
   int hidden[MAX_RANKS][NUM_LANES];  // counts the DRAM reports
   int retrain_expected = 0;
@@ -448,6 +449,8 @@ module tb_drift #(
   function automatic void check_osc(input int now);
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (owes(rank, lane) == 0) owing_since[rank][lane] = -1;
+        else if (owing_since[rank][lane] < 0) owing_since[rank][lane] = now;
         if (owes(rank, lane) != 0 && !(lane % 2 == 1 && nudge_held(rank, lane / 2))) begin
           if (owed_since[rank][lane] < 0) owed_since[rank][lane] = now;
           else if (now - owed_since[rank][lane] > 14) begin
@@ -670,6 +673,13 @@ module tb_drift #(
         mask[chan*CHAN_PINS+:CHAN_PINS] = part;
         match_osc(rank, KIND_RD, mask, up);
         continue;
+      end
+      // The nudge asks for no step while the oscillator owes one. The step
+      // reaches the port three cycles after it is asked for.
+      if (owes(rank, lane) != 0 && owing_since[rank][lane] >= 0
+          && cycle - owing_since[rank][lane] > 4) begin
+        fail($sformatf("nudge step of rank %0d channel %0d while its oscillator owes a step", rank,
+                       chan));
       end
       for (int bit_index = 0; bit_index < CHAN_PINS; bit_index++) begin
         automatic int pin = chan * CHAN_PINS + bit_index;
