@@ -303,6 +303,17 @@ once more against the requirements and the plan before they were built.
      - When more than 15 further steps are owed, the new debt is 0 and
        the code waits for the next re-measure.
      - ``drift_unit`` (owed-step cap)
+   * - T10
+     - Right after a DQO step hands codes to the nudge, the nudge may step
+       both lane codes of a channel before the oscillator's next step.
+       Without per-bit deskew that covers the same 18 pins in the same
+       direction, so the order of the two loops cannot be told from the
+       step port and the nudge holds the oscillator back for a window.
+     - low
+     - The nudge asks for no step while the code's oscillator owes one or
+       its difference is being recomputed, so the oscillator always goes
+       first.
+     - ``drift_unit_min`` (oscillator rounds)
    * - S1
      - A set-point switch holds its abort until the sequence ends, and the
        held level was a wake reason. A switch 100 cycles into a WAIT entry
