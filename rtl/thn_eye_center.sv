@@ -18,12 +18,14 @@ module thn_eye_center
     output logic      [COUNT-1:0] o_fail
 );
 
-  // The edges arrive as sums over the fine passes, scaled by 2**SHIFT.
+  // The edges arrive as signed sums over the fine passes, scaled by 2**SHIFT.
   localparam int SHIFT = FINE_PASSES_W;
-  localparam int SUM_W = CODE_W + SHIFT + 1;
-  localparam int DIFF_W = CODE_W + SHIFT + 1;
+  localparam int SUM_W = EDGE_SUM_W + 1;
+  localparam int CENTER_W = SUM_W - SHIFT - 1;
+  localparam int DIFF_W = SUM_W;
 
-  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [CENTER_W-1:0] center_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [DIFF_W-SHIFT-1:0] steps_t;
 
@@ -35,20 +37,23 @@ module thn_eye_center
   // CENTER
   // The left sum carries 2**SHIFT - 1 from the edge units, so the shift
   // rounds the mean of the two edges to the nearest code, a half going down.
-  code_t [COUNT-1:0] center_r;
+  // The center runs from -1 to 1023 and stays signed until the margins are
+  // taken. A center of -1 always has a negative left margin, so its
+  // truncated code is never committed.
+  center_t [COUNT-1:0] center_r;
 
   always_ff @(posedge i_clk) begin
     for (int window = 0; window < COUNT; window++) begin
-      center_r[window] <= i_fixed ? i_fixed_code[window] :
-          code_t'((sum_t'(i_left[window]) + sum_t'(i_right[window])) >> (SHIFT + 1));
+      center_r[window] <= i_fixed ? center_t'(i_fixed_code[window]) :
+          center_t'((sum_t'(i_left[window]) + sum_t'(i_right[window])) >>> (SHIFT + 1));
     end
   end
 
   // MARGINS
   // Each margin is the distance from the code to the mean edge, rounded
-  // toward the code. Filling the low bits of the scaled code with ones
-  // takes out the rounding offset of the left sum. A margin below zero means
-  // the code lies outside its window. The search only meets it in an empty
+  // down. Filling the low bits of the scaled code with ones takes out the
+  // rounding offset of the left sum. A margin below zero means the code lies
+  // outside its window. The search only meets it in an empty
   // or a single-code window, or a re-measure when an edge crossed the live
   // code, and all fail.
   function automatic margin_t clamp(steps_t value);
@@ -70,10 +75,10 @@ module thn_eye_center
     diff_t scaled_left;
     diff_t scaled_right;
 
-    assign scaled_left = diff_t'({1'b0, center_r[window], {SHIFT{1'b1}}}) -
-        diff_t'({1'b0, i_left[window]});
-    assign scaled_right = diff_t'({1'b0, i_right[window]}) -
-        diff_t'({1'b0, center_r[window], {SHIFT{1'b0}}});
+    assign scaled_left = diff_t'(signed'({center_r[window], {SHIFT{1'b1}}})) -
+        diff_t'(i_left[window]);
+    assign scaled_right = diff_t'(i_right[window]) -
+        diff_t'(signed'({center_r[window], {SHIFT{1'b0}}}));
     assign diff_left[window] = steps_t'(scaled_left >>> SHIFT);
     assign diff_right[window] = steps_t'(scaled_right >>> SHIFT);
   end
@@ -96,7 +101,9 @@ module thn_eye_center
     end
   end
 
-  assign o_center    = center_r;
+  for (genvar window = 0; window < COUNT; window++) begin : g_code
+    assign o_center[window] = code_t'(center_r[window]);
+  end
   assign o_win_left  = win_left_r;
   assign o_win_right = win_right_r;
   assign o_fail      = fail_r;

@@ -16,7 +16,7 @@ module thn_eye_edge
     input logic  i_has_scan,
     input code_t i_setup_code,
     input code_t i_hold_code,
-    input code_t i_right_init,
+    input edge_t i_right_init,
     input logic  i_limit_en,
     input code_t i_limit,
 
@@ -33,18 +33,21 @@ module thn_eye_edge
   // A scan without a point on its side holds i_hold_code, which passed in the
   // coarse pass, and keeps the edge it was set up with. With the limit on, a
   // left scan only counts points at or below it and a right scan only points
-  // at or above it.
+  // at or above it. The edges are signed and one bit wider than a code,
+  // because a failing code 1023 gives the left edge 1024 and a failing code
+  // 0 the right edge -1.
   code_t code_inc;
-  code_t code_dec;
+  edge_t edge_above;
+  edge_t edge_below;
   logic  left_counts;
   logic  right_counts;
 
   code_t code_r;
   code_t code_nxt;
-  code_t left_r;
-  code_t left_nxt;
-  code_t right_r;
-  code_t right_nxt;
+  edge_t left_r;
+  edge_t left_nxt;
+  edge_t right_r;
+  edge_t right_nxt;
   logic  has_scan_r;
   logic  has_scan_nxt;
   logic  found_r;
@@ -57,7 +60,8 @@ module thn_eye_edge
   logic  right_fail_nxt;
 
   assign code_inc     = code_r + code_t'(1);
-  assign code_dec     = code_r - code_t'(1);
+  assign edge_above   = edge_t'(code_r) + edge_t'(1);
+  assign edge_below   = edge_t'(code_r) - edge_t'(1);
   assign left_counts  = !i_limit_en || code_r <= i_limit;
   assign right_counts = !i_limit_en || code_r >= i_limit;
 
@@ -81,7 +85,7 @@ module thn_eye_edge
         first_nxt      = 1'b1;
         right_fail_nxt = 1'b0;
       end else begin
-        left_nxt      = code_nxt;
+        left_nxt      = edge_t'(code_nxt);
         left_fail_nxt = 1'b0;
       end
     end else if (i_left_result && has_scan_r) begin
@@ -89,7 +93,7 @@ module thn_eye_edge
       if (left_counts) begin
         left_fail_nxt = !i_pass;
         if (!i_pass) begin
-          left_nxt = code_inc;
+          left_nxt = edge_above;
         end
       end
     end else if (i_right_result && has_scan_r) begin
@@ -97,7 +101,7 @@ module thn_eye_edge
       if (right_counts) begin
         first_nxt = 1'b0;
         if (!found_r) begin
-          right_nxt = i_pass ? code_r : code_dec;
+          right_nxt = i_pass ? edge_t'(code_r) : edge_below;
         end
         if (!i_pass) begin
           found_nxt = 1'b1;
@@ -149,15 +153,15 @@ module thn_eye_edge
   edge_sum_t left_sum_r;
   edge_sum_t right_sum_r;
 
-  assign left_weight  = i_limit_en ? {left_r, FINE_PASSES_W'(0)} : edge_sum_t'(left_r);
-  assign right_weight = i_limit_en ? {right_r, FINE_PASSES_W'(0)} : edge_sum_t'(right_r);
+  assign left_weight  = i_limit_en ? edge_sum_t'(left_r) <<< FINE_PASSES_W : edge_sum_t'(left_r);
+  assign right_weight = i_limit_en ? edge_sum_t'(right_r) <<< FINE_PASSES_W : edge_sum_t'(right_r);
 
   always_ff @(posedge i_clk) begin
     if (i_setup && !i_setup_right) begin
       left_base_r <= i_setup_first ? LEFT_ROUND : left_sum_r;
     end
     if (i_setup && i_setup_right) begin
-      right_base_r <= i_setup_first ? '0 : right_sum_r;
+      right_base_r <= i_setup_first ? edge_sum_t'(0) : right_sum_r;
     end
     left_sum_r  <= left_base_r + left_weight;
     right_sum_r <= right_base_r + right_weight;
@@ -181,7 +185,7 @@ module thn_eye_edge
   thn_eye_edge_right_after_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_right_result && has_scan_r && right_counts && !found_r && i_pass |->
-        code_r >= right_r || first_r)
+        edge_t'(code_r) >= right_r || first_r)
   else $error("thn_eye_edge: right edge moved down");
 
   thn_eye_edge_setup_spacing :

@@ -74,7 +74,7 @@ module thn_eye_lane
   logic  lane_pass;
   logic  has_scan;
   code_t setup_code;
-  code_t right_init;
+  edge_t right_init;
 
   assign lane_pass = i_pass == '1;
 
@@ -82,11 +82,11 @@ module thn_eye_lane
     if (i_remeasure) begin
       has_scan   = 1'b1;
       setup_code = i_span_start;
-      right_init = i_span_start - code_t'(1);
+      right_init = edge_t'(i_span_start) - edge_t'(1);
     end else begin
       has_scan   = i_setup_right ? has_right_r : has_left_r;
       setup_code = (i_setup_right ? run_right : run_left) + i_setup_offset;
-      right_init = run_right;
+      right_init = edge_t'(run_right);
     end
   end
 

@@ -242,17 +242,17 @@ module thn_eye_pin
   // edge starts one below the span.
   logic  has_scan;
   code_t setup_code;
-  code_t right_init;
+  edge_t right_init;
 
   always_comb begin
     if (i_remeasure) begin
       has_scan   = 1'b1;
       setup_code = i_span_start;
-      right_init = i_span_start - code_t'(1);
+      right_init = edge_t'(i_span_start) - edge_t'(1);
     end else begin
       has_scan   = i_setup_right ? !best_last_r : !best_first_r;
       setup_code = (i_setup_right ? best_right_r : best_left_r) + i_setup_offset;
-      right_init = best_right_r;
+      right_init = edge_t'(best_right_r);
     end
   end
 

@@ -29,6 +29,8 @@ package thn_pkg;
   localparam int ERRCNT_W = 16;
   localparam int MAX_COARSE_POINTS = 32;
   localparam int FINE_PASSES_W = 2;  // the fine delay pass runs 2**FINE_PASSES_W times
+  localparam int EDGE_W = CODE_W + 2;  // signed, a fine edge lies one code beyond either end
+  localparam int EDGE_SUM_W = EDGE_W + FINE_PASSES_W;
 
   localparam logic [CODE_W-1:0] CODE_MAX = '1;
   localparam logic [VREF_W-1:0] VREF_MAX = '1;
@@ -37,7 +39,8 @@ package thn_pkg;
   typedef logic [CODE_W-1:0] code_t;  // {UI[3:0], fine[5:0]}, one linear number
   typedef logic [VREF_W-1:0] vref_t;
   typedef logic [MARGIN_W-1:0] margin_t;
-  typedef logic [CODE_W+FINE_PASSES_W-1:0] edge_sum_t;  // window edge summed over the fine passes
+  typedef logic signed [EDGE_W-1:0] edge_t;
+  typedef logic signed [EDGE_SUM_W-1:0] edge_sum_t;  // window edge summed over the fine passes
   typedef logic [RDLAT_W-1:0] rdlat_t;
   typedef logic [$clog2(MAX_RANKS)-1:0] rank_t;
   typedef logic [$clog2(NUM_LANES)-1:0] lane_t;
