@@ -48,7 +48,7 @@ package eye_tb_pkg;
     return (value >= 0) ? value / divisor : -((-value + divisor - 1) / divisor);
   endfunction
 
-  localparam int FINE_PASSES = 2 ** FINE_PASSES_W;
+  localparam int FINE_PASSES = 4;
 
   // SEARCH PROFILE
   class eye_profile;
@@ -1859,6 +1859,12 @@ package eye_tb_pkg;
       env.vif.cfg  = '0;
       env.vif.step = '0;
       env.reset(4);
+
+      // The search must run the fine delay pass as often as the testbench.
+      if (2 ** FINE_PASSES_W != FINE_PASSES) begin
+        env.fail($sformatf(
+                 "design runs %0d fine passes, expected %0d", 2 ** FINE_PASSES_W, FINE_PASSES));
+      end
 
       // A single directed case runs alone with +case=NAME.
       if ($value$plusargs("case=%s", only)) begin
