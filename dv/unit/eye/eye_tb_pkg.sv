@@ -131,18 +131,21 @@ package eye_tb_pkg;
     int gap_low;
     int gap_high;
     int hits[int];
+    int forced_code;  // its measurements take the results queued in forced first
+    bit forced[$];
 
     function new(int low = 0, int high = -1, int best_vref = 64, int reach = 200);
-      this.low        = low;
-      this.high       = high;
-      this.best_vref  = best_vref;
-      this.reach      = reach;
-      this.diamond    = 0;
-      this.jitter     = 0;
-      this.jitter_pct = 0;
-      this.lone_code  = -1;
-      this.gap_low    = -1;
-      this.gap_high   = -1;
+      this.low         = low;
+      this.high        = high;
+      this.best_vref   = best_vref;
+      this.reach       = reach;
+      this.diamond     = 0;
+      this.jitter      = 0;
+      this.jitter_pct  = 0;
+      this.lone_code   = -1;
+      this.gap_low     = -1;
+      this.gap_high    = -1;
+      this.forced_code = -1;
     endfunction
 
     function int edge_low(int vref);
@@ -162,13 +165,14 @@ package eye_tb_pkg;
     endfunction
 
     function bit clean();
-      return jitter == 0 && lone_code < 0 && gap_low < 0;
+      return jitter == 0 && lone_code < 0 && gap_low < 0 && forced_code < 0;
     endfunction
 
     function bit pass(int code, int vref, eye_rng rng);
       int first;
       int last;
       int key;
+      if (code == forced_code && forced.size() > 0) return forced.pop_front();
       first = edge_low(vref);
       last  = edge_high(vref);
       if (code < first || code > last) return 0;
@@ -601,13 +605,13 @@ package eye_tb_pkg;
 
       // Centers and margins. The center is the mean of the two mean edges
       // rounded to the nearest code, a half going down. A margin is the
-      // distance from the center to a mean edge rounded toward the center,
-      // and a negative one fails the window.
+      // distance from the center to a mean edge rounded down, and a negative
+      // one fails the window.
       foreach (fail[pin]) fail[pin] = 0;
       foreach (center[pin]) begin
         int margin_left;
         int margin_right;
-        center[pin] = (left_sum[pin] + right_sum[pin] + FINE_PASSES - 1) / (2 * FINE_PASSES);
+        center[pin] = floor_div(left_sum[pin] + right_sum[pin] + 3, 2 * FINE_PASSES);
         margin_left = floor_div(FINE_PASSES * center[pin] - left_sum[pin], FINE_PASSES);
         margin_right = floor_div(right_sum[pin] - FINE_PASSES * center[pin], FINE_PASSES);
         result.code[pin] = center[pin];
@@ -1385,6 +1389,50 @@ package eye_tb_pkg;
       check_step("window_above_end", prof, 'hFF, stated(766, 66, 66, 0, 60));
     endtask
 
+    // Edges beyond the code range. With delay start 0 and step 4, code 0 is
+    // measured once in the coarse row and then five times in each fine
+    // pass, four times held during the left scan and once at the start of
+    // the right scan. A right scan that fails at d_R = 0 gives the edge -1.
+    // With the last coarse delay at 1023, code 1023 is measured at the end
+    // of each left scan and held through the right scan, and a left scan
+    // that fails there gives the edge 1024.
+    function void force_all(int code, bit results[$]);
+      foreach (env.model.pins[pin]) begin
+        env.model.pins[pin].forced_code = code;
+        env.model.pins[pin].forced      = results;
+      end
+    endfunction
+
+    task automatic code_ends();
+      eye_profile prof;
+
+      // Every right edge -1: SL = 0, SR = -4, code floor(-1 / 8) = -1, left
+      // margin -1.
+      prof = new(0, 4, 16, 40, 0, 1, 0);
+      env.model.set_all(1, 2);
+      force_all(0, '{1});
+      check_step("eye_at_code_zero_lost", prof, 'hFF, stated_fail(int'(CAUSE_NO_WINDOW), 0));
+
+      // Right edges 2, -1, 2, 2: SR = 5, code floor(8 / 8) = 1, margins 1
+      // and floor(1 / 4) = 0.
+      env.model.set_all(0, 2);
+      force_all(0, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0});
+      check_step("eye_at_code_zero", prof, 'hFF, stated(1, 1, 0, 0, 40));
+
+      // Every left edge 1024: SL = 4096, SR = 4092, code floor(8191 / 8) =
+      // 1023, left margin -1.
+      prof = new(1023 - 15 * 4, 4, 16, 40, 0, 1, 0);
+      env.model.set_all(1021, 1022);
+      force_all(1023, '{1});
+      check_step("eye_at_code_top_lost", prof, 'hFF, stated_fail(int'(CAUSE_NO_WINDOW), 0));
+
+      // Left edges 1021, 1024, 1021, 1021: SL = 4087, code floor(8182 / 8)
+      // = 1022, margins floor(1 / 4) = 0 and 1.
+      env.model.set_all(1021, 1023);
+      force_all(1023, '{1, 1, 1, 1, 1, 1, 0});
+      check_step("eye_at_code_top", prof, 'hFF, stated(1022, 0, 1, 0, 40));
+    endtask
+
     task automatic no_window();
       eye_profile prof;
       prof = new(100, 6, 24, 20, 5, 6, 5);
@@ -1873,6 +1921,7 @@ package eye_tb_pkg;
           "lone_point_split": lone_point_split();
           "two_regions": two_regions();
           "range_ends": range_ends();
+          "code_ends": code_ends();
           "no_window": no_window();
           "narrow_window": narrow_window();
           "disjoint_pins": disjoint_pins();
@@ -1903,6 +1952,7 @@ package eye_tb_pkg;
       lone_point_split();
       two_regions();
       range_ends();
+      code_ends();
       no_window();
       narrow_window();
       disjoint_pins();
