@@ -987,17 +987,26 @@ Edges, center and margin
      gives d_R - 1.
    * With a delay step of 1 the edges of every pass are d_L and d_R, or
      d_0 and d_last as above.
+   * An edge can lie one code outside the code range. A failing d_R = 0
+     gives the right edge -1, and a failing d_L = 1023 gives the left edge
+     1024. These values enter the sums as they are, never wrapped to 10
+     bits.
 
    Let SL and SR be the sums of the left and of the right edges over the
-   four passes. Then:
+   four passes (SL from 0 to 4096, SR from -4 to 4092). Then:
 
    * The new code is floor((SL + SR + 3) / 8). It is the mean of the two
      mean edges rounded to the nearest code, and an exact half is rounded
-     down.
+     down. The result runs from -1 to 1023.
    * The left margin is floor((4 * code - SL) / 4) and the right margin is
      floor((SR - 4 * code) / 4), the distances from the code to the mean
-     edges rounded toward the code. Each is saturated to 0 to 127 when
+     edges rounded down. A negative distance is therefore rounded away
+     from the code (SL = 45 and SR = 46 give code 11 and a left margin of
+     floor(-1 / 4) = -1). Each margin is saturated to 0 to 127 when
      stored. A pin's margin is the smaller of the two.
+   * The margins are taken from the code before it is stored in 10 bits. A
+     code of -1 always has a left margin below 0, and so has a code of 1023
+     whose left edges sum to 4096, so neither is committed.
    * With per-lane deskew the fine delay passes drive one code per lane.
      The left scan runs below the largest d_L of the lane's pins and the
      right scan above the smallest d_R, and the lane fails a fine point
