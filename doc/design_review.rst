@@ -207,6 +207,8 @@ Tracking changes
 The changes to tracking after the first full build (error budget, nudge
 with periodic re-measure, filter settings and sequencer sleep) were read
 once more against the requirements and the plan before they were built.
+The four-pass eye search was read the same way, from the specification
+alone, after it was built.
 
 .. list-table::
    :header-rows: 1
@@ -286,6 +288,20 @@ once more against the requirements and the plan before they were built.
        acknowledge.
      - ``seq_unit``, ``seq_unit_min`` (the bus is released only once a
        WAIT entry of 20,000 cycles has run out)
+   * - E1
+     - A fine edge one code outside the code range (-1 from a failing
+       d_R = 0, 1024 from a failing d_L = 1023) wrapped in the 10-bit edge
+       registers. An eye at code 0 whose right scans all failed there was
+       committed instead of failing, and one that failed there in one pass
+       of four got code 129 instead of 1. The text also said the margins
+       were rounded toward the code, which floor does not do for a negative
+       distance.
+     - low
+     - Edges, sums and the center are signed and wide enough for -1 and
+       1024, and the margins are taken before the code is cut to 10 bits.
+       The specification gives the ranges of the edges and sums and says
+       the margins are rounded down.
+     - ``eye_code_ends``, ``eye_lane_code_ends``
 
 Handshake model
 ---------------
