@@ -285,10 +285,12 @@ test reaches it.
        first coarse delay and the right edge against the last, less,
        equal and greater, crossed.
    * - Tracking step against the guard band
-     - ``track_cg``
-     - Every read step request: the live distance toward the step (right
-       distance for a step up, left for a step down) against the guard
-       band, crossed with the direction.
+     - ``track_cg``, ``track_wr_cg``
+     - Every step request, read steps in ``track_cg`` and write steps in
+       ``track_wr_cg``: the live distance toward the step (right distance
+       for a step up, left for a step down) against the guard band,
+       crossed with the direction. Less and equal are the steps the window
+       drops.
    * - Oscillator count against its thresholds
      - ``osc_cg``
      - Every completed count with a valid baseline and oscillator tracking
@@ -339,8 +341,9 @@ in its report. A bin without a reason fails the target.
 Code coverage
 -------------
 
-``make test`` builds every testbench with Verilator's ``--coverage-line``
-and ``--coverage-user`` and writes one data file per test.
+``make test COVERAGE=1`` builds every testbench with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes one data file per
+test.
 ``make coverage`` merges them with ``verilator_coverage`` and counts the
 points of the files under ``rtl/``, with every instance of a module
 folded onto its source location. Verilator gives each point a type:
@@ -358,7 +361,8 @@ and top-level tests merged, and the report also gives the figures of each
 build and of the unit tests alone. The behavioural models behind the RAM
 and clock-gate wrappers are excluded, and every exclusion is listed with
 its reason in ``dv/coverage/exclusions``. The target fails when a test has
-no data file, when a merge is empty or a line of the data cannot be read,
-when an exclusion matches nothing and when either figure is below 90%.
+no data file or one older than the RTL, when a merge is empty or a line of
+the data cannot be read, when an exclusion matches nothing and when either
+figure is below 90%.
 The annotated sources are written to ``coverage/annotated`` in the build
 folder.

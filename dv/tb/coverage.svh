@@ -130,8 +130,16 @@ class tb_coverage;
     x_left_right: cross cp_left, cp_right;
   endgroup
 
-  // Live distance toward the step against the guard band, at the step request
+  // Live distance toward the step against the guard band, at the step request.
+  // A step is applied only from above the band, so lt and eq are the drops.
   covergroup track_cg with function sample (bit up, relation_e guard);
+    cp_direction: coverpoint up {bins down = {0}; bins up = {1};}
+    cp_guard: coverpoint guard {bins lt = {REL_LT}; bins eq = {REL_EQ}; bins gt = {REL_GT};}
+    x_direction_guard: cross cp_direction, cp_guard;
+  endgroup
+
+  // The same for write steps
+  covergroup track_wr_cg with function sample (bit up, relation_e guard);
     cp_direction: coverpoint up {bins down = {0}; bins up = {1};}
     cp_guard: coverpoint guard {bins lt = {REL_LT}; bins eq = {REL_EQ}; bins gt = {REL_GT};}
     x_direction_guard: cross cp_direction, cp_guard;
@@ -230,6 +238,7 @@ class tb_coverage;
     cfg_cg = new;
     edge_cg = new;
     track_cg = new;
+    track_wr_cg = new;
     osc_cg = new;
     switch_cg = new;
     grant_cg = new;
@@ -364,12 +373,17 @@ class tb_coverage;
   function void sample_tracking();
     int rank;
     int lane;
-    if (probe.trk_valid && !probe.trk_wr) begin
+    if (probe.trk_valid) begin
+      int kind = probe.trk_wr;
       for (int pin = 0; pin < NUM_PINS; pin++) begin
-        if (probe.trk_up[pin])
-          track_cg.sample(1'b1, relate(probe.live_rd_right[probe.trk_rank][pin], probe.cfg.guard));
-        if (probe.trk_down[pin])
-          track_cg.sample(1'b0, relate(probe.live_rd_left[probe.trk_rank][pin], probe.cfg.guard));
+        for (int up = 0; up < 2; up++) begin
+          relation_e guard;
+          if (!(up ? probe.trk_up[pin] : probe.trk_down[pin])) continue;
+          guard = relate(up ? probe.live_right[probe.trk_rank][kind][pin] :
+                              probe.live_left[probe.trk_rank][kind][pin], probe.cfg.guard);
+          if (probe.trk_wr) track_wr_cg.sample(up[0], guard);
+          else track_cg.sample(up[0], guard);
+        end
       end
     end
 

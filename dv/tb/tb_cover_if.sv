@@ -5,43 +5,43 @@ interface tb_cover_if;
   import thn_pkg::*;
 
   // SEQUENCER AND STEPS
-  logic                                     rst_n;
-  logic                                     busy;
-  logic                                     bus_held;
-  step_t                                    step;
-  logic                                     step_start;
-  logic                                     sub_req;
-  logic                                     retrain_start;
-  logic                                     remeasure_req;
-  logic                                     lock;
-  cfg_t                                     cfg;
-  logic      [ NUM_INTR-1:0]                intr_event;
+  logic                                                   rst_n;
+  logic                                                   busy;
+  logic                                                   bus_held;
+  step_t                                                  step;
+  logic                                                   step_start;
+  logic                                                   sub_req;
+  logic                                                   retrain_start;
+  logic                                                   remeasure_req;
+  logic                                                   lock;
+  cfg_t                                                   cfg;
+  logic      [ NUM_INTR-1:0]                              intr_event;
 
   // SET POINTS
-  logic                                     save_req;
-  logic                                     reload_req;
-  logic                                     swap_req;
-  logic                                     ret_save_req;
-  logic                                     hold;
-  logic                                     fsp_busy;
-  fsp_t                                     live_fsp;
-  logic      [  NUM_FSP-1:0]                fsp_valid;
+  logic                                                   save_req;
+  logic                                                   reload_req;
+  logic                                                   swap_req;
+  logic                                                   ret_save_req;
+  logic                                                   hold;
+  logic                                                   fsp_busy;
+  fsp_t                                                   live_fsp;
+  logic      [  NUM_FSP-1:0]                              fsp_valid;
 
   // TRACKING
-  logic                                     trk_valid;
-  rank_t                                    trk_rank;
-  logic                                     trk_wr;
-  pin_mask_t                                trk_up;
-  pin_mask_t                                trk_down;
-  span_t     [MAX_RANKS-1:0][ NUM_PINS-1:0] live_rd_left;
-  span_t     [MAX_RANKS-1:0][ NUM_PINS-1:0] live_rd_right;
-  logic                                     mrr_valid;
-  logic      [          7:0]                mrr_data;
-  logic      [          1:0]                mrr_dst;
-  lane_t                                    mrr_lane;
-  rank_t                                    mrr_rank;
-  osc_t      [MAX_RANKS-1:0][NUM_LANES-1:0] osc_base;
-  logic      [MAX_RANKS-1:0][NUM_LANES-1:0] osc_valid;
+  logic                                                   trk_valid;
+  rank_t                                                  trk_rank;
+  logic                                                   trk_wr;
+  pin_mask_t                                              trk_up;
+  pin_mask_t                                              trk_down;
+  span_t     [MAX_RANKS-1:0][          1:0][NUM_PINS-1:0] live_left;  // kind 0 read, 1 write
+  span_t     [MAX_RANKS-1:0][          1:0][NUM_PINS-1:0] live_right;
+  logic                                                   mrr_valid;
+  logic      [          7:0]                              mrr_data;
+  logic      [          1:0]                              mrr_dst;
+  lane_t                                                  mrr_lane;
+  rank_t                                                  mrr_rank;
+  osc_t      [MAX_RANKS-1:0][NUM_LANES-1:0]               osc_base;
+  logic      [MAX_RANKS-1:0][NUM_LANES-1:0]               osc_valid;
 
   assign rst_n         = tb_top.u_dut.rst_n;
   assign busy          = tb_top.u_dut.seq_status.busy;
@@ -67,8 +67,8 @@ interface tb_cover_if;
   assign trk_wr        = tb_top.u_dut.trk_wr;
   assign trk_up        = tb_top.u_dut.trk_up;
   assign trk_down      = tb_top.u_dut.trk_down;
-  assign live_rd_left  = tb_top.u_dut.live_rd_left;
-  assign live_rd_right = tb_top.u_dut.live_rd_right;
+  assign live_left     = tb_top.u_dut.u_apply.live_left;
+  assign live_right    = tb_top.u_dut.u_apply.live_right;
   assign mrr_valid     = tb_top.u_dut.mrr_valid;
   assign mrr_data      = tb_top.u_dut.mrr_data;
   assign mrr_dst       = tb_top.u_dut.mrr_dst;
