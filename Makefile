@@ -44,9 +44,13 @@ test:
 	python3 dv/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS)) \
 	  $(if $(filter 1,$(COVERAGE)),--coverage)
 
+# The sources are annotated even when the check fails, to show the misses.
+MERGED := $(BUILD_DIR)/coverage/merged_all.dat
 coverage:
-	python3 dv/coverage/report.py --build-dir $(BUILD_DIR)
-	verilator_coverage --annotate $(BUILD_DIR)/coverage/annotated $(BUILD_DIR)/coverage/merged_all.dat > /dev/null
+	@status=0; python3 dv/coverage/report.py --build-dir $(BUILD_DIR) || status=1; \
+	if [ -f $(MERGED) ]; then rm -rf $(BUILD_DIR)/coverage/annotated; \
+	  verilator_coverage --annotate $(BUILD_DIR)/coverage/annotated $(MERGED) > /dev/null || status=1; \
+	fi; exit $$status
 
 model:
 	$(MAKE) -C dv/model

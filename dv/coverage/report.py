@@ -109,21 +109,31 @@ def main():
             sys.exit("FAIL: %s is missing" % path)
 
     # TESTS AND THEIR DATA
+    # Data written before the last change to the RTL no longer describes it.
+    rtl_dir = os.path.join(ROOT, "rtl")
+    rtl_time = max(os.path.getmtime(os.path.join(rtl_dir, name)) for name in os.listdir(rtl_dir)
+                   if name.endswith((".sv", ".f")))
     groups = {"default": [], "minimal": []}
     unit_files = []
     missing = []
+    stale = []
     for _, words in read_rows(args.list):
         name, rest = words[0], words[1].split()
         path = os.path.join(data_dir, name + ".dat")
         if not os.path.isfile(path) or os.path.getsize(path) == 0:
             missing.append(name)
             continue
+        if os.path.getmtime(path) < rtl_time:
+            stale.append(name)
         minimal = any("min" in word or "lane" in word for word in rest[:2])
         groups["minimal" if minimal else "default"].append(path)
         if not name.startswith("top_"):
             unit_files.append(path)
     if missing:
         problems.append("no coverage data of %d test(s): %s" % (len(missing), ", ".join(missing)))
+    if stale:
+        problems.append("coverage data older than the RTL of %d test(s): %s"
+                        % (len(stale), ", ".join(stale)))
 
     # EXCLUSIONS
     exclusions = []
@@ -140,6 +150,9 @@ def main():
         exclusions.append([where[0], first, last, 0, number])
 
     # LINE AND BRANCH
+    for name in os.listdir(data_dir) if os.path.isdir(data_dir) else []:
+        if name.startswith("merged_"):
+            os.remove(os.path.join(data_dir, name))
     merged_points = []
     print("%-22s %8s %18s %18s" % ("data", "tests", "line", "branch"))
     for label, files in [("default build", groups["default"]), ("minimal build", groups["minimal"]),
