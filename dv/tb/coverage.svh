@@ -273,8 +273,10 @@ class tb_coverage;
 
   // CORE CLOCK
   function void sample_core();
-    update_state();
+    // A reset moves the block out of its state in the cycle it is seen, so
+    // it is sampled against the state of the cycle before.
     sample_resets();
+    update_state();
     sample_steps();
     sample_handshakes();
     sample_tracking();
@@ -299,7 +301,6 @@ class tb_coverage;
     if (probe.step_start && probe.step.remeasure) remeasure_running = 1'b1;
     if (!probe.busy) remeasure_running = 1'b0;
 
-    // The state before this edge is what a reset seen now interrupts
     state = current_state();
     prev_busy = probe.busy;
     prev_fsp_busy = probe.fsp_busy;
@@ -422,7 +423,12 @@ class tb_coverage;
       busy_seen = probe.busy;
     end
     if (apb_vif.psel && apb_vif.penable && apb_vif.pready && apb_vif.pslverr) begin
-      slverr_cg.sample(slverr_cause(apb_vif.pwrite, apb_vif.paddr, apb_vif.pwdata));
+      slverr_cause_e cause = slverr_cause(apb_vif.pwrite, apb_vif.paddr, apb_vif.pwdata);
+      slverr_cg.sample(cause);
+      if (cause == SLVERR_UNEXPLAINED) begin
+        tb_log::info($sformatf("PSLVERR without a listed cause: %s 0x%03x, core cycle %0d",
+                               apb_vif.pwrite ? "write" : "read", apb_vif.paddr, cycle));
+      end
     end
   endfunction
 
