@@ -240,6 +240,8 @@ module tb_pm;
   int hold_count = 0;
   int saves = 0;
   int light_acks = 0;
+  bit drop_in_save = 1'b0;  // the controller may drop its request during a collapse save
+  int dropped_saves = 0;
   bit saving = 1'b0;
   bit collapse = 1'b0;
   localparam logic [3:0] SEARCH_KINDS[6] = '{
@@ -388,6 +390,9 @@ module tb_pm;
       if (lp_ack) begin
         ctrl_count = $urandom_range(0, 30);
         ctrl_state = 2;
+      end else if (drop_in_save && ret_save_req && $urandom_range(0, 7) == 0) begin
+        lp_req = 1'b0;
+        ctrl_state = 3;
       end
       2: begin
         if (ctrl_count == 0) begin
@@ -464,6 +469,7 @@ module tb_pm;
         fail("low power acknowledged while training or an update runs");
       if (scan_mode) scan_cycles++;
       if (lp_ack && (fsp_busy || hold)) fail("low power acknowledged during a switch or a restore");
+      if (rst_n && ret_save_done && !lp_req && model.lp_state == LP_SAVE) dropped_saves++;
       model.cycle(reason, !rst_n, lp_req, seq_running || bus_held || upd_busy || fsp_busy, collapse,
                   hold, ret_save_done);
       if (model.ack && !was_ack) begin
@@ -528,6 +534,12 @@ module tb_pm;
 
     $display("case: random work and low-power requests");
     repeat (20000) @(negedge clk);
+
+    // The save still completes, and no acknowledge follows it
+    $display("case: low-power request dropped during a collapse save");
+    drop_in_save = 1'b1;
+    repeat (20000) @(negedge clk);
+    drop_in_save = 1'b0;
 
     $display("case: core reset with the low-power request held");
     for (int i = 0; i < 20; i++) begin
@@ -647,6 +659,8 @@ module tb_pm;
     $display("gate %0d closed %0d cycles, open %0d", g, gated_cycles[g], open_cycles[g]);
     $display("collapse saves %0d, light acknowledges %0d", saves, light_acks);
     if (saves < 10 || light_acks < 10) fail("too few collapse saves or light requests");
+    $display("collapse saves ended without a request %0d", dropped_saves);
+    if (dropped_saves < 5) fail("too few collapse saves whose request dropped");
     if (acks < 50 || delayed_acks < 10 || scan_cycles < 1000)
       fail("too few handshakes or scan cycles");
     for (int g = 0; g < NUM_GATES; g++) begin

@@ -2111,6 +2111,20 @@ module tb_seq
           round_open, round_cycles, last_run_open, last_run_cycles);
     end
 
+    // Search entries naming only ranks this build lacks run no step. A
+    // sequence goes on to their exit, a re-measure to the next entry.
+    base = 40;
+    put(base, make(STEP_CMD, 2'b01, random_lanes(), 1));
+    put(base + 1, search_of(STEP_RD_EYE, 2'(2'b11 << NUM_RANKS), EXIT_BASE));
+    put(base + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    put_exit(1);
+    run("search without a rank", RUN_START, base);
+    run("re-measure without a rank", RUN_REMEASURE, base);
+
+    // A search at the last entry has nothing to go on to after its exit
+    put(TBL_DEPTH - 1, search_of(STEP_GATE, 2'b01, EXIT_BASE));
+    run("search at the last entry", RUN_START, TBL_DEPTH - 1);
+
     // Requests that must be ignored
     i_lp_active <= 1'b1;
     @(posedge clk);
