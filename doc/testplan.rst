@@ -69,8 +69,10 @@ cover it. A test marked "planned" does not exist yet.
        dependency and illegal-entry errors, read and MRR time-outs. MRR
        frames back to back with a different latency on each lane, so a
        lane still owes beats of earlier frames when the next entry
-       captures from it.
-     - ``seq_unit``
+       captures from it. A search entry that names only ranks the build
+       lacks, in a sequence and in a re-measure, and a search at the last
+       entry.
+     - ``seq_unit``, ``seq_unit_min``
    * - abort
      - Firmware abort and set-point switch in the middle of a read-eye
        step. The code ports must return to the last committed set, the exit
@@ -102,7 +104,8 @@ cover it. A test marked "planned" does not exist yet.
    * - handshake_collisions
      - A controller update against a raised PHY-update request (both
        orders), a controller update during an open window, a switch during
-       training, a low-power request against training and updates. A
+       training, a low-power request against training and updates, and a
+       low-power request that drops during its collapse save. A
        PHY-update grant held back until an oscillator round or re-measure
        that started after the request has the bus. Its window must step
        the codes that no trial value covers in the second cycle after the
@@ -366,3 +369,9 @@ the data cannot be read, when an exclusion matches nothing and when either
 figure is below 90%.
 The annotated sources are written to ``coverage/annotated`` in the build
 folder.
+
+Verilator 5.052 never counts an arm whose only statement is a ``return``.
+The arms of ``prbs_advance`` and ``prbs_outputs`` and the early returns of
+``beat_data`` (``thn_patgen_lane``) and ``clamp`` (``thn_eye_center``)
+therefore stay missed, including those the tests reach (PRBS15, RDC and
+the address pattern). They are not excluded, since they can be reached.
