@@ -69,8 +69,10 @@ cover it. A test marked "planned" does not exist yet.
        dependency and illegal-entry errors, read and MRR time-outs. MRR
        frames back to back with a different latency on each lane, so a
        lane still owes beats of earlier frames when the next entry
-       captures from it.
-     - ``seq_unit``
+       captures from it. A search entry that names only ranks the build
+       lacks, in a sequence and in a re-measure, and a search at the last
+       entry.
+     - ``seq_unit``, ``seq_unit_min``
    * - abort
      - Firmware abort and set-point switch in the middle of a read-eye
        step. The code ports must return to the last committed set, the exit
@@ -102,7 +104,8 @@ cover it. A test marked "planned" does not exist yet.
    * - handshake_collisions
      - A controller update against a raised PHY-update request (both
        orders), a controller update during an open window, a switch during
-       training, a low-power request against training and updates. A
+       training, a low-power request against training and updates, and a
+       low-power request that drops during its collapse save. A
        PHY-update grant held back until an oscillator round or re-measure
        that started after the request has the bus. Its window must step
        the codes that no trial value covers in the second cycle after the
@@ -304,10 +307,12 @@ test reaches it.
        first coarse delay and the right edge against the last, less,
        equal and greater, crossed.
    * - Tracking step against the guard band
-     - ``track_cg``
-     - Every read step request: the live distance toward the step (right
-       distance for a step up, left for a step down) against the guard
-       band, crossed with the direction.
+     - ``track_cg``, ``track_wr_cg``
+     - Every step request, read steps in ``track_cg`` and write steps in
+       ``track_wr_cg``: the live distance toward the step (right distance
+       for a step up, left for a step down) against the guard band,
+       crossed with the direction. Less and equal are the steps the window
+       drops.
    * - Oscillator count against its thresholds
      - ``osc_cg``
      - Every completed count with a valid baseline and oscillator tracking
@@ -358,8 +363,9 @@ in its report. A bin without a reason fails the target.
 Code coverage
 -------------
 
-``make test`` builds every testbench with Verilator's ``--coverage-line``
-and ``--coverage-user`` and writes one data file per test.
+``make test COVERAGE=1`` builds every testbench with Verilator's
+``--coverage-line`` and ``--coverage-user`` and writes one data file per
+test.
 ``make coverage`` merges them with ``verilator_coverage`` and counts the
 points of the files under ``rtl/``, with every instance of a module
 folded onto its source location. Verilator gives each point a type:
@@ -377,7 +383,14 @@ and top-level tests merged, and the report also gives the figures of each
 build and of the unit tests alone. The behavioural models behind the RAM
 and clock-gate wrappers are excluded, and every exclusion is listed with
 its reason in ``dv/coverage/exclusions``. The target fails when a test has
-no data file, when a merge is empty or a line of the data cannot be read,
-when an exclusion matches nothing and when either figure is below 90%.
+no data file or one older than the RTL, when a merge is empty or a line of
+the data cannot be read, when an exclusion matches nothing and when either
+figure is below 90%.
 The annotated sources are written to ``coverage/annotated`` in the build
 folder.
+
+Verilator 5.052 never counts an arm whose only statement is a ``return``.
+The arms of ``prbs_advance`` and ``prbs_outputs`` and the early returns of
+``beat_data`` (``thn_patgen_lane``) and ``clamp`` (``thn_eye_center``)
+therefore stay missed, including those the tests reach (PRBS15, RDC and
+the address pattern). They are not excluded, since they can be reached.
