@@ -131,10 +131,10 @@ module thn_drift_filter
         automatic lane_t lane = lane_t'(filter / FILTERS_PER_LANE);
         automatic logic clear = !i_enable || clear_r[rank][lane];
         automatic logic hold = clear || i_clear_lane[rank][lane];
-        automatic logic [LIMIT_W-1:0] up_limit;
-        automatic logic signed [ACC_W-1:0] down_limit;
-        automatic logic signed [ACC_W:0] sum;
-        automatic logic signed [ACC_W-1:0] delta;
+        automatic logic [LIMIT_W-1:0] up_limit = '0;
+        automatic logic signed [ACC_W-1:0] down_limit = '0;
+        automatic logic signed [ACC_W:0] sum = '0;
+        automatic logic signed [ACC_W-1:0] delta = '0;
         automatic logic signed [ACC_W-1:0] acc = $signed(acc_r[rank][filter]);
 
         up_limit = (dir_r[rank][filter] == DIR_DOWN) ? limit_hyst_r : limit_r;

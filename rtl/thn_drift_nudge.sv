@@ -108,11 +108,11 @@ module thn_drift_nudge
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         for (int code = 0; code < NUM_CODES; code++) begin
           automatic pin_t pin = pin_t'(code * STRIDE);
-          automatic logic signed [2:0] pend;
-          automatic logic signed [2:0] owe;
-          automatic logic signed [2:0] own;
+          automatic logic signed [2:0] pend = '0;
+          automatic logic signed [2:0] owe = '0;
+          automatic logic signed [2:0] own = '0;
           automatic logic signed [DIFF_W-1:0] diff = $signed(width_diff_r[rank][code]);
-          automatic logic signed [DIFF_W-1:0] half;
+          automatic logic signed [DIFF_W-1:0] half = '0;
 
           hit_r[rank][code][0] <= i_remeasure && i_remeasure_rank == rank_t'(rank)
               && i_remeasure_lanes[(code*STRIDE)/PINS_PER_LANE] && !clear[rank][code];
@@ -185,9 +185,9 @@ module thn_drift_nudge
             && i_trk_applied.valid;
         automatic logic forming = hit_r[rank][code][LAST_STAGE:1] != '0;
         automatic logic signed [DIFF_W-1:0] gain = '0;  // added to the debt
-        automatic logic signed [DIFF_W-1:0] carry;
-        automatic logic signed [DIFF_W-1:0] placed;
-        automatic logic signed [DIFF_W-1:0] sum;
+        automatic logic signed [DIFF_W-1:0] carry = '0;
+        automatic logic signed [DIFF_W-1:0] placed = '0;
+        automatic logic signed [DIFF_W-1:0] sum = '0;
 
         // Outstanding step through the queue, the port and the window
         case (stage_r[rank][code])
