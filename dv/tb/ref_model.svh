@@ -875,6 +875,9 @@ class ref_model;
   int osc_count[MAX_RANKS][NUM_LANES];
   int osc_flight[MAX_RANKS][NUM_LANES];  // step in flight, +1 up, -1 down, 0 none
   bit osc_moved[MAX_RANKS][NUM_LANES][OSC_CODES];
+  int osc_drops[MAX_RANKS][NUM_LANES][OSC_CODES];  // windows that dropped the code
+  longint osc_asked[MAX_RANKS][NUM_LANES];  // no window before it sees the step
+  longint osc_pending[MAX_RANKS][NUM_LANES];  // every window from it sees the step
   int osc_low[MAX_RANKS][NUM_CHANNELS][2];  // last low byte of the read sub-sequence
   bit osc_cut[MAX_RANKS][NUM_CHANNELS];  // a cancel since the round started
   bit osc_open[MAX_RANKS][NUM_CHANNELS];  // a cancel may or may not have been taken
@@ -883,6 +886,9 @@ class ref_model;
   bit fsp_osc_known[NUM_FSP][MAX_RANKS][NUM_LANES];
   int unsigned osc_steps_checked;
   int unsigned osc_counts_taken;
+  int unsigned osc_steps_handed;  // DQO codes dropped twice and handed to the nudge
+  int unsigned osc_windows_unknown;  // windows that may or may not have dropped a step
+  longint now;
   bit training_due;  // a predicted search step, whose reads are not a re-measure
 
   function void osc_reset();
@@ -904,13 +910,19 @@ class ref_model;
   function void osc_lose(int r, int l);
     osc_known[r][l] = 1'b0;
     if (l % 2 == 0) return;
-    for (int p = (l / 2) * OSC_CODES; p < (l / 2 + 1) * OSC_CODES; p++) nudge_exact[r][p] = 1'b0;
+    for (int p = (l / 2) * OSC_CODES; p < (l / 2 + 1) * OSC_CODES; p++) begin
+      if (nudge_exact[r][p]) nudge_codes_lost++;
+      nudge_exact[r][p] = 1'b0;
+    end
   endfunction
 
   function void osc_forget(int r, int l);
     osc_count[r][l]  = -1;
     osc_flight[r][l] = 0;
-    foreach (osc_moved[r][l][k]) osc_moved[r][l][k] = 1'b0;
+    foreach (osc_moved[r][l][k]) begin
+      osc_moved[r][l][k] = 1'b0;
+      osc_drops[r][l][k] = 0;
+    end
   endfunction
 
   // Settings of OSC_THR and TRACK_CFG as the test programmed them
@@ -979,7 +991,8 @@ class ref_model;
 
   // Low power acknowledged cancels a round. A request that is up but not
   // yet acknowledged may be taken as accepted, so its round is left open.
-  function void osc_cycle(bit lp_req, bit lp_ack, bit released);
+  function void osc_cycle(longint cycle, bit lp_req, bit lp_ack, bit released);
+    now = cycle;
     if (released) training_due = 1'b0;
     foreach (osc_cut[r, c]) begin
       if (lp_ack) osc_cut[r][c] = 1'b1;
@@ -1030,15 +1043,27 @@ class ref_model;
     end
     if (!osc_configured) osc_lose(r, l);
     osc_count[r][l] = count;
-    osc_next_step(r, l);
+    osc_next_step(r, l, COUNT_SLACK);
   endfunction
 
   function bit osc_tracked(int l);
     return (l % 2 == 0) || dqo_tracked;
   endfunction
 
+  typedef enum {
+    DROP_NO,
+    DROP_YES,
+    DROP_UNKNOWN
+  } step_drop_t;
+
+  // A step is sure to be pending within the slack after the model starts
+  // it. A count is taken when the MRR answer returns, which the model does
+  // not see, so its steps get the longer slack.
+  localparam int STEP_SLACK = 16;
+  localparam int COUNT_SLACK = 256;
+
   // No step starts while a nudge step of one of the 18 codes is outstanding
-  function void osc_next_step(int r, int l);
+  function void osc_next_step(int r, int l, int slack = STEP_SLACK);
     int d;
     if (osc_flight[r][l] != 0 || osc_count[r][l] < 0 || osc_threshold == 0 || !osc_tracked(l))
       return;
@@ -1046,7 +1071,51 @@ class ref_model;
     d = osc_count[r][l] - osc_base[r][l];
     if (d <= -osc_threshold) osc_flight[r][l] = 1;
     else if (d >= osc_threshold) osc_flight[r][l] = -1;
-    foreach (osc_moved[r][l][k]) osc_moved[r][l][k] = 1'b0;
+    foreach (osc_moved[r][l][k]) begin
+      osc_moved[r][l][k] = 1'b0;
+      osc_drops[r][l][k] = 0;
+    end
+    osc_asked[r][l]   = now;
+    osc_pending[r][l] = now + slack;
+  endfunction
+
+  // Every code of the step moved or was handed to the nudge, so the
+  // baseline moves one threshold toward the count
+  function void osc_step_done(int r, int l);
+    foreach (osc_moved[r][l][k]) if (!osc_moved[r][l][k]) return;
+    osc_base[r][l] = clamp_int(osc_base[r][l] - osc_flight[r][l] * osc_threshold, 0, 65535);
+    osc_flight[r][l] = 0;
+    osc_next_step(r, l);
+  endfunction
+
+  // After a window, the codes of a DQO step that it dropped. A code dropped
+  // once is asked for again, and dropped twice it goes to the nudge.
+  function void osc_window(int r, int l, longint grant);
+    int first = (l / 2) * OSC_CODES;
+    bit dropped = 1'b0;
+    if (osc_flight[r][l] == 0 || grant < osc_asked[r][l]) return;
+    for (int k = 0; k < OSC_CODES; k++) begin
+      step_drop_t drop;
+      if (osc_moved[r][l][k]) continue;
+      drop = step_drop(r, first + k, osc_flight[r][l]);
+      // neither moved nor dropped, so not yet pending
+      if (drop == DROP_NO) continue;
+      if (drop == DROP_UNKNOWN || grant < osc_pending[r][l]) begin
+        osc_windows_unknown++;
+        osc_lose(r, l);
+        return;
+      end
+      osc_drops[r][l][k]++;
+      dropped = 1'b1;
+      if (osc_drops[r][l][k] < 2) continue;
+      osc_moved[r][l][k] = 1'b1;
+      osc_steps_handed++;
+      nudge_add(r, first + k, osc_flight[r][l]);
+    end
+    if (!dropped) return;
+    osc_asked[r][l]   = grant + 1;
+    osc_pending[r][l] = grant + STEP_SLACK;
+    osc_step_done(r, l);
   endfunction
 
   // Steps in flight that the known oscillators still owe
@@ -1104,12 +1173,7 @@ class ref_model;
                        write ? "write" : "read", r, pin);
     end
     osc_moved[r][l][k] = 1'b1;
-    foreach (osc_moved[r][l][j]) if (!osc_moved[r][l][j]) return "";
-
-    // every code moved, so the baseline moves one threshold toward the count
-    osc_base[r][l] = clamp_int(osc_base[r][l] - direction * osc_threshold, 0, 65535);
-    osc_flight[r][l] = 0;
-    osc_next_step(r, l);
+    osc_step_done(r, l);
     return "";
   endfunction
 
@@ -1132,11 +1196,18 @@ class ref_model;
   bit win_exact[MAX_RANKS][NUM_PINS];
   int nudge_debt[MAX_RANKS][NUM_PINS];
   int nudge_out[MAX_RANKS][NUM_PINS];  // outstanding step, +1 up, -1 down, 0 none
-  bit nudge_free[MAX_RANKS][NUM_PINS];  // outstanding step not charged to the debt
+  bit nudge_free[MAX_RANKS][NUM_PINS];  // outstanding step detached from the debt
   bit nudge_exact[MAX_RANKS][NUM_PINS];
+  longint nudge_asked[MAX_RANKS][NUM_PINS];
+  longint nudge_pending[MAX_RANKS][NUM_PINS];
   int unsigned remeasures_predicted;
   int unsigned nudge_debts_set;
+  int unsigned nudge_debts_capped;  // more than 15 further oscillator steps owed
   int unsigned nudge_steps_checked;
+  int unsigned nudge_steps_dropped;
+  int unsigned nudge_windows_unknown;  // windows that may or may not have dropped a step
+  int unsigned nudge_codes_lost;  // codes whose nudge became unknown
+  int unsigned nudge_debts_unknown;  // codes a re-measure wrote without a known debt
 
   function void write_window(int r, int p, int left, int right, bit exact);
     win_left[r][p]  = left;
@@ -1152,6 +1223,11 @@ class ref_model;
     nudge_exact[r][p] = 1'b1;
   endfunction
 
+  // A DQO step handed over or a dropped detached step
+  function void nudge_add(int r, int p, int direction);
+    if (nudge_exact[r][p]) nudge_debt[r][p] = clamp_int(nudge_debt[r][p] + direction, -31, 31);
+  endfunction
+
   // A nudge step of one of the oscillator's 18 codes is outstanding
   function bit nudge_blocks(int r, int l);
     for (int p = (l / 2) * OSC_CODES; p < (l / 2 + 1) * OSC_CODES; p++)
@@ -1159,18 +1235,23 @@ class ref_model;
     return 1'b0;
   endfunction
 
-  // THE o OF THE NUDGE DEBT
-  // Every step the code's DQO oscillator still owes it: the step in flight
-  // unless it has moved the code, and every further whole threshold of its
-  // count difference not yet stepped. The in-flight step may already be
-  // pending, so this is p and o together for the oscillator's steps.
-  function int owed_oscillator_steps(int r, int p);
+  // THE p AND o OF THE NUDGE DEBT
+  // Steps still owed to a code at a re-measure commit, pending or not, since
+  // the reference does not follow when a step becomes pending: an
+  // outstanding nudge step, the DQO step in flight unless it has moved the
+  // code or was handed to the nudge, and the further whole thresholds of
+  // the count difference beyond the baseline that step leaves behind.
+  // Capped is set when more than 15 further steps are owed, which leaves
+  // the new debt at 0.
+  function int owed_oscillator_steps(int r, int p, output bit capped);
     int l = 2 * (p / OSC_CODES) + 1;
     int base = osc_base[r][l];
-    int owed = 0;
-    if (!osc_tracked(l) || !osc_valid[r][l] || osc_threshold == 0) return 0;
+    int further = 0;
+    int owed = nudge_out[r][p];
+    capped = 1'b0;
+    if (!osc_tracked(l) || !osc_valid[r][l] || osc_threshold == 0) return owed;
     if (osc_flight[r][l] != 0) begin
-      if (!osc_moved[r][l][p%OSC_CODES]) owed = osc_flight[r][l];
+      if (!osc_moved[r][l][p%OSC_CODES]) owed += osc_flight[r][l];
       base = clamp_int(base - osc_flight[r][l] * osc_threshold, 0, 65535);
     end
     if (osc_count[r][l] < 0) return owed;
@@ -1179,10 +1260,11 @@ class ref_model;
       int direction = (d <= -osc_threshold) ? 1 : (d >= osc_threshold) ? -1 : 0;
       int next = clamp_int(base - direction * osc_threshold, 0, 65535);
       if (direction == 0 || next == base) break;
-      owed += direction;
+      further += direction;
       base = next;
     end
-    return owed;
+    capped = abs_int(further) > 15;
+    return owed + further;
   endfunction
 
   // Debt of an offset d from the re-measured center, saturated
@@ -1291,15 +1373,20 @@ class ref_model;
     for (int p = 0; p < NUM_PINS; p++) begin
       int c = live_code[r][p];
       int e;
-      int d;
+      int owed;
+      bit capped;
       if (!remeasure_lanes[p/PINS_PER_LANE]) continue;
       write_window(r, p, clamp_int(c - left[p], 0, 127), clamp_int(right[p] - c, 0, 127), exact);
       nudge_exact[r][p] = exact && osc_known[r][2*(p/OSC_CODES)+1];
-      if (!nudge_exact[r][p]) continue;
+      if (!nudge_exact[r][p]) begin
+        nudge_debts_unknown++;
+        continue;
+      end
       e = (win_right[r][p] - win_left[r][p]) / 2;
-      d = e - owed_oscillator_steps(r, p) - nudge_out[r][p];
+      owed = owed_oscillator_steps(r, p, capped);
       nudge_free[r][p] = nudge_out[r][p] != 0;
-      nudge_debt[r][p] = nudge_debt_of(d);
+      nudge_debt[r][p] = capped ? 0 : nudge_debt_of(e - owed);
+      if (capped) nudge_debts_capped++;
       if (nudge_debt[r][p] != 0) nudge_debts_set++;
     end
     return 1'b1;
@@ -1316,14 +1403,16 @@ class ref_model;
         int l = 2 * (p / OSC_CODES) + 1;
         if (!osc_known[r][l] || !nudge_exact[r][p] || nudge_out[r][p] != 0) continue;
         if (nudge_debt[r][p] == 0 || osc_flight[r][l] != 0) continue;
-        nudge_out[r][p]  = (nudge_debt[r][p] > 0) ? 1 : -1;
+        nudge_out[r][p] = (nudge_debt[r][p] > 0) ? 1 : -1;
         nudge_free[r][p] = 1'b0;
+        nudge_asked[r][p] = now;
+        nudge_pending[r][p] = now + STEP_SLACK;
       end
     end
   endfunction
 
   // An applied nudge step moves the debt one toward 0, unless it was
-  // outstanding at the re-measure that set the debt
+  // detached by a re-measure
   function string nudge_step(int r, int p);
     nudge_steps_checked++;
     if (!nudge_free[r][p]) nudge_debt[r][p] -= nudge_out[r][p];
@@ -1332,25 +1421,41 @@ class ref_model;
     return "";
   endfunction
 
-  // A window would drop the outstanding step at the code range or the guard band
-  function bit nudge_dropped(int r, int p);
-    int direction = nudge_out[r][p];
+  // Whether a window drops a step of a read code at the code range or the
+  // guard band. A window the reference did not measure exactly decides only
+  // far from the band.
+  function step_drop_t step_drop(int r, int p, int direction);
     int code = live_code[r][p] + direction;
-    if (code < 0 || code > 1023) return 1'b1;
-    if (direction > 0) return win_right[r][p] - win_steps[r][p] <= nudge_guard;
-    return win_left[r][p] + win_steps[r][p] <= nudge_guard;
+    int room = (direction > 0) ? win_right[r][p] - win_steps[r][p] : win_left[r][p] + win_steps[r][p];
+    if (code < 0 || code > 1023) return DROP_YES;
+    if (win_exact[r][p]) return (room <= nudge_guard) ? DROP_YES : DROP_NO;
+    return (room > nudge_guard + phy.jitter + 2) ? DROP_NO : DROP_UNKNOWN;
   endfunction
 
   // After an update window whose steps were followed. An outstanding step
-  // that the window left alone was not yet pending, or was dropped, which
-  // ends the debt.
-  function void window_end();
+  // that the window left alone was not yet pending, or was dropped. A
+  // dropped step ends the debt, unless it was detached, which gives its
+  // direction back to the debt.
+  function void window_end(longint grant);
     if (!osc_configured || !dqo_tracked) return;
+    for (int r = 0; r < build.num_ranks; r++)
+    for (int l = 1; l < NUM_LANES; l += 2) if (osc_known[r][l]) osc_window(r, l, grant);
     for (int r = 0; r < build.num_ranks; r++) begin
       for (int p = 0; p < NUM_PINS; p++) begin
-        if (nudge_out[r][p] == 0 || !nudge_exact[r][p] || !nudge_dropped(r, p)) continue;
-        nudge_debt[r][p] = 0;
-        nudge_out[r][p]  = 0;
+        int direction = nudge_out[r][p];
+        step_drop_t drop;
+        if (direction == 0 || !nudge_exact[r][p] || grant < nudge_asked[r][p]) continue;
+        drop = step_drop(r, p, direction);
+        if (drop == DROP_NO) continue;
+        if (drop == DROP_UNKNOWN || grant < nudge_pending[r][p]) begin
+          nudge_windows_unknown++;
+          osc_lose(r, 2 * (p / OSC_CODES) + 1);
+          continue;
+        end
+        nudge_steps_dropped++;
+        nudge_out[r][p] = 0;
+        if (nudge_free[r][p]) nudge_add(r, p, direction);
+        else nudge_debt[r][p] = 0;
         nudge_free[r][p] = 1'b0;
       end
     end

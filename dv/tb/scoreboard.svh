@@ -489,7 +489,7 @@ class scoreboard;
     end
 
     if (ref_ != null) begin
-      ref_.osc_cycle(vif.lp_req, vif.lp_ack, prev_trn_gnt && !vif.trn_gnt);
+      ref_.osc_cycle(cycle, vif.lp_req, vif.lp_ack, prev_trn_gnt && !vif.trn_gnt);
       if (prev_trn_gnt && !vif.trn_gnt) begin
         string why = ref_.remeasure_end();
         if (why != "") tb_log::error(why);
@@ -563,7 +563,7 @@ class scoreboard;
       ctrlupd_ack_cycles = 0;
     end
     if (!vif.ctrlupd_req) ctrlupd_seen_ack = 1'b0;
-    if (ref_ != null && cycle == window_open_cycle + 6) ref_.window_end();
+    if (ref_ != null && cycle == window_open_cycle + 6) ref_.window_end(window_open_cycle);
 
     // low power
     if (vif.lp_ack && !prev_lp_ack && !in_reset) begin

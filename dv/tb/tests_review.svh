@@ -67,6 +67,11 @@ class review_tests extends extra_tests;
     $display("NUDGE re-measures predicted %0d, debts %0d, nudge steps checked %0d, oscillator steps checked %0d",
              env.ref_.remeasures_predicted, env.ref_.nudge_debts_set, env.ref_.nudge_steps_checked,
              env.ref_.osc_steps_checked);
+    $display("NUDGE drops: nudge steps %0d, DQO codes handed over %0d, debts capped %0d, windows left unknown %0d (nudge) and %0d (oscillator)",
+             env.ref_.nudge_steps_dropped, env.ref_.osc_steps_handed, env.ref_.nudge_debts_capped,
+             env.ref_.nudge_windows_unknown, env.ref_.osc_windows_unknown);
+    $display("NUDGE unknown: codes lost %0d, re-measured codes without a known debt %0d",
+             env.ref_.nudge_codes_lost, env.ref_.nudge_debts_unknown);
     tb_log::check(env.ref_.remeasures_predicted > 0,
                   "the reference predicted no re-measure, so no nudge debt was checked");
     if (steps_due)
