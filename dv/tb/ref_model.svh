@@ -1205,6 +1205,7 @@ class ref_model;
   int unsigned nudge_debts_capped;  // more than 15 further oscillator steps owed
   int unsigned nudge_steps_checked;
   int unsigned nudge_steps_dropped;
+  int unsigned nudge_detached_dropped;
   int unsigned nudge_windows_unknown;  // windows that may or may not have dropped a step
   int unsigned nudge_codes_lost;  // codes whose nudge became unknown
   int unsigned nudge_debts_unknown;  // codes a re-measure wrote without a known debt
@@ -1454,8 +1455,12 @@ class ref_model;
         end
         nudge_steps_dropped++;
         nudge_out[r][p] = 0;
-        if (nudge_free[r][p]) nudge_add(r, p, direction);
-        else nudge_debt[r][p] = 0;
+        if (nudge_free[r][p]) begin
+          nudge_detached_dropped++;
+          nudge_add(r, p, direction);
+        end else begin
+          nudge_debt[r][p] = 0;
+        end
         nudge_free[r][p] = 1'b0;
       end
     end

@@ -26,7 +26,7 @@ class review_tests extends extra_tests;
 
   static function bit knows(string name);
     return name inside {"train_accuracy", "track_nudge", "track_one_debt", "track_sleep_cancel",
-                        "track_nudge_clear", "mrr_answer_skew"};
+                        "track_nudge_clear", "mrr_answer_skew", "track_guard_stuck"};
   endfunction
 
   static task run(tb_env env, string name);
@@ -38,6 +38,7 @@ class review_tests extends extra_tests;
       "track_sleep_cancel": tests.test_track_sleep_cancel();
       "track_nudge_clear": tests.test_track_nudge_clear();
       "mrr_answer_skew": tests.test_mrr_answer_skew();
+      "track_guard_stuck": tests.test_track_guard_stuck();
       default: tb_log::error($sformatf("unknown review test %s", name));
     endcase
   endtask
@@ -67,8 +68,9 @@ class review_tests extends extra_tests;
     $display("NUDGE re-measures predicted %0d, debts %0d, nudge steps checked %0d, oscillator steps checked %0d",
              env.ref_.remeasures_predicted, env.ref_.nudge_debts_set, env.ref_.nudge_steps_checked,
              env.ref_.osc_steps_checked);
-    $display("NUDGE drops: nudge steps %0d, DQO codes handed over %0d, debts capped %0d, windows left unknown %0d (nudge) and %0d (oscillator)",
-             env.ref_.nudge_steps_dropped, env.ref_.osc_steps_handed, env.ref_.nudge_debts_capped,
+    $display("NUDGE drops: nudge steps %0d (%0d detached), DQO codes handed over %0d, debts capped %0d, windows left unknown %0d (nudge) and %0d (oscillator)",
+             env.ref_.nudge_steps_dropped, env.ref_.nudge_detached_dropped,
+             env.ref_.osc_steps_handed, env.ref_.nudge_debts_capped,
              env.ref_.nudge_windows_unknown, env.ref_.osc_windows_unknown);
     $display("NUDGE unknown: codes lost %0d, re-measured codes without a known debt %0d",
              env.ref_.nudge_codes_lost, env.ref_.nudge_debts_unknown);
@@ -685,6 +687,123 @@ class review_tests extends extra_tests;
     check_ports_committed("two re-measures after the retrain");
     report_handshakes("nudge debt across a switch and a retrain");
     report_nudge(1'b0);
+  endtask
+
+  // 6. T6: A READ CODE HELD AT ITS GUARD BAND
+  // One pin of a channel, its whole lane without per-bit deskew, has an eye
+  // so narrow that both its margins lie inside the guard band. The
+  // channel's read delay moves one fine step later, twice, so the DQO
+  // oscillator owes a step up each time. The stuck code drops its part of
+  // each step twice and gets it as nudge debt, and the other codes of the
+  // channel must follow both steps. The periodic re-measure is off. With a
+  // nudge distance of 2 the stuck code owes nothing once the eye is 2 steps
+  // away, so the re-measures its dropped steps ask for must then stop.
+  task test_track_guard_stuck();
+    eye_result_t expected;
+    pin_codes_t start;
+    int steps[MAX_RANKS][NUM_PINS];
+    int channel = rand_range(0, NUM_CHANNELS - 1);
+    int lane = 2 * channel + rand_range(0, 1);
+    int first = 2 * channel * PINS_PER_LANE;
+    int last = first + 2 * PINS_PER_LANE - 1;
+    int stuck_first = lane * PINS_PER_LANE;
+    int stuck_last = stuck_first + PINS_PER_LANE - 1;
+    int stuck_margin = 0;
+    int free_margin = 1023;
+    int unsigned remeasures;
+    int unsigned dropped;
+    if (build.per_bit_deskew) begin
+      stuck_first += rand_range(0, PINS_PER_LANE - 1);
+      stuck_last = stuck_first;
+    end
+    setup_tracking_env();
+    default_eyes(0);
+    for (int l = 2 * channel; l <= 2 * channel + 1; l++) begin
+      env.phy.center[0][l*PINS_PER_LANE] = 50 + rand_range(-4, 4);
+      level_lane(0, l);
+    end
+    for (int p = first; p <= last; p++)
+      env.phy.half_width[0][p] = (p >= stuck_first && p <= stuck_last) ? 12 : 28;
+    foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    check_centered(0, first, last, "after training");
+
+    // guard band 2 above the stuck margins, so the eye can move 2 steps
+    for (int p = first; p <= last; p++) begin
+      int inner = min_int(env.ref_.win_left[0][p], env.ref_.win_right[0][p]);
+      int outer = max_int(env.ref_.win_left[0][p], env.ref_.win_right[0][p]);
+      if (p >= stuck_first && p <= stuck_last) stuck_margin = max_int(stuck_margin, outer);
+      else free_margin = min_int(free_margin, inner);
+    end
+    guard = stuck_margin + 2;
+    if (free_margin <= guard + 4) begin
+      tb_log::error($sformatf(
+                    "trained margins %0d of the free codes leave no room above a guard band of %0d",
+                    free_margin, guard));
+      return;
+    end
+    follow_nudge();
+    // A dropped step asks for a re-measure at once. A fast grant would show
+    // its trial codes within the cycles of the window, where the scoreboard
+    // cannot tell them from the window's steps.
+    env.ctrl.grant_delay_min = 8;
+    program_tracking(1'b0, 1'b1, 1'b0);
+    program_nudge(0, 2);
+    env.ctrl.traffic_percent = 30;
+    wait_osc_rounds(1);
+    tb_log::info($sformatf(
+                 "rank 0 channel %0d: pins %0d to %0d held at a guard band of %0d, the others have %0d",
+                 channel, stuck_first, stuck_last, guard, free_margin));
+
+    start = env.vif.rd_code;
+    foreach (steps[r, p]) steps[r][p] = 0;
+    for (int p = first; p <= last; p++) if (p < stuck_first || p > stuck_last) steps[0][p] = 2;
+    start_watch();
+    for (int shift = 1; shift <= 2; shift++) begin
+      int unsigned handed = env.ref_.osc_steps_handed;
+      for (int p = first; p <= last; p++) env.drift.rd_offset[0][p] = shift * DRIFT_FRAC;
+      env.drift.recompute();
+      wait_osc_rounds(2);
+      wait_step_handed(2 * channel + 1, handed + stuck_last - stuck_first + 1,
+                       $sformatf("delay step %0d", shift));
+    end
+    while (env.vif.trn_req || env.vif.trn_gnt) env.wait_cycles(1);
+    env.wait_cycles(4);
+    stop_watch();
+    report_handshakes("read code held at its guard band");
+    check_moves(start, steps, "channel with a code held at its guard band");
+    report_nudge(1'b0);
+    tb_log::check(env.ref_.nudge_steps_dropped > 0, "the reference predicted no dropped nudge step");
+    tb_log::check(env.sb.live_beats_bad == 0, "live reads failed around the held code");
+
+    // A dropped nudge step leaves no debt until the re-measure it asks for,
+    // and that one finds the held code 2 steps from the center, which owes
+    // nothing. Later re-measures mean the dropped steps keep asking.
+    env.wait_cycles(2 * (upd_age + 400));
+    remeasures = env.monitor.plans_started[flows.remeasure];
+    dropped = env.ref_.nudge_steps_dropped;
+    env.wait_cycles(10 * (upd_age + 400));
+    tb_log::check(env.monitor.plans_started[flows.remeasure] - remeasures <= 1, $sformatf(
+                  "%0d re-measures in %0d cycles with the held code 2 steps from its center (the reference dropped %0d nudge steps meanwhile)",
+                  env.monitor.plans_started[flows.remeasure] - remeasures, 10 * (upd_age + 400),
+                  env.ref_.nudge_steps_dropped - dropped));
+  endtask
+
+  // Waits until the reference has handed the given number of DQO codes to
+  // the nudge in all and the oscillator's step is done
+  task wait_step_handed(int l, int unsigned handed, string what);
+    longint limit = env.cycle + 400_000;
+    while (env.cycle < limit && env.ref_.osc_known[0][l]
+           && (env.ref_.osc_steps_handed < handed || env.ref_.osc_flight[0][l] != 0))
+      env.wait_cycles(16);
+    tb_log::check(env.ref_.osc_known[0][l], $sformatf(
+                  "%s: the reference lost the DQO oscillator of lane %0d", what, l));
+    tb_log::check(env.ref_.osc_steps_handed == handed && env.ref_.osc_flight[0][l] == 0,
+                  $sformatf(
+                  "%s: %0d DQO codes handed to the nudge in all, expected %0d, step in flight %0d",
+                  what, env.ref_.osc_steps_handed, handed, env.ref_.osc_flight[0][l]));
   endtask
 
   // START of the training flow once no sub-sequence runs. START is ignored
