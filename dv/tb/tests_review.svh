@@ -365,7 +365,10 @@ class review_tests extends extra_tests;
   // steps up. PHY updates are held off until a re-measure has seen the
   // codes 2 low, which the owed steps already cover. The codes must end on
   // the center, and since each baseline moves one threshold per committed
-  // step, later rounds owe nothing. OWED=n sets another delay change.
+  // step, later rounds owe nothing. OWED=n sets another delay change and
+  // GUARD=n the guard band. Past 15 further owed steps the re-measure
+  // leaves no debt, and the channel's eyes are widened so the codes stay
+  // inside them.
   task test_track_one_debt();
     eye_result_t expected;
     pin_codes_t start;
@@ -375,8 +378,10 @@ class review_tests extends extra_tests;
     int last = first + 2 * PINS_PER_LANE - 1;
     int owed = 2;
     void'($value$plusargs("OWED=%d", owed));
+    void'($value$plusargs("GUARD=%d", guard));
     setup_tracking_env();
     default_eyes(0);
+    if (owed > 15) for (int p = first; p <= last; p++) env.phy.half_width[0][p] = owed + 10;
     level_lane(0, 2 * channel);
     level_lane(0, 2 * channel + 1);
     foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
