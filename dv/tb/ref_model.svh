@@ -1090,20 +1090,28 @@ class ref_model;
 
   // After a window, the codes of a DQO step that it dropped. A code dropped
   // once is asked for again, and dropped twice it goes to the nudge.
-  function void osc_window(int r, int l, longint grant);
+  // Returns an error message for a code the window should have moved.
+  function string osc_window(int r, int l, longint grant);
     int first = (l / 2) * OSC_CODES;
     bit dropped = 1'b0;
-    if (osc_flight[r][l] == 0 || grant < osc_asked[r][l]) return;
+    if (osc_flight[r][l] == 0 || grant < osc_asked[r][l]) return "";
     for (int k = 0; k < OSC_CODES; k++) begin
       step_drop_t drop;
       if (osc_moved[r][l][k]) continue;
       drop = step_drop(r, first + k, osc_flight[r][l]);
+      if (drop == DROP_NO && grant >= osc_pending[r][l]) begin
+        string why = $sformatf(
+            "read code rank %0d pin %0d kept its oscillator step %0d through the window of cycle %0d (count %0d, baseline %0d)",
+            r, first + k, osc_flight[r][l], grant, osc_count[r][l], osc_base[r][l]);
+        osc_lose(r, l);
+        return why;
+      end
       // neither moved nor dropped, so not yet pending
       if (drop == DROP_NO) continue;
       if (drop == DROP_UNKNOWN || grant < osc_pending[r][l]) begin
         osc_windows_unknown++;
         osc_lose(r, l);
-        return;
+        return "";
       end
       osc_drops[r][l][k]++;
       dropped = 1'b1;
@@ -1112,10 +1120,11 @@ class ref_model;
       osc_steps_handed++;
       nudge_add(r, first + k, osc_flight[r][l]);
     end
-    if (!dropped) return;
+    if (!dropped) return "";
     osc_asked[r][l]   = grant + 1;
     osc_pending[r][l] = grant + STEP_SLACK;
     osc_step_done(r, l);
+    return "";
   endfunction
 
   // Steps in flight that the known oscillators still owe
@@ -1436,17 +1445,31 @@ class ref_model;
   // After an update window whose steps were followed. An outstanding step
   // that the window left alone was not yet pending, or was dropped. A
   // dropped step ends the debt, unless it was detached, which gives its
-  // direction back to the debt.
-  function void window_end(longint grant);
-    if (!osc_configured || !dqo_tracked) return;
-    for (int r = 0; r < build.num_ranks; r++)
-    for (int l = 1; l < NUM_LANES; l += 2) if (osc_known[r][l]) osc_window(r, l, grant);
+  // direction back to the debt. Returns an error message.
+  function string window_end(longint grant);
+    string why = "";
+    if (!osc_configured || !dqo_tracked) return "";
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int l = 1; l < NUM_LANES; l += 2) begin
+        string missed;
+        if (!osc_known[r][l]) continue;
+        missed = osc_window(r, l, grant);
+        if (missed != "") why = missed;
+      end
+    end
     for (int r = 0; r < build.num_ranks; r++) begin
       for (int p = 0; p < NUM_PINS; p++) begin
         int direction = nudge_out[r][p];
         step_drop_t drop;
         if (direction == 0 || !nudge_exact[r][p] || grant < nudge_asked[r][p]) continue;
         drop = step_drop(r, p, direction);
+        if (drop == DROP_NO && grant >= nudge_pending[r][p]) begin
+          why = $sformatf(
+              "read code rank %0d pin %0d kept its nudge step %0d through the window of cycle %0d (debt %0d)",
+              r, p, direction, grant, nudge_debt[r][p]);
+          osc_lose(r, 2 * (p / OSC_CODES) + 1);
+          continue;
+        end
         if (drop == DROP_NO) continue;
         if (drop == DROP_UNKNOWN || grant < nudge_pending[r][p]) begin
           nudge_windows_unknown++;
@@ -1465,6 +1488,7 @@ class ref_model;
       end
     end
     nudge_ask();
+    return why;
   endfunction
 
   // CA, WCK, GATE AND READ-LATENCY STEPS

@@ -563,7 +563,10 @@ class scoreboard;
       ctrlupd_ack_cycles = 0;
     end
     if (!vif.ctrlupd_req) ctrlupd_seen_ack = 1'b0;
-    if (ref_ != null && cycle == window_open_cycle + 6) ref_.window_end(window_open_cycle);
+    if (ref_ != null && cycle == window_open_cycle + 6) begin
+      string why = ref_.window_end(window_open_cycle);
+      if (why != "") tb_log::error(why);
+    end
 
     // low power
     if (vif.lp_ack && !prev_lp_ack && !in_reset) begin
