@@ -80,6 +80,22 @@ class review_tests extends extra_tests;
       tb_log::check(env.ref_.nudge_steps_checked > 0, "no nudge step was checked against the reference");
   endfunction
 
+  // Every debt the reference predicts has been paid by the end of a test,
+  // which waits well past the batching age for the steps
+  function void check_debts_paid(string what);
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        if (!env.ref_.nudge_exact[r][p]) continue;
+        if (env.ref_.nudge_debt[r][p] == 0 && env.ref_.nudge_out[r][p] == 0) continue;
+        tb_log::error($sformatf(
+                      "%s: rank %0d pin %0d still owes a nudge debt of %0d (step %0d outstanding) that the block did not step",
+                      what, r, p, env.ref_.nudge_debt[r][p], env.ref_.nudge_out[r][p]));
+        return;
+      end
+    end
+    tb_log::checks++;
+  endfunction
+
   // HIDDEN CENTERS
   // Edges of the eye that a read code of a pin answers to: the pin's own eye
   // with per-bit deskew, the common window of its lane without
@@ -333,6 +349,7 @@ class review_tests extends extra_tests;
     check_moves(start, steps, "nudge of one lane");
     check_remeasured_lane(0, lane);
     report_nudge(owed != 0);
+    check_debts_paid("nudge of one lane");
     tb_log::check(env.sb.live_beats_bad == 0, "live reads failed around the nudge");
   endtask
 
@@ -421,6 +438,7 @@ class review_tests extends extra_tests;
     check_moves(start, steps, "oscillator steps owed through a re-measure");
     check_centered(0, first, last, "after the owed steps");
     report_nudge(1'b0);
+    check_debts_paid("oscillator steps owed through a re-measure");
     tb_log::check(env.sb.live_beats_bad == 0, "live reads failed around the owed steps");
   endtask
 
@@ -692,6 +710,7 @@ class review_tests extends extra_tests;
     check_ports_committed("two re-measures after the retrain");
     report_handshakes("nudge debt across a switch and a retrain");
     report_nudge(1'b0);
+    check_debts_paid("set point 0 after the retrain");
   endtask
 
   // 6. T6: A READ CODE HELD AT ITS GUARD BAND
