@@ -90,7 +90,6 @@ module thn_regs
       .o_prdata    (o_prdata),
       .o_pslverr   (o_pslverr),
       .i_core_rst_n(i_rst_n),
-      .i_core_hold (i_core_hold),
       .o_req       (req),
       .o_cmd_write (cmd_write),
       .o_cmd_addr  (cmd_addr),

@@ -14,9 +14,8 @@ module thn_regs_apb (
     output logic [31:0] o_prdata,
     output logic        o_pslverr,
 
-    // Core domain state, asynchronous here
+    // Core reset, asynchronous here
     input logic i_core_rst_n,
-    input logic i_core_hold,
 
     // Bridge
     output logic        o_req,
@@ -44,7 +43,6 @@ module thn_regs_apb (
 
   logic              prst_n;
   logic              core_up_s;
-  logic              core_hold_s;
   logic              ack_s;
 
   apb_state_e        state_r;
@@ -87,17 +85,6 @@ module thn_regs_apb (
       .o_q    (core_up_s)
   );
 
-  thn_sync #(
-      .WIDTH      (1),
-      .STAGES     (2),
-      .RESET_VALUE(1'b1)
-  ) u_core_hold_sync (
-      .i_clk  (i_pclk),
-      .i_rst_n(prst_n),
-      .i_d    (i_core_hold),
-      .o_q    (core_hold_s)
-  );
-
   // The acknowledge resets high so that, after an APB reset, a real low
   // level must pass both stages before the bridge is used again.
   thn_sync #(
@@ -128,9 +115,12 @@ module thn_regs_apb (
         end
       end
 
+      // A restore is not checked here but by the core half, in the cycle
+      // it carries the access out. A copy of the hold synchronized to
+      // i_pclk ends late and would refuse accesses after the restore.
       A_IDLE: begin
         if (i_psel) begin
-          if (!core_up_s || core_hold_s) begin
+          if (!core_up_s) begin
             pready_nxt  = 1'b1;
             pslverr_nxt = 1'b1;
             state_nxt   = A_DONE;
@@ -246,7 +236,7 @@ module thn_regs_apb (
 
   thn_regs_apb_no_req_in_core_reset :
   assert property (@(posedge i_pclk) disable iff (!i_presetn || !prst_n) !o_req ##1 o_req |-> $past(
-      core_up_s && !core_hold_s
+      core_up_s
   ));
 `endif
 
