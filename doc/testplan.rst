@@ -344,8 +344,8 @@ test reaches it.
      - Each refused access, by its first matching cause: core in reset,
        restore, misaligned, unmapped, write to a read-only register, table
        access during a sequence, locked write, RES_SEL pin above 71. A
-       refusal with none of these falls in ``unexplained``, which must stay
-       empty.
+       refusal with none of these falls in ``unexplained`` and fails the
+       test that sees it.
    * - Interrupt sources
      - ``intr_cg``
      - Each event of SEQ_DONE, SEQ_ERROR, RETRAIN, CFG_ERROR and

@@ -425,10 +425,9 @@ class tb_coverage;
     if (apb_vif.psel && apb_vif.penable && apb_vif.pready && apb_vif.pslverr) begin
       slverr_cause_e cause = slverr_cause(apb_vif.pwrite, apb_vif.paddr, apb_vif.pwdata);
       slverr_cg.sample(cause);
-      if (cause == SLVERR_UNEXPLAINED) begin
-        tb_log::info($sformatf("PSLVERR without a listed cause: %s 0x%03x, core cycle %0d",
-                               apb_vif.pwrite ? "write" : "read", apb_vif.paddr, cycle));
-      end
+      tb_log::check(cause != SLVERR_UNEXPLAINED, $sformatf(
+                    "PSLVERR without a listed cause: %s 0x%03x, core cycle %0d",
+                    apb_vif.pwrite ? "write" : "read", apb_vif.paddr, cycle));
     end
   endfunction
 
