@@ -622,7 +622,10 @@ class ref_model;
   // best scores at least the best coarse row counted on certain points only,
   // so a row that scores less than that without jitter is never taken. Each
   // edge found then lies within the jitter inside the jitter-free edge, and a
-  // code within half the jitter, rounded up, of the reference code.
+  // code within half the jitter, rounded up, of the reference code. An eye
+  // that runs past the first or last coarse delay has that edge cut there,
+  // so its code moves with the Vref, and every row the block can end on must
+  // then give the same jitter-free code.
   function bit settled(int rank_mask, int lane_mask, profile_cfg_t profile, bit write = 1'b0);
     profile_cfg_t saved_profile = this.profile;
     int jitter = phy.jitter;
@@ -636,6 +639,8 @@ class ref_model;
       if (!rank_mask[r]) continue;
       for (int lane = 0; lane < NUM_LANES && ok; lane++) begin
         int floor_score = 0;
+        int codes[PINS_PER_LANE];
+        bit have_codes = 1'b0;
         if (!lane_mask[lane]) continue;
         for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
           if ((write ? phy.wr_hole_mode[r][pin] : phy.hole_mode[r][pin]) != HOLE_NONE) ok = 1'b0;
@@ -648,6 +653,12 @@ class ref_model;
              vref <= min_int(vref_last + fine, 127) && ok; vref++) begin
           if (score_at(r, lane, vref, write) < floor_score) continue;
           ok = margin_certain(r, lane, vref, write, jitter);
+          for (int pin = 0; pin < PINS_PER_LANE && ok; pin++) begin
+            int code = cut_code(r, lane, pin, vref, write);
+            if (have_codes && code != codes[pin]) ok = 1'b0;
+            codes[pin] = code;
+          end
+          have_codes = 1'b1;
         end
       end
     end
@@ -741,6 +752,27 @@ class ref_model;
       lane_right = min_int(lane_right, right);
     end
     return build.per_bit_deskew || window_certain(lane_left, lane_right);
+  endfunction
+
+  // Jitter-free code of a pin at a Vref, from the edges cut at the first
+  // and last coarse delay, and from the lane's edges without per-bit deskew
+  function int cut_code(int r, int lane, int pin, int vref, bit write);
+    int first = delay_at(0);
+    int last = delay_at(profile.delay_count - 1);
+    int left;
+    int right;
+    int lane_left = first;
+    int lane_right = last;
+    if (build.per_bit_deskew) begin
+      eye_edges(r, lane * PINS_PER_LANE + pin, vref, write, left, right);
+      return (max_int(left, first) + min_int(right, last)) / 2;
+    end
+    for (int index = lane * PINS_PER_LANE; index < (lane + 1) * PINS_PER_LANE; index++) begin
+      eye_edges(r, index, vref, write, left, right);
+      lane_left  = max_int(lane_left, left);
+      lane_right = min_int(lane_right, right);
+    end
+    return (lane_left + lane_right) / 2;
   endfunction
 
   function bit window_certain(int left, int right);
