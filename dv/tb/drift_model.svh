@@ -318,6 +318,19 @@ class track_monitor;
 
     if (vif.trn_valid != '0 && !sb.plan_active) start_plan(cycle);
 
+    // A switch aborts a sub-sequence after its current frame and runs no
+    // exit sub-sequence, so the rest of its plan may go unsent.
+    if (sb.plan_active && sb.plan_subsequence && vif.ctrlupd_req
+        && vif.ctrlupd_fsp != ctrl.live_fsp) begin
+      sb.relax_plan();
+      sb.plan_subsequence = 1'b0;
+      tb_log::info($sformatf(
+                   "switch to set point %0d during entry %0d of a sub-sequence",
+                   vif.ctrlupd_fsp,
+                   (sb.plan_index < sb.plan.size()) ? sb.plan[sb.plan_index].entry : -1
+                   ));
+    end
+
     begin
       bit free = restoring || ctrl.switching
                  || (vif.ctrlupd_ack && vif.ctrlupd_req && vif.ctrlupd_fsp != ctrl.live_fsp);
@@ -422,7 +435,7 @@ class track_monitor;
                        autonomous[i],
                        plans_started[autonomous[i]]
                        ));
-        sb.expect_frames(items);
+        sb.expect_frames(items, !full_sequence.exists(autonomous[i]));
         return;
       end
     end

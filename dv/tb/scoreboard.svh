@@ -73,6 +73,7 @@ class scoreboard;
   int plan_index;
   int plan_count;
   bit plan_active;
+  bit plan_subsequence;  // started by the block as a sub-sequence
   longint last_frame_cycle;
   int last_wait;
   int unsigned frames_seen;
@@ -166,13 +167,14 @@ class scoreboard;
   endfunction
 
   // COMMAND ORDER
-  function void expect_frames(frame_item_t items[$]);
+  function void expect_frames(frame_item_t items[$], bit subsequence = 1'b0);
     if (plan_active && plan_index < plan.size())
       tb_log::error("a new frame plan replaces one that was not finished");
     plan = items;
     plan_index = 0;
     plan_count = 0;
     plan_active = 1'b1;
+    plan_subsequence = subsequence;
     // a search step may measure new windows, known again once its result is checked
     foreach (items[i]) if (items[i].step_frame || items[i].max_count < 0) forget_windows();
     last_frame_cycle = -1000;
