@@ -91,13 +91,7 @@ export CORE_UTILIZATION ?= $(if $(filter thn_cmp,$(THN_UNIT)),30,40)
 export PLACE_DENSITY = 0.55
 
 # CLOCK TREE
-# Expected clock tree latency at a neighbouring partition's flops, in ps, used
-# by the port constraints. The figure is the same at every corner while the
-# trees are not, so it sits between the partition's own fast-corner tree
-# (outputs fail hold above it) and its slow-corner tree less the input delay
-# (inputs fail hold below that). The thn_cmp tree measured 162 to 180 ps slow
-# and 89 to 100 ps fast. The thn_eye_pin tree of the routed layout measured
-# 110 to 128 ps slow and 52 to 61 ps fast. 40 ps is below the fast tree and
-# within the slow tree less the 87 ps input delay (23 to 41 ps), and hold was
-# met at both corners without hold buffers.
-export THN_TREE_LATENCY ?= $(if $(filter thn_cmp,$(THN_UNIT)),90,40)
+# Ideal clock latency in ps until the tree is built. The ports are then timed
+# against the tree measured at one register of the partition, at each corner
+# (see the constraints), so the figure no longer stands for the neighbour.
+export THN_TREE_LATENCY ?= 40

@@ -2,12 +2,11 @@
 # ASAP7 timing is in picoseconds. The same constraints serve thn_top and every
 # unit laid out on its own, so each clock is created only where its port exists.
 #
-# Ports are timed against virtual clocks whose source latency is the tree
-# latency expected at the neighbouring partition's flops (THN_TREE_LATENCY
-# from the config). The real clocks carry the same figure as ideal latency,
-# which holds until clock tree synthesis propagates them. A port then sees the
-# partition's own tree against its neighbour's. Timed against a zero-latency
-# edge, every registered input failed hold by the whole tree latency.
+# The real clocks carry THN_TREE_LATENCY from the config as ideal latency
+# until clock tree synthesis propagates them. The virtual clocks carry it as
+# source latency and time the ports of a clock without a register (see PORT
+# DELAYS). Timed against a zero-latency edge, every registered input failed
+# hold by the whole tree latency.
 set tree_latency 40
 if {[info exists ::env(THN_TREE_LATENCY)]} {
   set tree_latency $::env(THN_TREE_LATENCY)
@@ -74,10 +73,36 @@ if {$clocks == {apb_clk}} {
 # Every port gets a fifth of its period as the maximum external delay. The
 # minimum input delay stands for the shortest path in the neighbouring block
 # and the minimum output delay for its hold requirement.
+#
+# Each delay is taken from the clock at the clock pin of one register of the
+# partition (the first by name), not from the virtual clock, so that the
+# neighbour's tree latency is the tree latency measured here, at each corner.
+# The parent balances the trees of its children, so its partitions see the
+# same latency. One fixed figure for every corner failed, because in the
+# larger partitions (thn_cmp, thn_apply_ovr) the slow tree less the minimum
+# input delay is later than the fast tree. Before the tree is built the
+# outputs are timed against the ideal THN_TREE_LATENCY at that pin, while the
+# inputs are launched without it, so their setup is easier by that figure
+# until the tree is built. A clock without a register keeps its virtual clock.
+proc thn_reference_pin {clock} {
+  set pins {}
+  foreach pin [all_registers -clock [get_clocks $clock] -clock_pins] {
+    lappend pins [get_full_name $pin]
+  }
+  return [lindex [lsort $pins] 0]
+}
+
 foreach {clock group_inputs group_outputs} $port_groups {
   set period [get_property [get_clocks $clock] period]
-  set_input_delay -max [expr {0.20 * $period}] -clock $clock $group_inputs
-  set_input_delay -min [expr {0.05 * $period}] -clock $clock $group_inputs
-  set_output_delay -max [expr {0.20 * $period}] -clock $clock $group_outputs
-  set_output_delay -min [expr {-0.02 * $period}] -clock $clock $group_outputs
+  set reference {}
+  set real_clock [dict get {core_io core_clk apb_io apb_clk} $clock]
+  set pin [thn_reference_pin $real_clock]
+  if {$pin ne {}} {
+    set clock $real_clock
+    set reference [list -reference_pin [get_pins $pin]]
+  }
+  set_input_delay -max [expr {0.20 * $period}] -clock $clock {*}$reference $group_inputs
+  set_input_delay -min [expr {0.05 * $period}] -clock $clock {*}$reference $group_inputs
+  set_output_delay -max [expr {0.20 * $period}] -clock $clock {*}$reference $group_outputs
+  set_output_delay -min [expr {-0.02 * $period}] -clock $clock {*}$reference $group_outputs
 }
