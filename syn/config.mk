@@ -85,9 +85,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_CHILD_MODELS:=_BC.lib))
 
 # FLOORPLAN
-# A partition with many ports per cell (thn_cmp has about 4,800) needs a
-# lower utilization, so that its pins fit on the die edge.
-export CORE_UTILIZATION ?= $(if $(filter thn_cmp,$(THN_UNIT)),30,40)
+# A partition with many ports per cell needs a lower utilization, so that its
+# pins fit on the die edge. thn_cmp has about 4,800 ports. thn_gate has about
+# 3,600 ports on 800 um2 of cells, and its pins need a die perimeter of 345 um,
+# which 9% gives with 10% to spare (40% gave 186 um).
+THN_UTILIZATION_thn_cmp = 30
+THN_UTILIZATION_thn_gate = 9
+export CORE_UTILIZATION ?= $(or $(THN_UTILIZATION_$(THN_UNIT)),40)
 export PLACE_DENSITY = 0.55
 
 # CLOCK TREE
