@@ -86,9 +86,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_
 
 # FLOORPLAN
 # A partition with many ports per cell needs a lower utilization, so that its
-# pins fit on the die edge. thn_cmp has about 4,800 ports. thn_gate has about
-# 3,600 ports on 800 um2 of cells, and its pins need a die perimeter of 345 um,
-# which 9% gives with 10% to spare (40% gave 186 um).
+# pins fit on the die edge. thn_cmp has about 4,800 ports. thn_gate has 3,624
+# ports on 900 um2 of cells, and 40% gave a die perimeter of 186 um where its
+# pins need about 345 um. At 9% the die is 96 um square, with 3,932 pin slots.
 THN_UTILIZATION_thn_cmp = 30
 THN_UTILIZATION_thn_gate = 9
 export CORE_UTILIZATION ?= $(or $(THN_UTILIZATION_$(THN_UNIT)),40)
