@@ -86,11 +86,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_
 
 # FLOORPLAN
 # A partition with many ports per cell needs a lower utilization, so that its
-# pins fit on the die edge. thn_cmp has about 4,800 ports. thn_gate has 3,624
-# ports on 900 um2 of cells, and 40% gave a die perimeter of 186 um where its
-# pins need about 345 um. At 9% the die is 96 um square, with 3,932 pin slots.
+# pins fit on the die edge. thn_cmp has about 4,800 ports. thn_gate and
+# thn_lvl have 3,624 ports each, which need a die perimeter of about 348 um,
+# and at 40% their dies gave 186 um and 254 um. At 9% (900 um2 of cells) and
+# 17% (1,500 um2) both dies are about 96 um square, with 3,932 pin slots.
 THN_UTILIZATION_thn_cmp = 30
 THN_UTILIZATION_thn_gate = 9
+THN_UTILIZATION_thn_lvl = 17
 export CORE_UTILIZATION ?= $(or $(THN_UTILIZATION_$(THN_UNIT)),40)
 export PLACE_DENSITY = 0.55
 
