@@ -77,10 +77,11 @@ if {$clocks == {apb_clk}} {
 # Each delay is taken from the clock at the clock pin of one register of the
 # partition (the first by name), not from the virtual clock, so that the
 # neighbour's tree latency is the tree latency measured here, at each corner.
-# The parent balances the trees of its children, so its partitions see the
-# same latency. One fixed figure for every corner failed, because in the
-# larger partitions (thn_cmp, thn_apply_ovr) the slow tree less the minimum
-# input delay is later than the fast tree. Before the tree is built the
+# This assumes that the parent balances the trees of its children. One fixed
+# figure for every corner failed input hold in thn_cmp and thn_apply_ovr,
+# whose slow trees are later than the figure by more than the minimum input
+# delay, and a higher figure would fail output hold at the fast corner. Before
+# the tree is built the
 # outputs are timed against the ideal THN_TREE_LATENCY at that pin, while the
 # inputs are launched without it, so their setup is easier by that figure
 # until the tree is built. A clock without a register keeps its virtual clock.
