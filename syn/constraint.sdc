@@ -80,11 +80,12 @@ if {$clocks == {apb_clk}} {
 # This assumes that the parent balances the trees of its children. One fixed
 # figure for every corner failed input hold in thn_cmp and thn_apply_ovr,
 # whose slow trees are later than the figure by more than the minimum input
-# delay, and a higher figure would fail output hold at the fast corner. Before
-# the tree is built the
-# outputs are timed against the ideal THN_TREE_LATENCY at that pin, while the
-# inputs are launched without it, so their setup is easier by that figure
-# until the tree is built. A clock without a register keeps its virtual clock.
+# delay, and a higher figure would fail output hold at the fast corner.
+#
+# Before the tree is built the outputs are timed against the ideal
+# THN_TREE_LATENCY at that pin, while the inputs are launched without it, so
+# their setup is easier by that figure until then. A clock without a register
+# keeps its virtual clock.
 proc thn_reference_pin {clock} {
   set pins {}
   foreach pin [all_registers -clock [get_clocks $clock] -clock_pins] {
