@@ -85,19 +85,19 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_CHILD_MODELS:=_BC.lib))
 
 # FLOORPLAN
-# A partition with many ports per cell (thn_cmp has about 4,800) needs a
-# lower utilization, so that its pins fit on the die edge.
-export CORE_UTILIZATION ?= $(if $(filter thn_cmp,$(THN_UNIT)),30,40)
+# A partition with many ports per cell needs a lower utilization, so that its
+# pins fit on the die edge. thn_cmp has about 4,800 ports. thn_gate and
+# thn_lvl have 3,624 ports each, which need a die perimeter of about 348 um,
+# and at 40% their dies gave 186 um and 254 um. At 9% (900 um2 of cells) and
+# 17% (1,500 um2) both dies are about 96 um square, with 3,932 pin slots.
+THN_UTILIZATION_thn_cmp = 30
+THN_UTILIZATION_thn_gate = 9
+THN_UTILIZATION_thn_lvl = 17
+export CORE_UTILIZATION ?= $(or $(THN_UTILIZATION_$(THN_UNIT)),40)
 export PLACE_DENSITY = 0.55
 
 # CLOCK TREE
-# Expected clock tree latency at a neighbouring partition's flops, in ps, used
-# by the port constraints. The figure is the same at every corner while the
-# trees are not, so it sits between the partition's own fast-corner tree
-# (outputs fail hold above it) and its slow-corner tree less the input delay
-# (inputs fail hold below that). The thn_cmp tree measured 162 to 180 ps slow
-# and 89 to 100 ps fast. The thn_eye_pin tree of the routed layout measured
-# 110 to 128 ps slow and 52 to 61 ps fast. 40 ps is below the fast tree and
-# within the slow tree less the 87 ps input delay (23 to 41 ps), and hold was
-# met at both corners without hold buffers.
-export THN_TREE_LATENCY ?= $(if $(filter thn_cmp,$(THN_UNIT)),90,40)
+# Ideal clock latency in ps until the tree is built. The ports are then timed
+# against the tree measured at one register of the partition, at each corner
+# (see the constraints), so the figure no longer stands for the neighbour.
+export THN_TREE_LATENCY ?= 40
