@@ -1005,8 +1005,16 @@ module tb_drift #(
     if (base_load && INBAND_TRACKING) model_clear_lane(int'(base_sel.rank), int'(base_sel.lane));
     if (commit && !commit_data.win_only) begin
       automatic int rank = int'(commit_data.rank);
+      automatic int kind = target_e'(commit_data.target) == TGT_WR ? KIND_WR : KIND_RD;
+      automatic bit codes = target_e'(commit_data.target) inside {TGT_RD, TGT_WR};
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         automatic bit chan_hit = commit_data.lane_mask[lane] || commit_data.lane_mask[lane^1];
+        // A commit of a code clears its pending step
+        if (codes && commit_data.lane_mask[lane]) begin
+          for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+            pending[rank][kind][pin] = 0;
+          end
+        end
         if (target_e'(commit_data.target) == TGT_RD) begin
           if (commit_data.lane_mask[lane]) model_clear_lane(rank, lane);
           if (lane % 2 == 1 && chan_hit) begin
@@ -1418,17 +1426,21 @@ module tb_drift #(
     if (found != 1) fail($sformatf("%0d re-measure requests, expected 1", found));
   endtask
 
-  // Re-measure commit of read windows for one rank and a lane mask
-  task automatic remeasure_commit(input int rank, input lane_mask_t lanes);
+  // Read commit of one rank and a lane mask, of codes or of windows only
+  task automatic read_commit(input int rank, input lane_mask_t lanes, input bit win_only = 1'b0);
     commit_once = 1'b1;
     commit_data = '0;
     commit_data.target = 3'(TGT_RD);
     commit_data.rank = rank_t'(rank);
     commit_data.lane_mask = lanes;
-    commit_data.win_only = 1'b1;
+    commit_data.win_only = win_only;
     hold_bus = 1'b1;
     step_cycle();
     hold_bus = 1'b0;
+  endtask
+
+  task automatic remeasure_commit(input int rank, input lane_mask_t lanes);
+    read_commit(rank, lanes, 1'b1);
   endtask
 
   task automatic random_windows();
@@ -1484,12 +1496,7 @@ module tb_drift #(
     random_windows();
     remeasure_commit(0, 8'hFF);
     run(2);
-    commit_once = 1'b1;
-    commit_data.win_only = 1'b0;
-    commit_data.lane_mask = 8'h01;
-    hold_bus = 1'b1;
-    step_cycle();
-    hold_bus = 1'b0;
+    read_commit(0, 8'h01);
     run(600);
     for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
       if (port_steps[0][pin] != 0)
@@ -1706,6 +1713,47 @@ module tb_drift #(
     window_gap = 0;
   endtask
 
+  // A read commit of lane 0 forgets the DQO step down in flight on channel 0
+  // and clears its pending steps in lane 0 only. Lane 1 keeps its pending
+  // step down and a debt of +2 from a re-measure (e = 2, p = -1), so its
+  // codes ask for their steps up only after the window has applied the step
+  // down, and end at +1.
+  task automatic case_nudge_pending_down();
+    int start_net[NUM_PINS];
+    $display("[cycle %0d] nudge debt of codes with a pending step down", cycle);
+    osc_nudge_setup();
+    window_gap = 0;
+    foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+    hidden[0][1] = base[0][1] + 8;
+    wait_rounds(1, 2000);
+    run(20);
+    if (!in_flight[0][1] || pending[0][KIND_RD][PINS_PER_LANE] != 2)
+      fail("no DQO step down pending before the re-measure");
+    for (int pin = PINS_PER_LANE; pin < 2 * PINS_PER_LANE; pin++) begin
+      live_left[0][pin]  = span_t'(10);
+      live_right[0][pin] = span_t'(14);
+    end
+    remeasure_commit(0, 8'h02);
+    run(20);
+    read_commit(0, 8'h01);
+    run(40);
+    window_gap  = 8;
+    next_window = cycle + 1;
+    run(600);
+    for (int pin = 0; pin < 2 * PINS_PER_LANE; pin++) begin
+      automatic int expected = pin < PINS_PER_LANE ? 0 : 1;
+      if (net_applied[0][pin] - start_net[pin] != expected) begin
+        fail($sformatf(
+             "pending step down: pin %0d moved %0d, expected %0d",
+             pin,
+             net_applied[0][pin] - start_net[pin],
+             expected
+             ));
+      end
+    end
+    window_gap = 0;
+  endtask
+
   // With 18 DQO steps owed, more than 15 beyond the one in flight, the new
   // debt is 0
   task automatic case_nudge_full();
@@ -1856,6 +1904,7 @@ module tb_drift #(
     case_nudge_detached(1'b0);
     case_nudge_detached(1'b1);
     case_nudge_held();
+    case_nudge_pending_down();
     case_nudge_full();
     case_periodic();
     case_osc(1'b1);
