@@ -64,6 +64,13 @@ cover it. A test marked "planned" does not exist yet.
        commit replaces the windows only.
      - ``eye_remeasure``, ``eye_lane_remeasure``, ``eye_unit``,
        ``eye_lane_unit``
+   * - code_ends
+     - Eyes at code 0 and at code 1023: edges of -1 and 1024 are kept
+       signed, a window that is lost at either end fails with NO_WINDOW,
+       and a window cut by one pass gives the rounded code and margins of
+       the specification.
+     - ``eye_code_ends``, ``eye_lane_code_ends``, ``eye_unit``,
+       ``eye_lane_unit``
    * - sequencer
      - CMD, MRR and WAIT entries with operand deposit, rank loop, waits,
        dependency and illegal-entry errors, read and MRR time-outs. MRR
@@ -225,6 +232,18 @@ cover it. A test marked "planned" does not exist yet.
        cycle after the commit, while the DQO oscillators owe up to five
        steps either way, part of them pending or already applied.
      - ``top_track_one_debt``, ``top_track_one_debt_three``, ``drift_unit``
+   * - one_debt_cap
+     - A re-measure meets a DQO oscillator that owes more than 15 further
+       steps. The new debt is 0, and the code waits for the next
+       re-measure.
+     - ``top_track_one_debt_capped``, ``drift_unit``
+   * - guard_stuck
+     - One code of a channel has a window so narrow that both margins lie
+       inside the guard band, and the channel's read delay moves one step
+       twice. The other codes of the channel take both oscillator steps,
+       the stuck code hands its part over to the nudge after the second
+       drop, and the nudge stops asking once the code owes nothing.
+     - ``top_track_guard_stuck``, ``drift_unit``
    * - sequencer_sleep
      - The sequencer clock runs only for entry reads, frames, deposits and
        answers. A low-power request and a switch arrive while it sleeps in
