@@ -12,10 +12,15 @@ import threading
 import time
 import zlib
 
+# The run-once code is compiled without optimization. With coverage its
+# coverage set-up is one function of some 20,000 lines, which GCC took over
+# 20 minutes to compile at -O1 and takes seconds at -O0.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-j", "2", "-O2", "-CFLAGS", "-O1",
+    "-j", "2", "-O2",
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
+    "-MAKEFLAGS", "OPT_GLOBAL=-O1",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench.vlt"]
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|Assertion failed")
