@@ -206,9 +206,10 @@ Tracking changes
 
 The changes to tracking after the first full build (error budget, nudge
 with periodic re-measure, filter settings and sequencer sleep) were read
-once more against the requirements and the plan before they were built.
-The four-pass eye search was read the same way, from the specification
-alone, after it was built.
+once more against the requirements and the plan before they were built
+(T1 to T5). The built nudge, sequencer sleep and four-pass eye search
+were then read from the specification alone (T6 to T9, S1, S2 and E1).
+T10 came from the unit test of those fixes.
 
 .. list-table::
    :header-rows: 1
