@@ -59,7 +59,8 @@ header for software is `sw/thn_regs.h`.
   training-bus borrowing and a SAVE step.
 - Read and write eyes of all eight lanes and nine pins per lane in
   parallel: coarse-to-fine search over delay and Vref, widest window per
-  pin, two-region flags, lone-failure re-measure, center and margin.
+  pin, two-region flags, lone-failure re-measure, and center and margin
+  from the summed edges of four fine passes, rounded to the nearest code.
 - Pattern generator (RDC, PRBS7/15/23/31, address, walking, fixed, DBI and
   data mask) and a pipelined per-pin compare with majority vote, 1,152 bits
   per cycle.
@@ -94,23 +95,23 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and minimal builds |
-| `make test` | every self-checking unit and top-level test in `dv/tests.list`, with `COVERAGE=1` built with line and covergroup coverage |
-| `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, checks line and branch coverage of the RTL against 90% and names every unhit covergroup bin (outside CI for now) |
+| `make test` | every self-checking unit and top-level test in `dv/tests.list`, with `COVERAGE=1` built with line and covergroup coverage, with `TESTS=a,b` only those, with `SEED=n` every run on seed n instead of the one drawn from its name |
+| `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, checks line and branch coverage of the RTL against 90% and names every unhit covergroup bin |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `thn_apply`, `thn_fsp`, `thn_regs` and `thn_seq` (see `doc/formal.rst`) |
-| `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against its unit test |
+| `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against the test named in its row |
 | `make mutant-proofs` | the eqy proofs of the planted test bugs marked equivalent (outside CI) |
 | `make model` | the Murphi handshake models (needs the `rumur` package, outside CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI), see Synthesis and layout partition |
 | `make gls` | the synthesized netlist of the default build, reset from X in Icarus and `top_smoke` in Verilator (outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools
-and runs `make lint`, `make elab`, `make test`, `make formal` and
-`make mutants`. Testbench builds go through ccache, kept in the build
-folder, so the planted test bugs reuse the objects of the unchanged files.
-A test listed in `dv/known_issues.list` is run and reported, and its
-failure does not fail `make test`. `make coverage` is not yet part of CI,
-because it has not been run over the whole suite (see Known issues).
+and starts `make lint`, `make elab` and `make formal` in the background,
+the proofs on a third of the cores. In the foreground it runs
+`make test COVERAGE=1`, then `make coverage` and `make mutants`, and it
+fails if any of the six fails. Testbench builds go through ccache, kept in
+the build folder. A test listed in `dv/known_issues.list` is run and
+reported, and its failure does not fail `make test`.
 
 ### Coverage
 
@@ -141,11 +142,12 @@ specification's.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests | 142 tests in the last full run (28 unit and 114 top-level on both builds): 132 passed, and the 10 that failed are on the known-issues list | every test passes | `make test` |
-| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 99,122 core cycles on the default build (both ranks), 49,744 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
+| Tests | 152 tests in the last full run (30 unit and 122 top-level on both builds): 145 passed, and the 7 that failed are on the known-issues list | every test passes | `make test` |
+| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 110,050 core cycles on the default build (both ranks), 55,208 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
-| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 2.03 fine steps on the default build (9,203,760 checks), 2.40 on the minimal build (4,466,736 checks), no read data error | within 2 fine steps | `top_track_drift`, `top_track_drift_min` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.73%, 98.45%, 98.15%, 98.45% (558 oscillator rounds, 27 re-measures). Minimal build 97.16%, 99.17%, 98.67%, 99.17% (1,040 rounds at the recommended interval of 4,096 cycles, 30 re-measures) | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.77 fine steps on the default build (9,205,632 checks), 1.80 on the minimal build (4,465,368 checks), no read data error. On three more seeds (11, 22, 33): default 1.89, 1.79, 1.78, minimal 2.30, 1.89, 1.90 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
+| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.75%, 98.45%, 98.16%, 98.45% (556 oscillator rounds, 27 re-measures). Minimal build 97.14%, 99.12%, 98.60%, 99.12% (1,040 rounds at the recommended interval of 4,096 cycles, 32 re-measures). Lowest thn_seq figure on the three more seeds: 97.68% default, 97.09% minimal | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Coverage of the RTL, both builds, unit and top-level tests merged | 98.7% of lines (894 of 906), 98.9% of branches (1,126 of 1,138), 14 exclusions with reasons. Covergroups: 167 of 316 bins hit, every unhit bin listed with its reason | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
@@ -154,7 +156,7 @@ specification's.
 | Register bridge with both clocks free: no access lost, taken twice or taken in reset, PREADY within 14 APB cycles | bounded proof to 50 solver steps, with the core clock at least as fast as the APB clock | proved | `make formal` |
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
-| Planted test bugs | 45 rows: 34 killed, 9 proved equivalent by eqy, 2 waived with reasons | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
+| Planted test bugs | 80 rows: 62 killed, 16 proved equivalent by eqy, 2 waived with reasons | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI run on a clean clone | not taken end to end on the present tree. Its stages were run on a clean clone side by side on a machine shared with other jobs: lint, elab and formal passed (formal took 1,155 s for its longest proof, the register bridge), test took 2,068 s with 6 jobs, and mutants took 2,749 s with 3 jobs (34 of the 37 simulated rows killed, the two waived rows survived, and M045 survived, which was then proved equivalent by eqy and is no longer simulated). `.ci/run` runs the stages one after another and will take well over the half-hour aim | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
@@ -297,18 +299,25 @@ taken before the last change to the commit path, which adds two flops to
 the own logic of `thn_top`, changes one input of `thn_apply` and touches
 no other partition.
 
-Ports are timed against virtual clocks. Each carries, as source latency,
-the clock tree latency expected at the neighbouring partition's flops
-(`THN_TREE_LATENCY` in `syn/config.mk`), and the real clock carries the
-same figure while it is ideal. Every port gets a fifth of its period as
-its maximum external delay, 5% of the period as the minimum input delay
-and -2% as the minimum output delay. The figure is one value at every
-corner while the trees are not, so it is set between the partition's
-fast-corner tree and its slow-corner tree less the minimum input delay:
-90 ps for `thn_cmp`, whose tree measured 162 to 180 ps at the slow corner
-and 89 to 100 ps at the fast corner, and 40 ps for the others. The only
-timing exception is the asynchronous group of the core and APB clocks,
-whose bridge holds its data across a four-phase handshake.
+Ports are timed against virtual clocks. Every port gets a fifth of its
+period as its maximum external delay, 5% of the period as the minimum
+input delay and -2% as the minimum output delay, each taken from the clock
+pin of the partition's first register (`-reference_pin`). After clock tree
+synthesis a port delay therefore carries the tree latency measured at that
+pin, at each corner, which stands for the tree at the neighbouring
+partition's flops. Before the tree exists the real clock and the virtual
+clocks carry an ideal latency of 40 ps (`THN_TREE_LATENCY` in
+`syn/config.mk`). A single figure for every corner failed once a tree was
+later than the minimum input delay: the inputs of `thn_apply_ovr` and
+`thn_cmp` failed hold at the slow corner, and a larger figure would fail
+the outputs at the fast corner. The port timing assumes that the parent
+balances its children's trees, which no parent layout has checked yet. The
+only timing exception is the asynchronous group of the core and APB
+clocks, whose bridge holds its data across a four-phase handshake.
+
+Pin-limited partitions get a lower utilization, so that the die edge holds
+their ports: 9% for `thn_gate` and 17% for `thn_lvl` (3,624 ports each),
+and 40% for the others.
 
 `syn/report.py` prints one row per laid-out partition from the flow's
 final report and router violation report, and takes routed nets, slack
@@ -319,13 +328,20 @@ an unparsed line, an open net, a violation or a negative slack.
 | Partition | Cells | um2 | Utilization | Routed nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Tree WC | Tree BC |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|
 | `thn_eye_pin` | 1,375 | 159.0 | 46% | 1,330 of 1,330 | 0 | +806.6 ps | +39.7 ps | +1,110.0 ps | +36.2 ps | 110 to 128 ps | 52 to 61 ps |
+| `thn_apply_ovr` | 3,971 | 789.0 | 51% | 4,323 of 4,323 | 0 | +1,110.2 ps | +51.9 ps | +1,262.9 ps | +19.1 ps | 137 to 176 ps | 69 to 89 ps |
+| `thn_eye_ctrl` | 5,531 | 654.0 | 44% | 5,719 of 5,719 | 0 | +693.1 ps | +85.2 ps | +908.2 ps | +22.0 ps | 128 to 155 ps | 65 to 78 ps |
+| `thn_gate` | 8,333 | 780.0 | 9% | 7,257 of 7,257 | 0 | +500.5 ps | +90.1 ps | +798.4 ps | +32.2 ps | 113 to 144 ps | 64 to 78 ps |
+| `thn_lvl` | 13,712 | 1,486.0 | 17% | 12,583 of 12,583 | 0 | +445.3 ps | +91.5 ps | +761.9 ps | +31.9 ps | 124 to 160 ps | 71 to 90 ps |
 
-The row was measured by `syn/report.py` on the layout of
-`make pnr THN_UNIT=thn_eye_pin`, taken on the RTL before the pattern
-decode was registered, which does not touch `thn_eye_pin`. Its tree
-agrees with the 40 ps figure, which is below the fast tree and within the
-slow tree less the input delay (23 to 41 ps), and hold was met at both
-corners with no hold buffer.
+Each row was measured by `syn/report.py` on the layout of
+`make pnr THN_UNIT=<partition>`. The `thn_eye_pin` row was taken under
+the earlier single latency figure of 40 ps, on RTL whose `thn_eye_pin` has
+since changed (four fine passes, signed edges), and has not been rerun.
+The other four were taken under the present constraints on the RTL before
+this round's tracking, eye and register changes, none of which touches
+`thn_apply_ovr`, `thn_gate` or `thn_lvl`. `thn_eye_ctrl` has changed
+since (the fine pass count) and was not laid out again. The four new
+layouts met hold at both corners with no hold buffer.
 
 ## Known issues
 
@@ -334,37 +350,56 @@ It is run and reported by `make test` and does not fail it. A planted
 test bug that survives fails `make mutants` unless it is proved
 equivalent or is one of the two waived rows.
 
-Targets missed:
-- Tracking accuracy. `top_track_drift` keeps every applied read center
-  within 2.03 fine steps of the true center and `top_track_drift_min`
-  within 2.40, against 2, with the recommended settings of the
-  specification. The trained centers start up to 2 fine steps off the true center with jitter 3 (see the trained-center item below). In the default build the in-band filters remove that offset only as fast as the jitter lets them, and in the minimal build the nudge removes it only at a re-measure (30 in the run, periodic and at the guard band).
-- The faster-ramp tests `top_track_remeasure`, `top_track_remeasure_min`
-  and `top_track_ui_cross_min` miss too (2.87, 3.78 and 3.46 fine steps), on ramps four to five times faster than the specification's: a code that the loop has left behind gets one step per window at most, and none during a re-measure, and the lane codes start up to 2 fine steps off after training.
+Targets missed (each after two attempts, with its best figure):
+- Tracking accuracy with margin on the minimal build. On the CI seed
+  `top_track_drift_min` keeps every applied read center within 1.80 fine
+  steps of the true center, but one of three further seeds gave 2.30
+  (seeds 11, 22 and 33: 2.30, 1.89 and 1.90), against 2. The error of that
+  run stands right after training: the lane code of rank 0 lane 1 sat at
+  63 with the lane's true center at 65, and the first periodic re-measure
+  that could nudge it comes 250,000 cycles later. The default build holds
+  the target on every seed run (worst 1.89).
 - Trained-center accuracy. `top_train_accuracy` and
   `top_train_accuracy_min` hold the trained center to the error budget's
-  half step. With jitter 3 the worst trained center is 2.00 fine steps from the hidden center on both builds (mean 0.41 per pin, 0.50 per lane), because a single voted fine pass puts each edge up to 3 codes inside the true edge and the center is floored. Repeating the fine pass four times and rounding the center brought the worst case to 1.00 in a trial build, which is not in this tree because `top_stress_chain` then failed after a collapse restore (one read code 1 step off the reference).
-- The three-step case of one debt per code (`top_track_one_debt_three`,
-  `top_track_one_debt_three_min`) ends one step past the center. The
-  specification's nudge debt subtracts only the oscillator step in flight,
-  not every step the oscillator still owes, so a re-measure that meets
-  three owed steps adds a nudge step for the two not yet issued.
-- The three-seed runs of `top_track_drift` and `top_track_drift_min` that
-  the tracking target asks for have not been taken.
+  half step. With jitter 3 the worst trained center is 1.00 fine step from
+  the hidden center on the default build (mean 0.127 per pin) and 1.50 on
+  the minimal build (mean 0.305 per lane). Each voted edge of a fine pass
+  lies 0 to 3 codes inside the true edge, and when a coarse run ends
+  within 2 codes of the true edge by chance, every pass rescans the same
+  short span, so averaging the four passes does not remove it. A lane edge
+  is the innermost of its pins' edges, which pulls a side on which several
+  pins share the edge further in. In a trial outside this tree, fine scans
+  half a coarse step wider on each side with 32 passes brought both tests
+  under half a step (0.00 and 0.50) at 319,554 training cycles, which would
+  also lengthen every top-level test that trains.
+- The faster-ramp tests `top_track_remeasure`, `top_track_remeasure_min`
+  and `top_track_ui_cross_min` miss (3.04, 3.68 and 3.46 fine steps), on
+  ramps four to five times faster than the specification's. A code that
+  the loop has left behind gets one step per window at most, and none
+  during a re-measure. `top_track_ui_cross` passes (1.89).
 
-Data errors under test:
-- `top_stress_chain_min` reads wrong data on two pins of rank 0 (lane 0
-  pin 6 at code 80, lane 2 pin 2 at code 39) as soon as reads resume after
-  a retrain that follows a delay jump of 12 fine steps, although the
-  retrain's codes and margins match the reference. The cause has not been
-  found, so it is not yet known whether the design or the testbench is at
-  fault. The default build passes all 12 rounds of `top_stress_chain`.
+Design faults found by tests:
+- A read code whose window is narrower than twice its guard band cannot
+  move, and the nudge then loops (`top_track_guard_stuck`,
+  `top_track_guard_stuck_min`). A re-measure finds the nudge step that the
+  last drop asked for still outstanding, counts it in the pending step and
+  detaches it, the window drops it, the drop gives its direction back to
+  the debt and asks for the next re-measure. The runs saw 4 and 8
+  re-measures with PHY updates in 24,480 cycles, with no end. The codes
+  keep their values and reads are unaffected, but the loop costs bus time
+  and clock-enable time. A dropped detached step should end the debt like
+  any dropped step, and a code that cannot move at all needs a rule of its
+  own (a retrain event, for example), which the specification does not
+  yet give.
 
 Design limits:
-- An abort wakes a sleeping sequencer but does not clear a wait in
-  progress. The wait after a frame and a WAIT entry carry DRAM timing, so
-  the wait runs to its end with the sequencer clock closed, and the
-  specification says so under Aborts and errors.
+- An abort wakes a sleeping sequencer for one cycle but does not clear a
+  wait in progress. The wait after a frame and a WAIT entry carry DRAM
+  timing, so the wait runs to its end with the sequencer clock closed, and
+  the specification says so under Aborts and errors. A set-point switch
+  during a WAIT entry is therefore acknowledged only after the rest of the
+  wait (up to 65,535 cycles) and the exit sub-sequence; its 200-cycle
+  limit counts from the acknowledge.
 - An oscillator round still keeps the sequencer clock open for about 170
   cycles (173 of 190 in the unit testbench), against about 60 in the
   plan's budget, because each MRR value takes three sequencer cycles.
@@ -380,27 +415,14 @@ Design limits:
   equivalent).
 
 Layout:
-- Only `thn_eye_pin` has been laid out to the end under the present
-  figures (see Partition).
-- `make pnr THN_UNIT=thn_apply_ovr` stopped in clock tree synthesis. Hold
-  repair found 789 endpoints failing by up to 51.8 ps, at the code and
-  Vref registers that take the override inputs straight from the ports,
-  and reached the buffer limit after 794 buffers with -50.2 ps left. The
-  capture tree of its 1,661 clock sinks is later than the 40 ps figure and
-  the 87 ps input delay allow for. The run wrote no clock tree database,
-  so the tree was not measured.
-- `make pnr THN_UNIT=thn_gate` stopped in pin placement. Its 3,596 ports
-  need a die perimeter of 345 um, and the 40% utilization gives 186 um.
-- `make pnr THN_UNIT=thn_cmp` under the 90 ps figure found 1,326 hold
-  endpoints failing by up to 90.9 ps after clock tree synthesis, nearly
-  all at the input registers of the read data, and repaired them with
-  3,224 hold buffers. Its tree at that stage, timed on placement
-  parasitics, measured 267 to 325 ps at the slow corner and 178 to 228 ps
-  at the fast corner (rising edges), far from the 162 to 180 ps and 89 to
-  100 ps the figure was chosen on. No single figure then fits the rule
-  above, because the slow tree less the input delay (180 to 238 ps) is
-  later than the fast tree. The layout had not finished routing when these
-  notes were written.
+- Five leaves are laid out to the end (see Partition). `thn_fsp` was
+  stopped in its first routing repair pass (4,022 violations left, no hold
+  violation after clock tree synthesis) when the time for layout ran out.
+  `thn_regs`, `thn_apply_res`, `thn_apply_row`, `thn_apply_lane`,
+  `thn_eye_center`, `thn_eye_span`, `thn_patgen_lane`, `thn_seq` and the
+  `thn_drift` children have not been laid out, and `thn_cmp` has not been
+  laid out under the present port constraints. Its earlier run under a
+  single 90 ps figure needed 3,224 hold buffers at the read-data inputs.
 - No parent of the partition tree has been laid out, so the step where a
   parent reads its children's abstracts is untested, and the nets that
   join the children are timed only in a flat or whole-block synthesis.
@@ -409,12 +431,16 @@ Layout:
   `thn_eye_span` and `thn_eye_center` by lanes.
 
 Other limits:
-- Coverage has not been measured over the whole suite, so `make coverage`
-  is not in CI. The coverage builds, the covergroups and the target exist
-  (`make test COVERAGE=1`, then `make coverage`), but the line and branch
-  figures and the reasons for the unhit covergroup bins
-  (`dv/coverage/unhit_bins`, still empty) come only from such a run. On 22
-  unit tests alone the RTL measured 97.6% of lines and 96.5% of branches.
+- Coverage misses that a test could reach: the `return` arms of
+  `thn_patgen_lane` and of the margin clamp of `thn_eye_center`, which
+  Verilator 5.052 never counts although tests reach several of them,
+  16-bit counter saturation in `thn_drift` after 65,535 cycles, a read
+  timeout of 0 and a read timeout while draining in the sequencer, and the
+  saturation of a nudge debt at 31. Whether the vote saturation of `thn_cmp`
+  and one line of `thn_fsp` can be reached has not been decided. Of the
+  149 unhit covergroup bins, most are configuration crosses, resets in a
+  given block state and controller handshake collisions that no test
+  drives yet. Each is listed with its reason in `dv/coverage/unhit_bins`.
 - The proofs of the register bridge, the switch bound and the sequencer
   are bounded, not full (see `doc/formal.rst`). The bridge is proved only
   with the core clock at least as fast as the APB clock, as the
@@ -428,15 +454,31 @@ Other limits:
   Otherwise the point is taken as the walk leaves the search and its
   frames follow the release of the bus. The proof assumes this rule, and
   it has not been proved for thn_eye, thn_lvl or thn_gate.
-- The commit decode of `thn_drift` still reaches `thn_drift_queue` and
-  `thn_drift_osc` without a register, and the new nudge logic
-  (`thn_drift_nudge`) has not been synthesized on its own.
+- The whole block has not been synthesized on the present RTL. The nudge
+  (`thn_drift_nudge`), the pipeline of further owed steps in
+  `thn_drift_osc`, the four-pass eye search with signed edges and the
+  register bridge without its restore synchronizer are timed only by
+  their design to one 16-bit add or compare per stage. The commit decode
+  of `thn_drift` still reaches `thn_drift_queue` and `thn_drift_osc`
+  without a register.
+- The specification does not say which codes a read pin shows between
+  the scan points of a re-measure. A top-level test saw stale trial codes
+  of an earlier training in the cycle before a rank's first scan point,
+  and one point past the left scan for six cycles between the scans,
+  while the block held the command bus.
+- The testbench reference skips a left or right scan that no pin of the
+  mask needs, where the design and the unit reference measure those
+  points anyway. No top-level test compares point counts, so the
+  difference is not checked.
+- `top_reset_core_min` failed on one extra seed (55450, outside CI)
+  because its random wait of up to 20,000 cycles outlasted the training,
+  so the core reset came after the sequence it was meant to cut. It is a
+  timing limit of the test.
 - `top_smoke` has not been run on the whole-block netlist. The Verilator
   build of the `thn_gate` netlist (7,058 cells, cell models included) took
   242 s with two jobs. Scaled linearly to the 522,677 cells of the block,
   Verilator would need about 11 GB and the compile about four and a half
   hours.
 - The reset check from X (`make gls`) passed on the default netlist of
-  the RTL that registers the pattern decode, before the tracking and
-  sequencer changes of this round. It has not been rerun on the present
-  RTL.
+  the RTL that registers the pattern decode, before the tracking, eye and
+  sequencer changes since. It has not been rerun on the present RTL.
