@@ -746,6 +746,7 @@ module tb_drift #(
   int       last_done = -1;
   bit       hold_bus = 1'b0;  // the test keeps the sequencer busy
   int       retrain_starts = 0;
+  int       retrain_causes = 0;  // retrain events and requests so far
 
   // Round bookkeeping from the spec
   int       round_phase = 0;  // 0 idle, 1 start, 2 run, 3 read
@@ -823,9 +824,12 @@ module tb_drift #(
       end
     end
     if (retrain_event) retrain_seen++;
+    if (retrain_event || retrain_req) retrain_causes++;
     if (retrain_start) begin
       retrain_starts++;
       if (seq_busy || bus_held) fail("retrain started while the sequencer was busy");
+      // A retrain starts only for a retrain event or request
+      if (retrain_starts > retrain_causes) fail("retrain started with no retrain event or request");
     end
 
     // Sub-sequence requests against the round rules
