@@ -147,7 +147,7 @@ specification's.
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.77 fine steps on the default build (9,205,632 checks), 1.80 on the minimal build (4,465,368 checks), no read data error. On three more seeds (11, 22, 33): default 1.89, 1.79, 1.78, minimal 2.30, 1.89, 1.90 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
 | Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.75%, 98.45%, 98.16%, 98.45% (556 oscillator rounds, 27 re-measures). Minimal build 97.14%, 99.12%, 98.60%, 99.12% (1,040 rounds at the recommended interval of 4,096 cycles, 32 re-measures). Lowest thn_seq figure on the three more seeds: 97.68% default, 97.09% minimal | at least 97% each | `top_track_drift`, `top_track_drift_min` |
-| Coverage of the RTL, both builds, unit and top-level tests merged | 98.7% of lines (894 of 906), 98.9% of branches (1,126 of 1,138), 14 exclusions with reasons. Covergroups: 167 of 316 bins hit, every unhit bin listed with its reason | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
+| Coverage of the RTL, both builds, unit and top-level tests merged | 98.8% of lines (894 of 905), 98.9% of branches (1,126 of 1,138), 14 exclusions with reasons. Covergroups: 167 of 316 bins hit, every unhit bin listed with its reason | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
@@ -157,7 +157,7 @@ specification's.
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
 | Planted test bugs | 80 rows: 62 killed, 16 proved equivalent by eqy, 2 waived with reasons | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI run on a clean clone | not taken end to end on the present tree. Its stages were run on a clean clone side by side on a machine shared with other jobs: lint, elab and formal passed (formal took 1,155 s for its longest proof, the register bridge), test took 2,068 s with 6 jobs, and mutants took 2,749 s with 3 jobs (34 of the 37 simulated rows killed, the two waived rows survived, and M045 survived, which was then proved equivalent by eqy and is no longer simulated). `.ci/run` runs the stages one after another and will take well over the half-hour aim | about 30 minutes | `.ci/run` |
+| CI run on a clean clone with an empty HOME | 1,576 s in all on this 8-core machine: `make test COVERAGE=1` 688 s, `make coverage` 4 s and `make mutants` 884 s, with `make lint` (234 s), `make elab` (365 s) and `make formal` (426 s) beside them. Every stage passed but `make mutants`, where M057 survived: a change to the drift unit test had dropped the only check that saw it. The test now checks that a retrain starts only for a retrain event or request, M057 and the other rows of that test were run again and killed, and the whole run was not repeated | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
 
