@@ -493,6 +493,12 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
      - RO
      - [1:0] live FSP, [7:4] FSP valid bits, [8] retention flag, [9] live
        set stored (see Set points and retention)
+   * - 0x128
+     - HOLD_INFO
+     - RO
+     - [2:0] lane and [8] rank of the last hold event, [23:16] hold
+       events since the last core reset, saturating at 255 [all 0] (see
+       Nudge)
    * - 0x800 + 16i + 4w
      - TABLE entry i word w
      - RW, locked
@@ -543,8 +549,8 @@ Interrupts
      - a sequence stops on a step error or an abort (cause in ERR_INFO)
    * - 2
      - RETRAIN
-     - a write step would leave its window, or the oscillator passed the
-       retrain threshold (see Drift tracking)
+     - a write step would leave its window, the oscillator passed the
+       retrain threshold, or a read code became held (see Drift tracking)
    * - 3
      - CFG_ERROR
      - a PHY update is due but the programmed window bound of its type is
@@ -1430,8 +1436,9 @@ PHY-update window
    still walk back toward the center. An applied step keeps the window
    edges where they are, so a step up adds one to the left distance and
    takes one from the right distance (RES_RD_WIN, RES_WR_WIN), and a step
-   down does the opposite. A dropped read step asks for a re-measure, a
-   dropped write step sets RETRAIN. The new codes show at the ports in the
+   down does the opposite. A dropped read step asks for a re-measure,
+   unless its code is held (see Nudge), and a dropped write step sets
+   RETRAIN. The new codes show at the ports in the
    second cycle after the grant, while ``o_phyupd_req`` is still high, and
    the request drops in the third cycle after the grant (3 cycles, within
    the limit of 4). No
@@ -1678,8 +1685,8 @@ Re-measure and retrain requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Re-measure
-   A read step dropped at the guard band, or the periodic re-measure timer
-   (see Nudge), asks for the re-measure sub-sequence (SUBSEQ bits 22:16).
+   A read step dropped at the guard band, unless its code is held, or the
+   periodic re-measure timer (see Nudge), asks for the re-measure sub-sequence (SUBSEQ bits 22:16).
    It is asked for under the same conditions as a round's sub-sequence
    and before a round's sub-sequence due in the same cycle. Further
    requests before it ends add nothing. A re-measure that is queued and
@@ -1690,7 +1697,8 @@ Re-measure
 Retrain event
    A tracked oscillator whose new count is more than the retrain
    threshold (OSC_THR bits 27:16) away from its valid baseline, or a
-   write step dropped at the guard band, is a retrain event. It sets
+   write step dropped at the guard band, or a read code becoming held (see
+   Nudge), is a retrain event. It sets
    RETRAIN. When TRACK_CFG bit 2 is set it also starts a retrain (see
    Retrain) under the same conditions as a sub-sequence request, after any
    re-measure or round sub-sequence due in the same cycle. A switch
@@ -1760,8 +1768,40 @@ Debt after a re-measure
 
    A nudge step outstanding in the cycle after the commit is counted
    exactly once, in p or in o, and is detached from the debt. A window
-   that applies it charges nothing, and a window that drops it adds its
-   direction to the debt rather than setting the debt to 0.
+   that applies it charges nothing, and a window that drops it sets the
+   debt to 0 like any dropped nudge step.
+
+Held codes
+   A re-measure commit holds a code when the new debt it gives the code
+   is not 0 and a step toward the center would be dropped at the guard
+   band G (TRACK_CFG bits 13:8) with the distances the commit wrote: a
+   positive debt with b at or below G, or a negative debt with a at or
+   below G. Both distances are then within the guard band, and no step of
+   the nudge can move the code. A held code gets the debt 0 in place of
+   the new debt, keeps it at 0 while it is held (a DQO step handed to the
+   nudge adds nothing to it), and a read step of the code dropped at the
+   guard band asks for no re-measure. The DQO oscillator still steps the
+   code, and the update windows apply or drop those steps as for any
+   code.
+
+   A code that becomes held is a retrain event (see Re-measure and
+   retrain requests). The codes that one re-measure commit holds raise
+   one event, and HOLD_INFO then records the commit's rank and the lowest
+   lane with a newly held code. A code that is held already and that a
+   later commit finds without room stays held and raises no event.
+
+   The hold of a code ends when a later re-measure commit of its rank and
+   lane gives it a debt of 0 or a debt whose step has room, which then
+   applies as above, and on every clear below (a retrain's read commit
+   among them).
+
+   Example
+      G = 4, D = 1, a code at 150 with a re-measured window from 147 to
+      153 (a = 3, b = 3) and no pending or owed step: e = 0 and the debt
+      is 0, so the code is not held. After the eye drifts so that the
+      next re-measure writes a = 0 and b = 4, e = 2, d = 2 and the debt
+      would be +1, but b is not above G, so the code is held, RETRAIN is
+      set and HOLD_INFO names the code's rank and lane.
 
 Steps
    A code with a debt other than 0 asks for one step toward the center
@@ -1776,21 +1816,22 @@ Steps
    window moves the code, the step is charged and the debt moves one
    toward 0. If a window drops it (code range end or guard band), the
    debt becomes 0 and no more steps are asked for until the next
-   re-measure, which the dropped step asks for. A step detached by a
-   re-measure is handled as described above. A code whose debt is paid
+   re-measure, which the dropped step asks for. A detached step dropped
+   by a window ends the debt in the same way. A step detached by a
+   re-measure is otherwise handled as described above. A code whose debt is paid
    therefore sits D steps from e, unless another loop has moved it since.
 
-   A DQO step handed to the nudge (see Owed steps) and a dropped detached
-   step add their direction to the debt (+1 up, -1 down), held saturated
+   A DQO step handed to the nudge (see Owed steps) adds its direction to
+   the debt of a code that is not held (+1 up, -1 down), held saturated
    to -31 to +31.
 
 Clears
-   The nudge debt of a code becomes 0, and an outstanding nudge step ends,
-   on a set-point switch (all codes), on a read commit that is not a
+   The nudge debt of a code becomes 0, an outstanding nudge step ends and
+   a hold ends on a set-point switch (all codes), on a read commit that is not a
    re-measure commit (the codes of its rank and lanes), on a load of a
    lane's stored rows (that rank and lane, on a reload or a restore) and
    on a core reset. While in-band tracking is enabled every debt is held
-   at 0 and no nudge step is asked for.
+   at 0, no nudge step is asked for and no code is held.
 
 Example
    D = 1, a code at 150 with a re-measured window from 140 to 166 (a = 10,
