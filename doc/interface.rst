@@ -445,7 +445,7 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
    * - 0x08C + 16p
      - PROFILE p word 3
      - RW, locked
-     - [9:0] gate offset [0]
+     - [9:0] gate offset [0], [18:16] fine passes [5]
    * - 0x100
      - RES_SEL
      - RW
@@ -914,6 +914,9 @@ Four profiles, each with these fields:
    * - Vref-set entry
      - 0 to 127
      - write eye only
+   * - fine passes
+     - 0 to 5
+     - read and write eye only: n gives 2^n fine delay passes
 
 A profile whose last coarse delay passes 1023, whose last Vref row passes
 127, or whose fields are outside these ranges stops the step with the
@@ -969,66 +972,84 @@ Search order
       lane's lowest pin that has no passing point in the lane's best row,
       which is the first row when every row scored 0).
    #. Fine delay passes, every lane at its best Vref, over the best row's
-      widest run [L, R] of each pin. The pass runs four times in a row. In
-      each, a left scan, when L > 0, measures codes d_L - step + k for k
-      from 1 to step, ending on d_L. Then a right scan, when R < last,
-      measures d_R + k for k from 0 to step-1, starting on d_R. Every pin
-      scans at once. A pin without a scan holds code d_L and its results
-      are ignored. With a delay step of 1 there is no fine delay pass.
-      The error counters count the bursts of every pass.
+      widest run [L, R] of each pin. Let P = 2^n be the number of passes
+      (the profile's fine passes) and w = floor(step / 2). The pass runs P
+      times in a row. In each, a left scan, when L > 0, measures the
+      step + 2w codes from d_L - step - w + 1 up to d_L + w. Then a right
+      scan, when R < last, measures the step + 2w codes from d_R - w up to
+      d_R + step + w - 1. A span that would start below 0 is moved up to
+      start at 0, and one that would end above 1023 is moved down to end
+      at 1023, whole. Every pin scans at once. A pin without a scan holds
+      code d_L and its results are ignored. With a delay step of 1 there
+      is no fine delay pass. The error counters count the bursts of every
+      pass.
 
-   The scans measure the coarse run ends d_L and d_R again because a point
-   on the edge of the eye can win its vote by chance, and the codes beyond
-   it would then not be scanned at all.
+   Each span reaches half a coarse step past the coarse points on both
+   sides of the edge. A coarse run that ends near the true edge by chance
+   therefore does not shorten every pass, and a point on the edge that won
+   its vote by chance is scanned again.
 
 Edges, center and margin
    Every edge comes from voted points, whether coarse, lone re-measured or
    fine. Each fine delay pass gives a left and a right edge per pin:
 
-   * Left edge: d_0 when L = 0. Otherwise d_L - step + 1 + f, where f is
-     the largest k at which the left scan failed, or 0. A failing d_L
-     gives d_L + 1.
-   * Right edge: d_last when R = last. Otherwise d_R + g - 1, where g is
-     the smallest k at which the right scan failed, or step. A failing d_R
-     gives d_R - 1.
+   * Left edge: d_0 when L = 0. Otherwise 1 plus the highest code at which
+     the left scan failed, or the first code of the left span when no
+     point of it failed.
+   * Right edge: d_last when R = last. Otherwise the lowest code at which
+     the right scan failed minus 1, or the last code of the right span
+     when no point of it failed.
    * With a delay step of 1 the edges of every pass are d_L and d_R, or
      d_0 and d_last as above.
-   * An edge can lie one code outside the code range. A failing d_R = 0
-     gives the right edge -1, and a failing d_L = 1023 gives the left edge
-     1024. These values enter the sums as they are, never wrapped to 10
-     bits.
+   * An edge can lie one code outside the code range. A failure at code 0
+     can give the right edge -1, and a failure at 1023 the left edge 1024.
+     These values enter the sums as they are, never wrapped to 10 bits.
 
    Let SL and SR be the sums of the left and of the right edges over the
-   four passes (SL from 0 to 4096, SR from -4 to 4092). Then:
+   P passes (SL from 0 to 1024P, SR from -P to 1023P). Then:
 
-   * The new code is floor((SL + SR + 3) / 8). It is the mean of the two
-     mean edges rounded to the nearest code, and an exact half is rounded
-     down. The result runs from -1 to 1023.
-   * The left margin is floor((4 * code - SL) / 4) and the right margin is
-     floor((SR - 4 * code) / 4), the distances from the code to the mean
+   * The new code is floor((SL + SR + P - 1) / 2P). It is the mean of the
+     two mean edges rounded to the nearest code, and an exact half is
+     rounded down. The result runs from -1 to 1023.
+   * The left margin is floor((P * code - SL) / P) and the right margin is
+     floor((SR - P * code) / P), the distances from the code to the mean
      edges rounded down. A negative distance is therefore rounded away
-     from the code (SL = 45 and SR = 46 give code 11 and a left margin of
-     floor(-1 / 4) = -1). Each margin is saturated to 0 to 127 when
-     stored. A pin's margin is the smaller of the two.
+     from the code (with P = 4, SL = 45 and SR = 46 give code 11 and a
+     left margin of floor(-1 / 4) = -1). Each margin is saturated to 0 to
+     127 when stored. A pin's margin is the smaller of the two.
    * The margins are taken from the code before it is stored in 10 bits. A
      code of -1 always has a left margin below 0, and so has a code of 1023
-     whose left edges sum to 4096, so neither is committed.
-   * With per-lane deskew the fine delay passes drive one code per lane.
-     The left scan runs below the largest d_L of the lane's pins and the
-     right scan above the smallest d_R, and the lane fails a fine point
-     when any of its pins fails it. The lane's edges of a pass are
-     therefore the largest left edge and the smallest right edge of its
-     pins in that pass, and SL and SR sum these lane edges. The code and
-     margins follow as above, and every pin of the lane gets them. A lane
-     without a left or right scan holds its largest d_L during it. A lane
-     whose largest d_L is above its smallest d_R has no window (NO_WINDOW,
-     the lane's pin 0).
+     whose left edges sum to 1024P, so neither is committed.
    * The two-region flag of a pin is set when the best row's run count for
      that pin is 2 or more.
 
-   Without jitter the four passes find the same edges, so the code is
+   Without jitter every pass finds the same edges, so the code is
    floor((left + right) / 2) and the margins are the distances to the
    edges.
+
+Lane edges without per-bit deskew
+   The fine delay passes then drive one code per lane. The left span is
+   placed as above from the largest d_L of the lane's pins, and the right
+   span from the smallest d_R. A lane without a left or right scan holds
+   its largest d_L during it. A lane whose largest d_L is above its
+   smallest d_R has no window (NO_WINDOW, the lane's pin 0).
+
+   Every pin of the lane still gets its own left and right edge of each
+   pass from its own results at the lane's points, as above. The
+   innermost of several noisy edges lies inside their common true edge on
+   average, so the passes that choose the lane's innermost pin are not
+   the passes that measure its edge:
+
+   * The first P/2 passes choose, per side, the pin whose edges of those
+     passes have the largest left sum (left side) or the smallest right
+     sum (right side), the lowest pin on a tie.
+   * In each of the last P/2 passes the lane's left edge is the chosen
+     left pin's left edge, and its right edge is the chosen right pin's
+     right edge. SL and SR are twice the sums of these lane edges.
+   * With P = 1 the one pass both chooses and measures.
+
+   The code and margins follow from SL and SR as above, and every pin of
+   the lane gets them.
 
 Commit
    When every pin of every lane in the mask has a margin of at least the
@@ -1041,13 +1062,13 @@ Commit
 
 Example
    An eye that passes from code 10 to 50, measured with delay start 0,
-   step 4 and count 16, with an intermittent failure at 28: the coarse
-   point 28 is measured again and passes. Each left scan measures 9 to 12
-   and finds the edge at 10, and each right scan measures 48 to 51 and
-   finds 50, so the code is 30 and the margin 20. With edge jitter the
-   passes could instead find left edges 11, 12, 11 and 11 (SL = 45) and
-   right edges 49, 48, 49 and 49 (SR = 195). The code is then
-   floor(243 / 8) = 30 and both margins are 18.
+   step 4, count 16 and four fine passes (n = 2), with an intermittent
+   failure at 28: the coarse point 28 is measured again and passes. Each
+   left scan measures 7 to 14 and finds the edge at 10, and each right
+   scan measures 46 to 53 and finds 50, so the code is 30 and the margin
+   20. With edge jitter the passes could instead find left edges 11, 12,
+   11 and 11 (SL = 45) and right edges 49, 48, 49 and 49 (SR = 195). The
+   code is then floor(243 / 8) = 30 and both margins are 18.
 
 Timing of trial codes
    A trial code reaches the code ports 3 cycles after the search unit
@@ -1973,6 +1994,9 @@ Recommended settings
       * - Nudge distance
         - 1
         - NUDGE_CFG bits 27:24
+      * - Fine passes of the read and write eye
+        - 5 (32 passes)
+        - PROFILE word 3 bits 18:16
 
    In the default build the DQO oscillators make no read steps, so the
    oscillator interval serves only the write codes and keeps its reset
