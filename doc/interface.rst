@@ -984,21 +984,23 @@ Search order
       is no fine delay pass. The error counters count the bursts of every
       pass.
 
-   Each span reaches half a coarse step past the coarse points on both
-   sides of the edge. A coarse run that ends near the true edge by chance
-   therefore does not shorten every pass, and a point on the edge that won
-   its vote by chance is scanned again.
+   Each span reaches about half a coarse step beyond the coarse points on
+   both sides of the edge. A coarse run that ends near the true edge by
+   chance therefore does not shorten every pass, and a point on the edge
+   that won its vote by chance is scanned again. A span can reach past
+   the other end of a short run, so the left scan counts only codes at or
+   below d_R and the right scan only codes at or above d_L.
 
 Edges, center and margin
    Every edge comes from voted points, whether coarse, lone re-measured or
    fine. Each fine delay pass gives a left and a right edge per pin:
 
-   * Left edge: d_0 when L = 0. Otherwise 1 plus the highest code at which
-     the left scan failed, or the first code of the left span when no
-     point of it failed.
-   * Right edge: d_last when R = last. Otherwise the lowest code at which
-     the right scan failed minus 1, or the last code of the right span
-     when no point of it failed.
+   * Left edge: d_0 when L = 0. Otherwise 1 plus the highest counted code
+     at which the left scan failed, or the first code of the left span
+     when no counted point of it failed.
+   * Right edge: d_last when R = last. Otherwise the lowest counted code
+     at which the right scan failed minus 1, or the last code of the right
+     span when no counted point of it failed.
    * With a delay step of 1 the edges of every pass are d_L and d_R, or
      d_0 and d_last as above.
    * An edge can lie one code outside the code range. A failure at code 0
@@ -1030,7 +1032,9 @@ Edges, center and margin
 Lane edges without per-bit deskew
    The fine delay passes then drive one code per lane. The left span is
    placed as above from the largest d_L of the lane's pins, and the right
-   span from the smallest d_R. A lane without a left or right scan holds
+   span from the smallest d_R. The left scan counts only codes at or
+   below that smallest d_R, and the right scan only codes at or above
+   that largest d_L. A lane without a left or right scan holds
    its largest d_L during it. A lane whose largest d_L is above its
    smallest d_R has no window (NO_WINDOW, the lane's pin 0).
 
@@ -1046,10 +1050,16 @@ Lane edges without per-bit deskew
    * In each of the last P/2 passes the lane's left edge is the chosen
      left pin's left edge, and its right edge is the chosen right pin's
      right edge. SL and SR are twice the sums of these lane edges.
-   * With P = 1 the one pass both chooses and measures.
+   * With P = 1 the one pass both chooses and measures, and SL and SR are
+     its lane edges.
 
    The code and margins follow from SL and SR as above, and every pin of
-   the lane gets them.
+   the lane gets them. Where several pins share the innermost edge, the
+   chosen pin's edge is measured without the inward pull of the choice.
+   Where the pins' true edges differ by less than the jitter, the choice
+   can fall on a pin whose edge lies outside the innermost one, by up to
+   that difference, so fewer than 8 passes are not recommended without
+   per-bit deskew.
 
 Commit
    When every pin of every lane in the mask has a margin of at least the
@@ -1710,7 +1720,11 @@ Re-measure
    periodic re-measure timer (see Nudge), asks for the re-measure sub-sequence (SUBSEQ bits 22:16).
    It is asked for under the same conditions as a round's sub-sequence
    and before a round's sub-sequence due in the same cycle. Further
-   requests before it ends add nothing. A re-measure that is queued and
+   requests before the re-measure sub-sequence has made its first commit
+   add nothing. A request made in or after the cycle of its first commit,
+   while it still runs, asks for one more re-measure after it ends, so a
+   step dropped for a code that the running re-measure has already
+   measured is not lost. A re-measure that is queued and
    not yet asked for is forgotten on a set-point switch, a read commit
    that is not a re-measure commit, a load of stored rows (a reload or a
    restore after a power collapse) and a core reset.
@@ -1722,7 +1736,9 @@ Retrain event
    Nudge), is a retrain event. It sets
    RETRAIN. When TRACK_CFG bit 2 is set it also starts a retrain (see
    Retrain) under the same conditions as a sub-sequence request, after any
-   re-measure or round sub-sequence due in the same cycle. A switch
+   re-measure or round sub-sequence due in the same cycle, so a hold
+   raised during a re-measure starts its retrain after the re-measure
+   ends. Further events before the retrain starts add nothing. A switch
    forgets a retrain not yet started.
 
 Nudge
@@ -1778,14 +1794,15 @@ Debt after a re-measure
    * d = e - p - o is the offset from the center that no step already
      made or owed removes.
    * With the nudge distance D (NUDGE_CFG bits 27:24), the debt is
-     d - D when d > D, d + D when d < -D, and 0 otherwise. It is held
-     saturated to -31 to +31.
+     d - D when d > D, d + D when d < -D, and 0 otherwise. It is kept
+     within -31 to +31.
 
    Codes outside the commit's rank and lanes keep their debt. The new debt
    is in place in the sixth cycle after the commit. In the cycles between,
    a clear below removes it, the codes of the commit ask for no nudge
    step, and additions to the debt (see Steps) are kept and added to
-   d - D, d + D or 0 before the saturation.
+   d - D, d + D or 0 before the saturation. A window in those cycles that
+   drops a detached step (see below) makes the new debt 0.
 
    A nudge step outstanding in the cycle after the commit is counted
    exactly once, in p or in o, and is detached from the debt. A window
@@ -1793,17 +1810,25 @@ Debt after a re-measure
    debt to 0 like any dropped nudge step.
 
 Held codes
-   A re-measure commit holds a code when the new debt it gives the code
-   is not 0 and a step toward the center would be dropped at the guard
-   band G (TRACK_CFG bits 13:8) with the distances the commit wrote: a
-   positive debt with b at or below G, or a negative debt with a at or
-   below G. Both distances are then within the guard band, and no step of
-   the nudge can move the code. A held code gets the debt 0 in place of
-   the new debt, keeps it at 0 while it is held (a DQO step handed to the
-   nudge adds nothing to it), and a read step of the code dropped at the
-   guard band asks for no re-measure. The DQO oscillator still steps the
-   code, and the update windows apply or drop those steps as for any
-   code.
+   A re-measure commit holds a read code when both distances it wrote, a
+   and b, are at or below the guard band G (TRACK_CFG bits 13:8) and, for
+   a code the nudge works on, d - D, d + D or 0 above is not 0. No step
+   toward either edge can then be applied, so neither the nudge nor an
+   in-band filter can move the code. With in-band tracking enabled the
+   test on a and b alone decides. The hold is decided on the values of
+   the cycle after the commit and takes effect in the sixth cycle after
+   it, with the new debt. A clear below in the cycles between removes it
+   and raises nothing.
+
+   A held code gets the debt 0 in place of the new debt and keeps it at 0
+   while it is held. A read step of the code that an update window drops
+   at the guard band asks for no re-measure, whichever loop made it. The
+   one exception is a DQO step that a held code drops a second time and
+   so hands to the nudge (see Owed steps), which adds nothing to the debt
+   and asks for one re-measure. A held code whose eye drifts is therefore
+   measured again about once per oscillator step, and never more often.
+   The DQO oscillator and the in-band filter still make steps for the
+   code, and the update windows apply or drop them as for any code.
 
    A code that becomes held is a retrain event (see Re-measure and
    retrain requests). The codes that one re-measure commit holds raise
@@ -1812,17 +1837,19 @@ Held codes
    later commit finds without room stays held and raises no event.
 
    The hold of a code ends when a later re-measure commit of its rank and
-   lane gives it a debt of 0 or a debt whose step has room, which then
-   applies as above, and on every clear below (a retrain's read commit
-   among them).
+   lane does not hold it, and on every clear below (a retrain's read
+   commit among them). The debt of that commit then applies as above.
 
    Example
       G = 4, D = 1, a code at 150 with a re-measured window from 147 to
       153 (a = 3, b = 3) and no pending or owed step: e = 0 and the debt
-      is 0, so the code is not held. After the eye drifts so that the
-      next re-measure writes a = 0 and b = 4, e = 2, d = 2 and the debt
-      would be +1, but b is not above G, so the code is held, RETRAIN is
-      set and HOLD_INFO names the code's rank and lane.
+      is 0, so the code is not held. After the eye narrows and shifts so
+      that the next re-measure writes a = 0 and b = 4, e = 2, d = 2 and
+      the debt would be +1, but both distances are at or below G, so the
+      code is held, RETRAIN is set and HOLD_INFO names the code's rank and
+      lane. Had the commit written a = 7 and b = 4 with two oscillator
+      steps down still owed (a debt of +1), the code would not be held,
+      because a is above G and the owed steps make room above it.
 
 Steps
    A code with a debt other than 0 asks for one step toward the center
@@ -1843,16 +1870,16 @@ Steps
    therefore sits D steps from e, unless another loop has moved it since.
 
    A DQO step handed to the nudge (see Owed steps) adds its direction to
-   the debt of a code that is not held (+1 up, -1 down), held saturated
-   to -31 to +31.
+   the debt of a code that is not held (+1 up, -1 down), kept within -31
+   to +31.
 
 Clears
    The nudge debt of a code becomes 0, an outstanding nudge step ends and
    a hold ends on a set-point switch (all codes), on a read commit that is not a
    re-measure commit (the codes of its rank and lanes), on a load of a
    lane's stored rows (that rank and lane, on a reload or a restore) and
-   on a core reset. While in-band tracking is enabled every debt is held
-   at 0, no nudge step is asked for and no code is held.
+   on a core reset. While in-band tracking is enabled every debt is kept
+   at 0 and no nudge step is asked for.
 
 Example
    D = 1, a code at 150 with a re-measured window from 140 to 166 (a = 10,
