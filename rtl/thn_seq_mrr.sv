@@ -145,10 +145,17 @@ module thn_seq_mrr
   end
 
   logic [TIME_W-1:0] head_since;  // lagged time less the head's deadline
+  logic              head_ready;  // the head value is in, or its beat is
+  logic [       7:0] head_data;
 
   assign head = value_r[head_r];
   assign head_since = i_time_lag - head.deadline;
   assign head_late = count_r != '0 && !head.got && !match[head_r] && !head_since[TIME_W-1];
+
+  // The head is passed on in the cycle of its beat, so a value that arrives
+  // in order keeps the clock open only for its beat and for its pulse.
+  assign head_ready = count_r != '0 && (head.got || match[head_r]);
+  assign head_data = head.got ? head.data : i_rd_ui0[head.lane];
 
   always_comb begin
     value_nxt     = value_r;
@@ -161,7 +168,7 @@ module thn_seq_mrr
         value_nxt[slot].data = i_rd_ui0[value_r[slot].lane];
       end
     end
-    if (count_r != '0 && head.got) begin
+    if (head_ready) begin
       mrr_valid_nxt = 1'b1;
       pop           = 1'b1;
     end else if (head_late) begin
@@ -244,7 +251,7 @@ module thn_seq_mrr
       mrr_valid_r <= mrr_valid_nxt;
       timeout_r   <= flush;
       if (mrr_valid_nxt) begin
-        mrr_data_r <= head.data;
+        mrr_data_r <= head_data;
         mrr_dst_r  <= head.dst;
         mrr_lane_r <= head.lane;
         mrr_rank_r <= head.rank;
