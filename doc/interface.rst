@@ -593,7 +593,8 @@ Each entry is 128 bits, read by firmware and written as four 32-bit words.
    * - 23:20
      - pattern
      - 0 RDC, 1 PRBS7, 2 PRBS15, 3 PRBS23, 4 PRBS31, 5 walking one,
-       6 walking zero, 7 fixed, 8 address
+       6 walking zero, 7 fixed, 8 address. 9 to 15 are unused. Read by
+       search steps only (see Pattern field).
    * - 27:24
      - bursts
      - bursts per measurement point (1 to 15), 0 counts as 1
@@ -1367,8 +1368,7 @@ every measurement point, so every point sees the same data.
    * - fixed
      - fixed pattern bit u, XOR fixed invert mask bit p
    * - address
-     - CA training only, see below. In any other step kind nothing is
-       compared and the write data is 0.
+     - CA training only, see below.
 
 DMI mode (every pattern but RDC):
 
@@ -1384,10 +1384,17 @@ so the compare stays aligned with each lane's own return. In a
 CA-training or WCK-leveling step it advances on the lane's raw captures
 instead, and read beats leave it unchanged.
 
-Address pattern
+Pattern field
    A CA-training step sends the address pattern whatever its pattern
-   field. The frame is 28 bits in four groups of seven, group g (g = 0
-   to 3) being bits 7g to 7g+6. In the frame of burst k of a point (k
+   field, 9 to 15 included. Every other search step needs one of the data
+   patterns 0 to 7. One whose pattern field is 8 (address) or 9 to 15
+   stops the sequence, or the re-measure sub-sequence, with the step error
+   ILLEGAL before anything is issued, and no exit sub-sequence runs. CMD,
+   MRR, WAIT, SAVE and END entries ignore the field.
+
+Address pattern
+   The frame is 28 bits in four groups of seven, group g (g = 0 to 3)
+   being bits 7g to 7g+6. In the frame of burst k of a point (k
    counts from 0 at the first burst of each point), bit 7g + n is 1 when
    n = (k + g) mod 7, inverted when g is odd. Every addressed channel gets
    the same frame, with the CS bits of the entry for the step's rank. A
@@ -2204,7 +2211,7 @@ the pin.
      - an MRR value did not return in time
    * - 3
      - ILLEGAL
-     - an illegal kind, operand source or position
+     - an illegal kind, operand source, pattern or position
    * - 4
      - DEP_UNMET
      - a search step's dependency had not passed

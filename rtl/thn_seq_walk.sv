@@ -92,6 +92,7 @@ module thn_seq_walk
   logic  [   MAX_RANKS-1:0] entry_ranks;
   lane_t                    entry_first_lane;
   logic                     entry_op_bad;
+  logic                     entry_pattern_bad;
   logic                     entry_dep_met;
 
   always_comb begin
@@ -106,9 +107,14 @@ module thn_seq_walk
     end
   end
 
-  assign entry_ranks   = i_entry.rank_mask & RANKS_BUILT;
-  assign entry_op_bad  = i_entry.op_src > OP_TRIAL_WV_HI;
+  assign entry_ranks = i_entry.rank_mask & RANKS_BUILT;
+  assign entry_op_bad = i_entry.op_src > OP_TRIAL_WV_HI;
   assign entry_dep_met = (i_entry.dep_mask & ~i_passed) == '0;
+
+  // CA training sends the address pattern whatever its field says. Any other
+  // search step needs a data pattern, so the address and the unused codes
+  // stop it before anything is issued.
+  assign entry_pattern_bad = i_entry.kind != STEP_CA_TRAIN && i_entry.pattern >= PAT_ADDRESS;
 
   function automatic rank_t lowest_rank(input logic [MAX_RANKS-1:0] ranks);
     lowest_rank = '0;
@@ -291,7 +297,7 @@ module thn_seq_walk
 
             STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT, STEP_RD_EYE, STEP_WR_EYE: begin
               if (in_exit_r || vset_r || (i_sub_mode && !(i_remeasure && i_entry.kind == STEP_RD_EYE))
-                  || i_entry.lane_mask == '0) begin
+                  || i_entry.lane_mask == '0 || entry_pattern_bad) begin
                 fsm_err   = 1'b1;
                 fsm_cause = CAUSE_ILLEGAL;
                 leave     = 1'b1;

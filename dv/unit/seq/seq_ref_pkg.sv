@@ -340,7 +340,10 @@ package seq_ref_pkg;
           if (cut) break;
         end else if (search_kind(entry.kind)) begin
           bit stopped;
-          if (entry.lane_mask == '0) begin
+          // CA training takes the address pattern whatever its field. Any
+          // other search step needs one of the data patterns.
+          if (entry.lane_mask == '0
+              || (entry.kind != STEP_CA_TRAIN && entry.pattern > PAT_FIXED)) begin
             stop(CAUSE_ILLEGAL, pc, 0, 1'b0);
             break;
           end

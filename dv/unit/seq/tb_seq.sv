@@ -1158,6 +1158,7 @@ module tb_seq
   function automatic tbl_entry_t search_entry(logic [1:0] ranks, int exit_index);
     tbl_entry_t entry;
     entry          = make(STEP_RD_EYE, ranks, random_lanes(), 0);
+    entry.pattern  = 4'($urandom_range(PAT_RDC, PAT_FIXED));
     entry.bursts   = 4'($urandom_range(0, 5));
     entry.profile  = 2'($urandom);
     entry.exit_idx = tbl_idx_t'(exit_index);
@@ -1834,6 +1835,36 @@ module tb_seq
     eye.stray_point = 0;
     model.eye_plans.push_back(eye);
     run("stray read", RUN_START, base);
+
+    // Pattern field of a search step. Outside CA training the address
+    // pattern and the unused codes stop the sequence with ILLEGAL before
+    // anything is issued, also in a re-measure. CA training runs whatever
+    // its field.
+    put(92, make(STEP_CMD, 2'b01, random_lanes(), 1));
+    put(93, make(STEP_END, 2'b00, 8'h00, 0));
+    put(61, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 6; trial++) begin
+      logic [3:0] kind;
+      case (trial % 3)
+        0:       kind = STEP_RD_EYE;
+        1:       kind = STEP_GATE;
+        default: kind = (trial < 3) ? STEP_WCK_LVL : STEP_WR_EYE;
+      endcase
+      entry         = search_of(kind, 2'b11, 92);
+      entry.pattern = (trial < 3) ? 4'(PAT_ADDRESS) : 4'($urandom_range(PAT_ADDRESS + 1, 15));
+      put(60, entry);
+      run($sformatf("pattern %0d in step kind %0d", entry.pattern, kind), RUN_START, 60);
+    end
+    entry         = search_entry(2'b11, 92);
+    entry.pattern = 4'(PAT_ADDRESS);
+    put(60, entry);
+    run("address pattern in a re-measure", RUN_REMEASURE, 60);
+    for (int trial = 0; trial < 2; trial++) begin
+      entry         = search_of(STEP_CA_TRAIN, 2'b11, 92);
+      entry.pattern = (trial == 0) ? 4'($urandom_range(PAT_RDC, PAT_FIXED)) : 4'(15);
+      put(60, entry);
+      run($sformatf("CA training with pattern %0d", entry.pattern), RUN_START, 60);
+    end
 
     // Firmware abort in a search step, then resume
     model.eye_plans.push_back(plan_pass(1));
