@@ -433,6 +433,7 @@ module tb_seq
   mrr_exp_t  exp_mrr                                                          [$];
   bit        abort_expected;  // an o_step_abort is due in the running step
   bit        drain_check;  // the next command frame must find no read pending
+  bit        drain_cut;  // a frame left after a drain that gave up on beats
   event      first_cmd_seen;
 
   // COMMAND GRANT, random delays, held while requested
@@ -469,6 +470,12 @@ module tb_seq
   function automatic bit reads_back();
     foreach (pending[lane]) if (pending[lane] != 0) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // The drain waits for the beats, but no longer than read timeout cycles
+  // after the last read or raw request.
+  function automatic bit drain_over(longint at);
+    return reads_back() || at - last_read_at >= longint'(cfg.rd_timeout);
   endfunction
 
   function automatic bit add_beat(int lane, beat_t beat);
@@ -526,6 +533,8 @@ module tb_seq
   longint     last_point_frame_at;
   longint     last_wr_at;  // last write burst of the point
   int         point_latency;
+  int         point_latency_min = 6;  // read beats of a point, cycles after each frame
+  int         point_latency_max = 24;
   bit         point_issued;
   bit         result_sent;
   bit         vset_served;
@@ -716,7 +725,7 @@ module tb_seq
         reloads_seen++;
         reload_busy  = 1'b1;
         reload_delay = $urandom_range(0, 6);
-        if (!reads_back()) fail("reload before the reads drained");
+        if (!drain_over(now)) fail("reload before the reads drained");
         if (o_search_active) fail("reload while trial codes may be driven");
       end else if (reload_busy) begin
         if (!o_reload_req) fail("o_reload_req dropped before i_reload_done");
@@ -796,7 +805,7 @@ module tb_seq
     last = index == bursts_due - 1;
     if (frames_seen == 0) begin
       if (!o_point_start) fail("first frame of a point without o_point_start");
-      point_latency = $urandom_range(6, 24);
+      point_latency = $urandom_range(point_latency_min, point_latency_max);
     end else if (index == 0) begin
       // First read frame of a write-eye point
       if (at < last_wr_at + 1 + step_entry.wait_cyc + 1) begin
@@ -939,9 +948,8 @@ module tb_seq
       fail($sformatf("frame of entry %0d during a Vref-set run", cmd.entry));
     end
     if (drain_check) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (pending[lane] != 0) fail("exit frame before the reads drained");
-      end
+      if (!drain_over(at)) fail("exit frame before the reads drained");
+      if (!reads_back()) drain_cut = 1'b1;
       drain_check = 1'b0;
     end
     expect_eq(o_ca_valid, cmd.chans, $sformatf("entry %0d frame channels", cmd.entry));
@@ -1540,6 +1548,25 @@ module tb_seq
     $display("%-28s %s (%0d cycles)", name, (errors == errors_before) ? "ok" : "FAILED", waited);
   endtask
 
+  // A search step stopped with its point's beats still out, latency cycles
+  // after each frame. The drain gives up on them read timeout cycles after
+  // the last read, so the exit frame leaves before they return.
+  task automatic drain_cut_run(string name, int timeout, int latency, eye_plan_t eye,
+                               logic [3:0] cause);
+    put(60, search_entry(2'b01, 92));
+    put(61, make(STEP_END, 2'b00, 8'h00, 0));
+    model.eye_plans.push_back(eye);
+    cfg.rd_timeout    = 16'(timeout);
+    point_latency_min = latency;
+    point_latency_max = latency + 4;
+    drain_cut         = 1'b0;
+    run(name, RUN_START, 60);
+    expect_eq(last_cause, cause, {name, ": cause"});
+    expect_eq(drain_cut, 1, {name, ": exit frame before the late beats"});
+    point_latency_min = 6;
+    point_latency_max = 24;
+  endtask
+
   // TESTS
   initial begin
     tbl_entry_t entry;
@@ -1865,6 +1892,28 @@ module tb_seq
       put(60, entry);
       run($sformatf("CA training with pattern %0d", entry.pattern), RUN_START, 60);
     end
+
+    // Read timeout of 0. An MRR value is late in the cycle after its frame
+    // even when its beat comes in the next one, and a point times out at
+    // once.
+    put(60, make(STEP_MRR, 2'b01, random_lanes(), 1));
+    put(61, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(62, make(STEP_END, 2'b00, 8'h00, 0));
+    cfg.rd_timeout   = 0;
+    model.rd_timeout = 0;
+    model.mrr_latency.push_back(1);
+    run("read timeout 0, mrr", RUN_START, 60);
+    model.rd_timeout = RD_TIMEOUT;
+    expect_eq(last_cause, CAUSE_MRR_TIMEOUT, "read timeout 0, mrr: cause");
+    eye            = plan_pass(2);
+    eye.lost_point = 0;
+    drain_cut_run("read timeout 0, point", 0, 20, eye, CAUSE_RD_TIMEOUT);
+
+    // Read timeout while draining: a stray read stops the step 30 cycles
+    // before the point's beats return
+    eye             = plan_pass(3);
+    eye.stray_point = 0;
+    drain_cut_run("read timeout in the drain", 10, 30, eye, CAUSE_STRAY_READ);
 
     // Firmware abort in a search step, then resume
     model.eye_plans.push_back(plan_pass(1));
