@@ -3,8 +3,9 @@ Formal proofs
 
 We prove with SymbiYosys the rules that simulation misses most easily:
 the update rules of thn_apply, the atomic SAVE and the switch bound of
-thn_fsp, the clock-domain bridge of thn_regs and the bus rules of
-thn_seq. Each unit has a harness in ``formal/`` that instantiates it at a
+thn_fsp, the clock-domain bridge of thn_regs, the bus rules of thn_seq
+and the point-request rule of the search units that the thn_seq proof
+assumes. Each unit has a harness in ``formal/`` that instantiates it at a
 small size, drives its inputs freely within the rules of its neighbours,
 and states every property as an immediate assertion. Every property is
 also written as a concurrent assertion at the end of the unit, so that
@@ -317,8 +318,9 @@ Inputs are free except for the following.
   never in the cycle in which it reports its step done or asks for a Vref
   set. The point stage takes the request in that cycle while the walk
   leaves the search state, and it would then send the point's frames
-  after the bus is released. thn_eye, thn_lvl and thn_gate are not
-  proved to keep this rule.
+  after the bus is released. The search units are proved to keep this
+  rule on their own (see Search units), thn_lvl and thn_gate fully and
+  thn_eye to a bound.
 
 .. list-table::
    :header-rows: 1
@@ -340,3 +342,43 @@ Inputs are free except for the following.
 The proof is bounded at 22 cycles. A cover check (task ``reach``)
 reaches a release after an aborted search step and its exit sub-sequence
 14 cycles after reset, so the depth holds at least one such run.
+
+Search units
+------------
+
+The proof of thn_seq assumes that a search unit never raises
+``o_point_req`` in the cycle in which it raises ``o_step_done`` or, for
+thn_eye, ``o_vref_set_req``. One harness (``formal/thn_search_fv.sv``)
+runs thn_lvl or thn_gate and another (``formal/thn_eye_fv.sv``) runs
+thn_eye. Both connect the unit by its ports only, so they hold across
+changes of the unit's body, and both read the whole file list of
+``rtl/thn.f``.
+
+* Size: one rank. thn_eye is built without per-bit deskew, so it keeps
+  one window per lane.
+* Every input is free in every cycle, the step, its start and abort, the
+  point results and their tags, the Vref-set answer, the live codes and
+  the configuration included. Reset is applied in the first cycle only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Property
+     - Assertion in the RTL
+   * - ``o_point_req`` is never high together with ``o_step_done``.
+     - ``thn_lvl_no_point_at_done``, ``thn_gate_no_point_at_done``,
+       ``thn_eye_no_point_at_done``
+   * - ``o_point_req`` of thn_eye is never high together with
+       ``o_vref_set_req``.
+     - ``thn_eye_no_point_at_done``
+
+The thn_lvl and thn_gate proofs are full proofs by k-induction of depth
+4. The thn_eye proof is bounded at 24 cycles. Its induction does not close
+at any depth from the ports alone, because a state in which the Vref-set
+request flag is high while the search asks for points is unreachable but
+stable, and ruling it out needs an invariant on the unit's internal state,
+which the port-only harness cannot name. The cover tasks reach a point
+request, a Vref-set request and a step done within the depth (thn_eye at
+cycles 8, 5 and 4).
+

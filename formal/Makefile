@@ -8,7 +8,8 @@ export TMPDIR := /tmp
 
 # Each proof is an sby file and one of its tasks. The longest come first,
 # so they start at once when JOBS is below the number of proofs.
-PROOFS := thn_regs thn_fsp_bound thn_seq_bound thn_apply thn_seq_reach thn_fsp_atomic
+PROOFS := thn_regs thn_fsp_bound thn_seq_bound thn_eye_bound thn_apply thn_seq_reach \
+  thn_eye_reach thn_lvl thn_gate thn_lvl_reach thn_gate_reach thn_fsp_atomic
 
 file_thn_apply := thn_apply.sby
 file_thn_fsp_atomic := thn_fsp.sby atomic
@@ -16,6 +17,12 @@ file_thn_fsp_bound := thn_fsp.sby bound
 file_thn_regs := thn_regs.sby
 file_thn_seq_bound := thn_seq.sby bound
 file_thn_seq_reach := thn_seq.sby reach
+file_thn_eye_bound := thn_eye.sby bound
+file_thn_eye_reach := thn_eye.sby reach
+file_thn_lvl := thn_search.sby lvl
+file_thn_gate := thn_search.sby gate
+file_thn_lvl_reach := thn_search.sby lvl_reach
+file_thn_gate_reach := thn_search.sby gate_reach
 
 .PHONY: all clean $(PROOFS)
 

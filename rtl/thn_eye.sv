@@ -571,6 +571,13 @@ module thn_eye
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_commit && o_commit_data.win_only |-> o_commit_data.target == TGT_RD)
   else $error("thn_eye: window-only commit outside a read re-measure");
+
+  // The sequencer would take such a request while it leaves the step or
+  // starts the Vref-set run, and send the point's frames out of turn.
+  thn_eye_no_point_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_point_req |-> !o_step_done && !o_vref_set_req)
+  else $error("thn_eye: point requested with step done or a Vref-set request");
 `endif
 
 endmodule

@@ -189,6 +189,12 @@ module thn_gate
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_busy |-> !o_point_req && !o_override.en && !o_commit && !o_step_done)
   else $error("thn_gate: output active while idle");
+
+  // The sequencer would take such a request while it leaves the step, and
+  // send the point's frames after the bus is released.
+  thn_gate_no_point_at_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_point_req |-> !o_step_done)
+  else $error("thn_gate: point requested in the cycle of step done");
 `endif
 
 endmodule

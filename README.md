@@ -98,7 +98,7 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | `make test` | every self-checking unit and top-level test in `dv/tests.list`, with `COVERAGE=1` built with line and covergroup coverage, with `TESTS=a,b` only those, with `SEED=n` every run on seed n instead of the one drawn from its name |
 | `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, checks line and branch coverage of the RTL against 90% and names every unhit covergroup bin |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and undriven or multiply driven nets |
-| `make formal` | the SymbiYosys proofs of `thn_apply`, `thn_fsp`, `thn_regs` and `thn_seq` (see `doc/formal.rst`) |
+| `make formal` | the SymbiYosys proofs of `thn_apply`, `thn_fsp`, `thn_regs`, `thn_seq` and the search units `thn_lvl`, `thn_gate` and `thn_eye` (see `doc/formal.rst`) |
 | `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against the test named in its row |
 | `make mutant-proofs` | the eqy proofs of the planted test bugs marked equivalent (outside CI) |
 | `make model` | the Murphi handshake models (needs the `rumur` package, outside CI) |
@@ -155,6 +155,7 @@ specification's.
 | Switch of thn_fsp, request to done | at most 64 cycles at one rank (3 * rows + 16, 112 in the default build), bounded proof to 72 cycles | 200 cycles from the grant | `make formal` |
 | Register bridge with both clocks free: no access lost, taken twice or taken in reset, PREADY within 14 APB cycles | bounded proof to 50 solver steps, with the core clock at least as fast as the APB clock | proved | `make formal` |
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
+| No point request of a search unit in the cycle of its step done or Vref-set request, the rule the sequencer proof assumes | full proof by k-induction (depth 4) for `thn_lvl` and `thn_gate`, bounded proof to 24 cycles for `thn_eye` (one rank, per-lane windows), all inputs free | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
 | Planted test bugs | 80 rows: 62 killed, 16 proved equivalent by eqy, 2 waived with reasons | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI run on a clean clone with an empty HOME | 1,576 s in all on this 8-core machine: `make test COVERAGE=1` 688 s, `make coverage` 4 s and `make mutants` 884 s, with `make lint` (234 s), `make elab` (365 s) and `make formal` (426 s) beside them. Every stage passed but `make mutants`, where M057 survived: a change to the drift unit test had dropped the only check that saw it. The test now checks that a retrain starts only for a retrain event or request, M057 and the other rows of that test were run again and killed, and the whole run was not repeated | about 30 minutes | `.ci/run` |
