@@ -78,7 +78,10 @@ cover it. A test marked "planned" does not exist yet.
        lane still owes beats of earlier frames when the next entry
        captures from it. A search entry that names only ranks the build
        lacks, in a sequence and in a re-measure, and a search at the last
-       entry.
+       entry. The address pattern and the unused pattern codes in search
+       steps other than CA training, and CA training with a data pattern.
+       A read timeout of 0 for an MRR value and a point, and a drain that
+       gives up on beats still out after the read timeout.
      - ``seq_unit``, ``seq_unit_min``
    * - abort
      - Firmware abort and set-point switch in the middle of a read-eye
