@@ -47,11 +47,34 @@ reset and no further.
      - cover, 22 cycles
      - smtbmc yices
      - 8 s
+   * - ``thn_lvl``, ``thn_gate``, no point request with step done
+     - full, k-induction of depth 4
+     - smtbmc yices
+     - 51 s, 52 s
+   * - ``thn_lvl_reach``, ``thn_gate_reach``, point request and step done
+       reached
+     - cover, 8 cycles
+     - smtbmc yices
+     - 50 s, 50 s
+   * - ``thn_eye_bound``, no point request with step done or a Vref-set
+       request
+     - bounded, 24 cycles
+     - smtbmc yices
+     - 1,268 s
+   * - ``thn_eye_reach``, point request, Vref-set request and step done
+       reached
+     - cover, 10 cycles
+     - smtbmc yices
+     - 728 s
 
 ``make formal`` runs the proofs in parallel, as many at once as ``JOBS``
 allows, and starts the longest first. The run times above are from one
 run with two jobs on a machine shared with other jobs, under a load of
-about 16 on 8 cores, which took 295 s in all.
+about 16 on 8 cores, which took 295 s in all. The rows of the search
+units are from a later run with two jobs under a load of about 45, which
+took 3,257 s in all and in which ``thn_regs`` took 1,011 s. Run alone
+under a lighter load, ``thn_eye_bound`` took 268 s and ``thn_eye_reach``
+169 s at a depth of 24, most of it the elaboration of thn_eye.
 
 thn_apply
 ---------

@@ -6,7 +6,7 @@ reach
 bound: mode bmc
 bound: depth 24
 reach: mode cover
-reach: depth 24
+reach: depth 10
 
 [engines]
 smtbmc yices

@@ -8,7 +8,7 @@ gate_reach gate reach
 prove: mode prove
 prove: depth 4
 reach: mode cover
-reach: depth 12
+reach: depth 8
 
 [engines]
 smtbmc yices
