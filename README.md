@@ -146,7 +146,7 @@ specification's.
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 110,050 core cycles on the default build (both ranks), 55,208 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.77 fine steps on the default build (9,205,632 checks), 1.80 on the minimal build (4,465,368 checks), no read data error. On three more seeds (11, 22, 33): default 1.89, 1.79, 1.78, minimal 2.30, 1.89, 1.90 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.75%, 98.45%, 98.16%, 98.45% (556 oscillator rounds, 27 re-measures). Minimal build 97.14%, 99.12%, 98.60%, 99.12% (1,040 rounds at the recommended interval of 4,096 cycles, 32 re-measures). Lowest thn_seq figure on the three more seeds: 97.68% default, 97.09% minimal | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.75%, 98.45%, 98.16%, 98.45% (556 oscillator rounds, 27 re-measures). Minimal build 97.19%, 99.12%, 98.61%, 99.12% (1,041 rounds at the recommended interval of 4,096 cycles, 32 re-measures), after the MRR value was taken in the cycle of its beat (97.14% before). Lowest thn_seq figure on the three more seeds, taken before that change: 97.68% default, 97.09% minimal. The default build has not been rerun since | at least 97% each | `top_track_drift`, `top_track_drift_min` |
 | Coverage of the RTL, both builds, unit and top-level tests merged | 98.8% of lines (894 of 905), 98.9% of branches (1,126 of 1,138), 14 exclusions with reasons. Covergroups: 167 of 316 bins hit, every unhit bin listed with its reason | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
@@ -401,11 +401,17 @@ Design limits:
   during a WAIT entry is therefore acknowledged only after the rest of the
   wait (up to 65,535 cycles) and the exit sub-sequence; its 200-cycle
   limit counts from the acknowledge.
-- An oscillator round still keeps the sequencer clock open for about 170
-  cycles (173 of 190 in the unit testbench), against about 60 in the
-  plan's budget, because each MRR value takes three sequencer cycles.
-  Taking the value in the cycle of its beat would save about two cycles
-  per value. A re-measure of both ranks keeps it open for about 600.
+- An oscillator round still keeps the sequencer clock open for 155 of 198
+  cycles in the unit testbench (116 of 142 at one rank), against about 60
+  in the plan's budget. An MRR value now leaves in the cycle of its beat,
+  which took the round down from 174 of 199 (121 of 148 at one rank), but
+  a value that arrives alone still keeps the clock open for a second cycle
+  to drop its pulse. Most of the rest is the table walk: a two-rank MRR
+  entry with a wait of 2 keeps the clock open in 7 of its 8 cycles (the
+  decode, the two frames, the cycle after the first, the fetch and load of
+  the next entry and the end of the wait). Decoding the prefetched entry in the last cycle of the
+  frame wait would save one cycle per entry, which has not been tried. A
+  re-measure of both ranks keeps the clock open for about 580 cycles.
 - A lane filter (in-band tracking without per-bit deskew, which no shipped
   build uses) moved a code away from its center in 801 of 52,983 steps of
   the jitter case of `drift_unit_lane`. No code got more than 1.5 fine
@@ -435,9 +441,11 @@ Other limits:
 - Coverage misses that a test could reach: the `return` arms of
   `thn_patgen_lane` and of the margin clamp of `thn_eye_center`, which
   Verilator 5.052 never counts although tests reach several of them,
-  16-bit counter saturation in `thn_drift` after 65,535 cycles, a read
-  timeout of 0 and a read timeout while draining in the sequencer, and the
-  saturation of a nudge debt at 31. Whether the vote saturation of `thn_cmp`
+  16-bit counter saturation in `thn_drift` after 65,535 cycles, and the
+  saturation of a nudge debt at 31. A read timeout of 0 and a read timeout
+  while draining in the sequencer are now reached by `seq_unit` and
+  `seq_unit_min` (both arms seen in the coverage data of `seq_unit_min`),
+  but the merged coverage figures above were not measured again. Whether the vote saturation of `thn_cmp`
   and one line of `thn_fsp` can be reached has not been decided. Of the
   149 unhit covergroup bins, most are configuration crosses, resets in a
   given block state and controller handshake collisions that no test
