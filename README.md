@@ -401,8 +401,8 @@ Design limits:
   during a WAIT entry is therefore acknowledged only after the rest of the
   wait (up to 65,535 cycles) and the exit sub-sequence; its 200-cycle
   limit counts from the acknowledge.
-- An oscillator round still keeps the sequencer clock open for 155 of 198
-  cycles in the unit testbench (116 of 142 at one rank), against about 60
+- An oscillator round still keeps the sequencer clock open for 155 of 199
+  cycles in the unit testbench (116 of 139 at one rank), against about 60
   in the plan's budget. An MRR value now leaves in the cycle of its beat,
   which took the round down from 174 of 199 (121 of 148 at one rank), but
   a value that arrives alone still keeps the clock open for a second cycle
