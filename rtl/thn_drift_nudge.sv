@@ -153,6 +153,8 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] charge_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][1:0] stage_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][LATE_W-1:0] late_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] cut_r;  // a drop ended the debt being formed
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] cut_nxt;
   pin_mask_t [NUM_RANKS-1:0] set_up_nxt;
   pin_mask_t [NUM_RANKS-1:0] set_down_nxt;
 
@@ -163,6 +165,7 @@ module thn_drift_nudge
     charge_nxt      = charge_r;
     stage_nxt       = stage_r;
     late_nxt        = late_r;
+    cut_nxt         = cut_r;
     set_up_nxt      = '0;
     set_down_nxt    = '0;
 
@@ -183,6 +186,7 @@ module thn_drift_nudge
         logic
         result = outstanding_r[rank][code] && stage_r[rank][code] == STAGE_PENDING
             && i_trk_applied.valid;
+        automatic logic dropped = result && !moved && !kept;
         automatic logic forming = hit_r[rank][code][LAST_STAGE:1] != '0;
         automatic logic signed [DIFF_W-1:0] gain = '0;  // added to the debt
         automatic logic signed [DIFF_W-1:0] carry = '0;
@@ -201,14 +205,12 @@ module thn_drift_nudge
         endcase
 
         // Window result. A step that a re-measure commit kept pending stays
-        // outstanding. A charged step pays the debt, a detached one only
-        // gives its direction back when it is dropped.
+        // outstanding. A charged step pays the debt, and any dropped step
+        // ends it, detached or not.
         if (result && (moved || !kept)) begin
           outstanding_nxt[rank][code] = 1'b0;
         end
-        if (result && !moved && !kept && !charge_r[rank][code]) begin
-          gain = up_r[rank][code] ? DIFF_W'(1) : -DIFF_W'(1);
-        end else if (result && moved && charge_r[rank][code]) begin
+        if (result && moved && charge_r[rank][code]) begin
           gain = up_r[rank][code] ? -DIFF_W'(1) : DIFF_W'(1);
         end
         if (i_missed_up[rank][pin]) begin
@@ -218,7 +220,7 @@ module thn_drift_nudge
         end
 
         sum = $signed(DIFF_W'($signed(debt_r[rank][code]))) + gain;
-        if (result && !moved && !kept && charge_r[rank][code]) begin
+        if (dropped) begin
           debt_nxt[rank][code] = '0;
         end else if (!forming && gain != '0) begin
           debt_nxt[rank][code] = $unsigned(
@@ -230,15 +232,20 @@ module thn_drift_nudge
           charge_nxt[rank][code] = 1'b0;
         end
 
-        // Gains while a new debt is formed wait for it
-        carry = $signed(DIFF_W'($signed(late_r[rank][code]))) + gain;
+        // Gains while a new debt is formed wait for it. A drop in that time
+        // ends the new debt too, and only later gains are placed.
+        if (hit_r[rank][code] != '0 && dropped) begin
+          cut_nxt[rank][code] = 1'b1;
+        end
+        carry = $signed(DIFF_W'($signed(dropped ? '0 : late_r[rank][code]))) + gain;
         if (forming && !hit_r[rank][code][LAST_STAGE]) begin
           late_nxt[rank][code] = $unsigned(carry > DIFF_W'(LATE_MAX) ? LATE_MAX :
               (carry < DIFF_W'(LATE_MIN) ? LATE_MIN : LATE_W'(carry)));
         end
 
         // New debt after a re-measure, which replaces the old one
-        if (i_further_full[rank][chan] || (above <= 0 && below >= 0)) begin
+        if (cut_r[rank][code] || dropped || i_further_full[rank][chan]
+            || (above <= 0 && below >= 0)) begin
           placed = carry;
         end else if (above > 0) begin
           placed = $signed(above_r[rank][code]) - further + carry;
@@ -247,6 +254,7 @@ module thn_drift_nudge
         end
         if (hit_r[rank][code][LAST_STAGE]) begin
           late_nxt[rank][code] = '0;
+          cut_nxt[rank][code] = 1'b0;
           debt_nxt[rank][code] = $unsigned(placed > DIFF_DEBT_MAX ? DEBT_MAX :
               (placed < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(placed)));
         end
@@ -268,6 +276,7 @@ module thn_drift_nudge
         if (clear[rank][code]) begin
           debt_nxt[rank][code]            = '0;
           late_nxt[rank][code]            = '0;
+          cut_nxt[rank][code]             = 1'b0;
           outstanding_nxt[rank][code]     = 1'b0;
           set_up_nxt[rank][pin+:STRIDE]   = '0;
           set_down_nxt[rank][pin+:STRIDE] = '0;
@@ -284,6 +293,7 @@ module thn_drift_nudge
       charge_r      <= '0;
       stage_r       <= '0;
       late_r        <= '0;
+      cut_r         <= '0;
       o_set_up      <= '0;
       o_set_down    <= '0;
     end else begin
@@ -293,6 +303,7 @@ module thn_drift_nudge
       charge_r      <= charge_nxt;
       stage_r       <= stage_nxt;
       late_r        <= late_nxt;
+      cut_r         <= cut_nxt;
       o_set_up      <= set_up_nxt;
       o_set_down    <= set_down_nxt;
     end

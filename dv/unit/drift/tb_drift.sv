@@ -1663,10 +1663,12 @@ module tb_drift #(
   endtask
 
   // A nudge step still outstanding at a re-measure commit is counted once
-  // and then detached. Applied, the code ends one below the center 154. Dropped
-  // at the guard band, its step comes back to the new debt of -13.
+  // and then detached. Applied, the code ends one below the center 154.
+  // Dropped at the guard band, before or after the new debt of -13 is in
+  // place, it ends that debt, so the code does not move at all.
   task automatic case_nudge_detached(input bit stuck);
     int start_net[NUM_PINS];
+    int steps_then;
     $display("[cycle %0d] nudge step across a re-measure, dropped %0d", cycle, stuck);
     for (int delay = 0; delay < 10; delay++) begin
       reset_all();
@@ -1675,6 +1677,7 @@ module tb_drift #(
       set_windows(20, 20);
       set_first_code(10, 14, 1'b0);
       foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+      steps_then = mixed_nudge_steps;
       remeasure_commit(0, 8'h01);
       run(5 + delay);
       if (stuck) set_first_code(30, 4, 1'b1);
@@ -1685,7 +1688,11 @@ module tb_drift #(
       next_window = cycle + 1;
       run(600);
       check_moved($sformatf("detached step %0d cycles after the debt", delay), start_net,
-                  stuck ? -12 : 3, 0);
+                  stuck ? 0 : 3, 0);
+      if (mixed_nudge_steps - steps_then != (stuck ? 1 : 3)) begin
+        fail($sformatf("%0d nudge steps with the detached one, expected %0d",
+                       mixed_nudge_steps - steps_then, stuck ? 1 : 3));
+      end
     end
     window_gap = 0;
   endtask
