@@ -325,8 +325,15 @@ module thn_drift_nudge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_set_up & o_set_down) == '0)
   else $error("thn_drift_nudge: a code was asked to step both ways");
 
-  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_debt_rank
-    for (genvar code = 0; code < NUM_CODES; code++) begin : g_debt_code
+  thn_drift_nudge_quiet_when_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_enable |=> o_set_up == '0 && o_set_down == '0)
+  else $error("thn_drift_nudge: a step for a code an in-band filter tracks");
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_code_rank
+    for (genvar code = 0; code < NUM_CODES; code++) begin : g_code
+      localparam int PIN = code * STRIDE;
+
       thn_drift_nudge_debt_range :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) $signed(
           debt_r[rank][code]
@@ -334,21 +341,16 @@ module thn_drift_nudge
           debt_r[rank][code]
       ) <= DEBT_MAX)
       else $error("thn_drift_nudge: debt of rank %0d code %0d outside its range", rank, code);
+
+      thn_drift_nudge_one_outstanding :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        outstanding_r[rank][code] |-> (o_set_up[rank][PIN] == 1'b0
+          && o_set_down[rank][PIN] == 1'b0) || $rose(
+          outstanding_r[rank][code]
+      ))
+      else $error("thn_drift_nudge: a second step asked for rank %0d code %0d", rank, code);
     end
   end
-
-  thn_drift_nudge_quiet_when_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_enable |=> o_set_up == '0 && o_set_down == '0)
-  else $error("thn_drift_nudge: a step for a code an in-band filter tracks");
-
-  thn_drift_nudge_one_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    outstanding_r[0][0] |-> (o_set_up[0][0] == 1'b0 && o_set_down[0][0] == 1'b0)
-      || $rose(
-      outstanding_r[0][0]
-  ))
-  else $error("thn_drift_nudge: a second step asked for while one is outstanding");
 `endif
 
 endmodule
