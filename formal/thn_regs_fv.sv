@@ -30,6 +30,7 @@ module thn_regs_fv
     input logic        [ NUM_FSP-1:0]               i_fsp_valid,
     input logic                                     i_ret_valid,
     input logic                                     i_live_owned,
+    input hold_info_t                               i_hold_info,
     input logic        [NUM_INTR-1:0]               i_intr_event
 );
 
@@ -140,6 +141,7 @@ module thn_regs_fv
       .i_fsp_valid       (i_fsp_valid),
       .i_ret_valid       (i_ret_valid),
       .i_live_owned      (i_live_owned),
+      .i_hold_info       (i_hold_info),
       .i_intr_event      (i_intr_event),
       .o_intr            (intr)
   );

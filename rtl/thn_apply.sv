@@ -19,14 +19,15 @@ module thn_apply
     input logic      i_hold,         // restore after a power collapse in progress
 
     // Tracking steps, one request covers a set of pins of one rank
-    input  logic         i_trk_valid,
-    input  rank_t        i_trk_rank,
-    input  logic         i_trk_wr,
-    input  pin_mask_t    i_trk_up,
-    input  pin_mask_t    i_trk_down,
-    output logic         o_remeasure_req,
-    output logic         o_retrain_req,
+    input logic i_trk_valid,
+    input rank_t i_trk_rank,
+    input logic i_trk_wr,
+    input pin_mask_t i_trk_up,
+    input pin_mask_t i_trk_down,
+    output logic o_remeasure_req,
+    output logic o_retrain_req,
     output trk_applied_t o_trk_applied,
+    input pin_mask_t [NUM_RANKS-1:0] i_rd_held,  // their dropped steps ask for no re-measure
 
     // Live read codes and written windows for the re-measure
     output code_t [NUM_RANKS-1:0][ NUM_PINS-1:0] o_live_rd_code,
@@ -167,6 +168,7 @@ module thn_apply
       .i_window_nxt       (window_nxt),
       .i_discard_nxt      (discard_nxt),
       .o_remeasure_req    (o_remeasure_req),
+      .i_rd_held          (i_rd_held),
       .o_retrain_req      (o_retrain_req),
       .o_trk_applied      (o_trk_applied),
       .i_row_load         (i_row_load),

@@ -28,12 +28,13 @@ module thn_apply_lane
     input logic [PINS_PER_LANE-1:0] i_trk_down,
 
     // Update windows
-    input  logic                                                   i_window_nxt,
-    input  logic                                                   i_discard_nxt,
-    output logic                                                   o_remeasure_req,
-    output logic                                                   o_retrain_req,
-    output logic [NUM_RANKS-1:0][NUM_KINDS-1:0][PINS_PER_LANE-1:0] o_moved_up,
-    output logic [NUM_RANKS-1:0][NUM_KINDS-1:0][PINS_PER_LANE-1:0] o_moved_down,
+    input  logic                                                       i_window_nxt,
+    input  logic                                                       i_discard_nxt,
+    output logic                                                       o_remeasure_req,
+    input  logic [NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    i_rd_held,
+    output logic                                                       o_retrain_req,
+    output logic [NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] o_moved_up,
+    output logic [NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] o_moved_down,
 
     // Row load from the set-point store, one strobe per rank
     input logic        [NUM_RANKS-1:0] i_load,
@@ -202,14 +203,19 @@ module thn_apply_lane
   end
 
   // DROPPED STEPS
-  // Registered here, so the store only ORs flops across the lanes.
-  logic                 remeasure_r;
-  logic                 retrain_r;
-  logic [NUM_RANKS-1:0] rd_dropped;
-  logic [NUM_RANKS-1:0] wr_dropped;
+  // Registered here, so the store only ORs flops across the lanes. A held
+  // read code asks for no re-measure.
+  logic                                     remeasure_r;
+  logic                                     retrain_r;
+  logic [NUM_RANKS-1:0]                     rd_dropped;
+  logic [NUM_RANKS-1:0]                     wr_dropped;
+  logic [NUM_RANKS-1:0][CODES_PER_LANE-1:0] rd_held;
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_dropped
-    assign rd_dropped[rank] = |dropped[rank][KIND_RD];
+    for (genvar slot = 0; slot < CODES_PER_LANE; slot++) begin : g_held
+      assign rd_held[rank][slot] = i_rd_held[rank][slot*PINS_PER_CODE];
+    end
+    assign rd_dropped[rank] = |(dropped[rank][KIND_RD] & ~rd_held[rank]);
     assign wr_dropped[rank] = |dropped[rank][KIND_WR];
   end
 

@@ -24,11 +24,12 @@ module thn_apply_store
     output logic      o_trk_step,
 
     // Update windows, registered here once per rank, kind and lane
-    input  logic         i_window_nxt,
-    input  logic         i_discard_nxt,
-    output logic         o_remeasure_req,
-    output logic         o_retrain_req,
-    output trk_applied_t o_trk_applied,
+    input  logic                         i_window_nxt,
+    input  logic                         i_discard_nxt,
+    output logic                         o_remeasure_req,
+    output logic                         o_retrain_req,
+    output trk_applied_t                 o_trk_applied,
+    input  pin_mask_t    [NUM_RANKS-1:0] i_rd_held,
 
     // Row load from the set-point store
     input logic        i_row_load,
@@ -123,9 +124,14 @@ module thn_apply_store
   code_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_live_gate_code;
   rdlat_t [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_live_rd_lat;
   code_t  [NUM_LANES-1:0][NUM_RANKS-1:0]                                       lane_live_wck_code;
+  logic   [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_rd_held;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam int FIRST_PIN = lane * PINS_PER_LANE;
+
+    for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_held
+      assign lane_rd_held[lane][rank] = i_rd_held[rank][FIRST_PIN+:PINS_PER_LANE];
+    end
 
     thn_apply_lane #(
         .NUM_RANKS     (NUM_RANKS),
@@ -149,6 +155,7 @@ module thn_apply_store
         .i_window_nxt       (i_window_nxt),
         .i_discard_nxt      (i_discard_nxt),
         .o_remeasure_req    (lane_remeasure[lane]),
+        .i_rd_held          (lane_rd_held[lane]),
         .o_retrain_req      (lane_retrain[lane]),
         .o_moved_up         (lane_moved_up[lane]),
         .o_moved_down       (lane_moved_down[lane]),

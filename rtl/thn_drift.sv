@@ -39,14 +39,16 @@ module thn_drift
     input rank_t       i_mrr_rank,
 
     // Step port of thn_apply
-    output logic         o_trk_valid,
-    output rank_t        o_trk_rank,
-    output logic         o_trk_wr,
-    output pin_mask_t    o_trk_up,
-    output pin_mask_t    o_trk_down,
-    input  trk_applied_t i_trk_applied,
-    input  logic         i_remeasure_req,
-    input  logic         i_retrain_req,
+    output logic o_trk_valid,
+    output rank_t o_trk_rank,
+    output logic o_trk_wr,
+    output pin_mask_t o_trk_up,
+    output pin_mask_t o_trk_down,
+    input trk_applied_t i_trk_applied,
+    input logic i_remeasure_req,
+    input logic i_retrain_req,
+    output pin_mask_t [NUM_RANKS-1:0] o_rd_held,  // drops of these codes ask for no re-measure
+    output hold_info_t o_hold_info,
 
     // Commits of trained codes, taken only while the bus is owned
     input logic    i_commit,
@@ -142,6 +144,7 @@ module thn_drift
   logic                    retrain_start_nxt;
   logic                    retrain_event_r;
   logic                    osc_retrain;
+  logic                    hold_event;  // a re-measure commit held read codes
   logic                    free;
   logic                    cancel;
   logic                    take;
@@ -180,7 +183,7 @@ module thn_drift
     sub_remeasure_nxt = sub_remeasure_r;
     retrain_start_nxt = 1'b0;
 
-    if (i_cfg.retrain_en && (osc_retrain || i_retrain_req)) begin
+    if (i_cfg.retrain_en && (osc_retrain || i_retrain_req || hold_event)) begin
       retrain_nxt = 1'b1;
     end
 
@@ -267,7 +270,7 @@ module thn_drift
       sub_idx_r       <= sub_idx_nxt;
       sub_remeasure_r <= sub_remeasure_nxt;
       retrain_start_r <= retrain_start_nxt;
-      retrain_event_r <= osc_retrain || i_retrain_req;
+      retrain_event_r <= osc_retrain || i_retrain_req || hold_event;
     end
   end
 
@@ -442,6 +445,7 @@ module thn_drift
       .i_rst_n          (i_rst_n),
       .i_enable         (!inband_on),
       .i_distance       (i_cfg.nudge_dist),
+      .i_guard          (i_cfg.guard),
       .i_remeasure      (remeasure_commit),
       .i_remeasure_rank (i_commit_data.rank),
       .i_remeasure_lanes(i_commit_data.lane_mask),
@@ -463,6 +467,9 @@ module thn_drift
       .i_sent           (nudge_sent),
       .i_trk_applied    (i_trk_applied),
       .o_outstanding    (nudge_outstanding),
+      .o_held           (o_rd_held),
+      .o_hold_event     (hold_event),
+      .o_hold_info      (o_hold_info),
       .o_busy           (nudge_busy)
   );
 

@@ -7,8 +7,9 @@ module thn_drift_nudge
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
-    input logic       i_enable,   // read codes untracked by the filters
+    input logic       i_enable,    // read codes untracked by the filters
     input logic [3:0] i_distance,
+    input logic [5:0] i_guard,
 
     // Re-measure commit of read windows, and the events that clear debt
     input logic                                      i_remeasure,
@@ -36,6 +37,11 @@ module thn_drift_nudge
     input  pin_mask_t    [NUM_RANKS-1:0] i_sent,
     input  trk_applied_t                 i_trk_applied,
     output pin_mask_t    [NUM_RANKS-1:0] o_outstanding,
+
+    // Held codes and hold events
+    output pin_mask_t  [NUM_RANKS-1:0] o_held,
+    output logic                       o_hold_event,
+    output hold_info_t                 o_hold_info,
 
     output logic o_busy
 );
@@ -86,7 +92,10 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] offset_r;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] above_r;  // offset minus the distance
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] below_r;  // offset plus the distance
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] room_up_r;  // written right distance above the guard band
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] room_down_r;  // written left distance above the guard band
   logic signed [DIFF_W-1:0] distance_r;
+  span_t guard_r;
 
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] outstanding_r;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] up_r;  // direction of the outstanding step
@@ -102,9 +111,13 @@ module thn_drift_nudge
       offset_r     <= '0;
       above_r      <= '0;
       below_r      <= '0;
+      room_up_r    <= '0;
+      room_down_r  <= '0;
       distance_r   <= '0;
+      guard_r      <= '0;
     end else begin
       distance_r <= $signed(DIFF_W'(i_distance));
+      guard_r    <= SPAN_W'(i_guard);
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         for (int code = 0; code < NUM_CODES; code++) begin
           automatic pin_t pin = pin_t'(code * STRIDE);
@@ -129,6 +142,8 @@ module thn_drift_nudge
           if (hit_r[rank][code][0]) begin
             width_diff_r[rank][code] <= {1'b0, i_right[rank][pin]} - {1'b0, i_left[rank][pin]};
             made_r[rank][code] <= $unsigned(pend + owe + own);
+            room_up_r[rank][code] <= i_right[rank][pin] > guard_r;
+            room_down_r[rank][code] <= i_left[rank][pin] > guard_r;
           end
 
           // Half the width difference, rounded toward zero
@@ -153,6 +168,10 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] charge_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][1:0] stage_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][LATE_W-1:0] late_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] held_r;  // no step of the nudge can move the code
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] held_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] new_hold_r;  // held by the commit just placed
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] new_hold_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] cut_r;  // a drop ended the debt being formed
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] cut_nxt;
   pin_mask_t [NUM_RANKS-1:0] set_up_nxt;
@@ -165,6 +184,8 @@ module thn_drift_nudge
     charge_nxt      = charge_r;
     stage_nxt       = stage_r;
     late_nxt        = late_r;
+    held_nxt        = held_r;
+    new_hold_nxt    = '0;
     cut_nxt         = cut_r;
     set_up_nxt      = '0;
     set_down_nxt    = '0;
@@ -192,6 +213,8 @@ module thn_drift_nudge
         automatic logic signed [DIFF_W-1:0] carry = '0;
         automatic logic signed [DIFF_W-1:0] placed = '0;
         automatic logic signed [DIFF_W-1:0] sum = '0;
+        automatic logic [DEBT_W-1:0] new_debt;
+        automatic logic no_room;
 
         // Outstanding step through the queue, the port and the window
         case (stage_r[rank][code])
@@ -213,9 +236,9 @@ module thn_drift_nudge
         if (result && moved && charge_r[rank][code]) begin
           gain = up_r[rank][code] ? -DIFF_W'(1) : DIFF_W'(1);
         end
-        if (i_missed_up[rank][pin]) begin
+        if (i_missed_up[rank][pin] && !held_r[rank][code]) begin
           gain = DIFF_W'(1);
-        end else if (i_missed_down[rank][pin]) begin
+        end else if (i_missed_down[rank][pin] && !held_r[rank][code]) begin
           gain = -DIFF_W'(1);
         end
 
@@ -243,7 +266,8 @@ module thn_drift_nudge
               (carry < DIFF_W'(LATE_MIN) ? LATE_MIN : LATE_W'(carry)));
         end
 
-        // New debt after a re-measure, which replaces the old one
+        // New debt after a re-measure, which replaces the old one. A debt
+        // whose step would be dropped at the guard band holds the code.
         if (cut_r[rank][code] || dropped || i_further_full[rank][chan]
             || (above <= 0 && below >= 0)) begin
           placed = carry;
@@ -252,11 +276,15 @@ module thn_drift_nudge
         end else begin
           placed = $signed(below_r[rank][code]) - further + carry;
         end
+        new_debt = $unsigned(placed > DIFF_DEBT_MAX ? DEBT_MAX :
+            (placed < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(placed)));
+        no_room = new_debt[DEBT_W-1] ? !room_down_r[rank][code] : !room_up_r[rank][code];
         if (hit_r[rank][code][LAST_STAGE]) begin
           late_nxt[rank][code] = '0;
           cut_nxt[rank][code] = 1'b0;
-          debt_nxt[rank][code] = $unsigned(placed > DIFF_DEBT_MAX ? DEBT_MAX :
-              (placed < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(placed)));
+          held_nxt[rank][code] = new_debt != '0 && no_room;
+          new_hold_nxt[rank][code] = new_debt != '0 && no_room && !held_r[rank][code];
+          debt_nxt[rank][code] = (new_debt != '0 && no_room) ? '0 : new_debt;
         end
 
         // A step toward the center when the code is free of other steps
@@ -276,6 +304,8 @@ module thn_drift_nudge
         if (clear[rank][code]) begin
           debt_nxt[rank][code]            = '0;
           late_nxt[rank][code]            = '0;
+          held_nxt[rank][code]            = 1'b0;
+          new_hold_nxt[rank][code]        = 1'b0;
           cut_nxt[rank][code]             = 1'b0;
           outstanding_nxt[rank][code]     = 1'b0;
           set_up_nxt[rank][pin+:STRIDE]   = '0;
@@ -293,6 +323,8 @@ module thn_drift_nudge
       charge_r      <= '0;
       stage_r       <= '0;
       late_r        <= '0;
+      held_r        <= '0;
+      new_hold_r    <= '0;
       cut_r         <= '0;
       o_set_up      <= '0;
       o_set_down    <= '0;
@@ -303,6 +335,8 @@ module thn_drift_nudge
       charge_r      <= charge_nxt;
       stage_r       <= stage_nxt;
       late_r        <= late_nxt;
+      held_r        <= held_nxt;
+      new_hold_r    <= new_hold_nxt;
       cut_r         <= cut_nxt;
       o_set_up      <= set_up_nxt;
       o_set_down    <= set_down_nxt;
@@ -313,10 +347,53 @@ module thn_drift_nudge
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int code = 0; code < NUM_CODES; code++) begin
         o_outstanding[rank][code*STRIDE+:STRIDE] = {STRIDE{outstanding_r[rank][code]}};
+        o_held[rank][code*STRIDE+:STRIDE]        = {STRIDE{held_r[rank][code]}};
       end
     end
   end
 
+  // HOLD EVENTS
+  // The codes one commit holds are placed in the same cycle and make one
+  // event. Only the commit's rank has new holds then.
+  logic       hold_event_r;
+  hold_info_t hold_info_r;
+  logic       hold_any;
+  rank_t      hold_rank;
+  lane_t      hold_lane;
+
+  always_comb begin
+    hold_any  = 1'b0;
+    hold_rank = '0;
+    hold_lane = '0;
+    for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
+      for (int code = NUM_CODES - 1; code >= 0; code--) begin
+        if (new_hold_r[rank][code]) begin
+          hold_any  = 1'b1;
+          hold_rank = rank_t'(rank);
+          hold_lane = lane_t'((code * STRIDE) / PINS_PER_LANE);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_event_r <= 1'b0;
+      hold_info_r  <= '0;
+    end else begin
+      hold_event_r <= hold_any;
+      if (hold_any) begin
+        hold_info_r.rank <= hold_rank;
+        hold_info_r.lane <= hold_lane;
+        if (hold_info_r.count != '1) begin
+          hold_info_r.count <= hold_info_r.count + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_hold_event = hold_event_r;
+  assign o_hold_info = hold_info_r;
   assign o_busy = (|outstanding_r) || (|debt_r) || (|hit_r);
 
   // ASSERTIONS
@@ -349,8 +426,14 @@ module thn_drift_nudge
           outstanding_r[rank][code]
       ))
       else $error("thn_drift_nudge: a second step asked for rank %0d code %0d", rank, code);
+
+      thn_drift_nudge_held_no_debt :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_r[rank][code] |-> debt_r[rank][code] == '0)
+      else $error("thn_drift_nudge: held code of rank %0d code %0d has a debt", rank, code);
     end
   end
+
 `endif
 
 endmodule

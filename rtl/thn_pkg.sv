@@ -371,6 +371,13 @@ package thn_pkg;
     logic                                    valid;
   } trk_applied_t;
 
+  // Last hold event of the nudge, with the hold events since reset (HOLD_INFO)
+  typedef struct packed {
+    logic [7:0] count;  // saturating
+    rank_t      rank;
+    lane_t      lane;
+  } hold_info_t;
+
   // SET-POINT ROWS
   // Each (set point, rank, lane) owns a code row and a window row of the
   // set-point SRAM. The oscillator baseline is DQI in the even lane of a
@@ -507,6 +514,7 @@ package thn_pkg;
   localparam logic [11:0] REG_TRAIN_CYCLES = 12'h11C;
   localparam logic [11:0] REG_MRR_DATA = 12'h120;
   localparam logic [11:0] REG_FSP_STATUS = 12'h124;
+  localparam logic [11:0] REG_HOLD_INFO = 12'h128;
   localparam logic [11:0] REG_TABLE_BASE = 12'h800;  // 128 entries of 16 bytes
 
   localparam logic [31:0] THN_ID_VALUE = 32'h5448_0100;
@@ -534,5 +542,6 @@ package thn_pkg;
   localparam reg_sel_t SEL_MRR_DATA = 5'd18;
   localparam reg_sel_t SEL_FSP_STATUS = 5'd19;
   localparam reg_sel_t SEL_TABLE = 5'd20;
+  localparam reg_sel_t SEL_HOLD_INFO = 5'd21;
 
 endpackage

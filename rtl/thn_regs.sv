@@ -46,15 +46,16 @@ module thn_regs
     input  logic     [TBL_W-1:0] i_tbl_rdata,
 
     // Results
-    output res_sel_t                              o_res_sel,
-    input  res_t                                  i_res,
-    input  logic     [NUM_PINS-1:0][ERRCNT_W-1:0] i_err_cnt,
-    input  logic                                  i_mrr_valid,
-    input  logic     [         7:0]               i_mrr_data,
-    input  fsp_t                                  i_live_fsp,
-    input  logic     [ NUM_FSP-1:0]               i_fsp_valid,
-    input  logic                                  i_ret_valid,
-    input  logic                                  i_live_owned,
+    output res_sel_t                                o_res_sel,
+    input  res_t                                    i_res,
+    input  logic       [NUM_PINS-1:0][ERRCNT_W-1:0] i_err_cnt,
+    input  logic                                    i_mrr_valid,
+    input  logic       [         7:0]               i_mrr_data,
+    input  fsp_t                                    i_live_fsp,
+    input  logic       [ NUM_FSP-1:0]               i_fsp_valid,
+    input  logic                                    i_ret_valid,
+    input  logic                                    i_live_owned,
+    input  hold_info_t                              i_hold_info,
 
     // Interrupts
     input  logic [NUM_INTR-1:0] i_intr_event,
@@ -155,6 +156,7 @@ module thn_regs
       .i_fsp_valid       (i_fsp_valid),
       .i_ret_valid       (i_ret_valid),
       .i_live_owned      (i_live_owned),
+      .i_hold_info       (i_hold_info),
       .i_intr_event      (i_intr_event),
       .o_intr            (o_intr)
   );

@@ -42,15 +42,16 @@ module thn_regs_core
     input  logic     [TBL_W-1:0] i_tbl_rdata,
 
     // Results
-    output res_sel_t                              o_res_sel,
-    input  res_t                                  i_res,
-    input  logic     [NUM_PINS-1:0][ERRCNT_W-1:0] i_err_cnt,
-    input  logic                                  i_mrr_valid,
-    input  logic     [         7:0]               i_mrr_data,
-    input  fsp_t                                  i_live_fsp,
-    input  logic     [ NUM_FSP-1:0]               i_fsp_valid,
-    input  logic                                  i_ret_valid,
-    input  logic                                  i_live_owned,
+    output res_sel_t                                o_res_sel,
+    input  res_t                                    i_res,
+    input  logic       [NUM_PINS-1:0][ERRCNT_W-1:0] i_err_cnt,
+    input  logic                                    i_mrr_valid,
+    input  logic       [         7:0]               i_mrr_data,
+    input  fsp_t                                    i_live_fsp,
+    input  logic       [ NUM_FSP-1:0]               i_fsp_valid,
+    input  logic                                    i_ret_valid,
+    input  logic                                    i_live_owned,
+    input  hold_info_t                              i_hold_info,
 
     // Interrupts
     input  logic [NUM_INTR-1:0] i_intr_event,
@@ -193,6 +194,7 @@ module thn_regs_core
         REG_TRAIN_CYCLES: sel_nxt = SEL_TRAIN_CYCLES;
         REG_MRR_DATA:     sel_nxt = SEL_MRR_DATA;
         REG_FSP_STATUS:   sel_nxt = SEL_FSP_STATUS;
+        REG_HOLD_INFO:    sel_nxt = SEL_HOLD_INFO;
         default:          sel_nxt = SEL_NONE;
       endcase
     end
@@ -204,7 +206,8 @@ module thn_regs_core
     is_locked_class = 1'b0;
     is_result = 1'b0;
     case (sel_r)
-      SEL_ID, SEL_STATUS, SEL_ERR_INFO, SEL_TRAIN_CYCLES, SEL_MRR_DATA, SEL_FSP_STATUS: begin
+      SEL_ID, SEL_STATUS, SEL_ERR_INFO, SEL_TRAIN_CYCLES, SEL_MRR_DATA, SEL_FSP_STATUS, SEL_HOLD_INFO:
+      begin
         is_read_only = 1'b1;
       end
       SEL_RES_CODE, SEL_RES_RD_WIN, SEL_RES_WR_WIN, SEL_RES_LANE, SEL_RES_LANE2, SEL_RES_ERRCNT: begin
@@ -419,6 +422,7 @@ module thn_regs_core
       .i_fsp_valid (i_fsp_valid),
       .i_ret_valid (i_ret_valid),
       .i_live_owned(i_live_owned),
+      .i_hold_info (i_hold_info),
       .i_intr_event(i_intr_event),
       .o_intr      (o_intr)
   );

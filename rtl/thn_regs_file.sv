@@ -24,15 +24,16 @@ module thn_regs_file
     input  seq_status_t i_seq_status,
 
     // Results
-    output res_sel_t                              o_res_sel,
-    input  res_t                                  i_res,
-    input  logic     [NUM_PINS-1:0][ERRCNT_W-1:0] i_err_cnt,
-    input  logic                                  i_mrr_valid,
-    input  logic     [         7:0]               i_mrr_data,
-    input  fsp_t                                  i_live_fsp,
-    input  logic     [ NUM_FSP-1:0]               i_fsp_valid,
-    input  logic                                  i_ret_valid,
-    input  logic                                  i_live_owned,
+    output res_sel_t                                o_res_sel,
+    input  res_t                                    i_res,
+    input  logic       [NUM_PINS-1:0][ERRCNT_W-1:0] i_err_cnt,
+    input  logic                                    i_mrr_valid,
+    input  logic       [         7:0]               i_mrr_data,
+    input  fsp_t                                    i_live_fsp,
+    input  logic       [ NUM_FSP-1:0]               i_fsp_valid,
+    input  logic                                    i_ret_valid,
+    input  logic                                    i_live_owned,
+    input  hold_info_t                              i_hold_info,
 
     // Interrupts
     input  logic [NUM_INTR-1:0] i_intr_event,
@@ -167,6 +168,11 @@ module thn_regs_file
         read_word[7:4] = i_fsp_valid;
         read_word[8]   = i_ret_valid;
         read_word[9]   = i_live_owned;
+      end
+      SEL_HOLD_INFO: begin
+        read_word[2:0]   = i_hold_info.lane;
+        read_word[8]     = i_hold_info.rank;
+        read_word[23:16] = i_hold_info.count;
       end
       default:          read_word = '0;
     endcase

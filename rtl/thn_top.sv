@@ -198,6 +198,8 @@ module thn_top
   logic                                           cfg_error;
   logic                                           remeasure_req;
   logic                                           apply_retrain_req;
+  pin_mask_t    [   NUM_RANKS-1:0]                rd_held;
+  hold_info_t                                     hold_info;
   trk_applied_t                                   trk_applied;
   res_sel_t                                       res_sel;
   res_t                                           res;
@@ -308,6 +310,7 @@ module thn_top
       .i_fsp_valid       (fsp_valid),
       .i_ret_valid       (ret_valid),
       .i_live_owned      (live_owned),
+      .i_hold_info       (hold_info),
       .i_intr_event      (intr_event),
       .o_intr            (o_intr)
   );
@@ -641,6 +644,8 @@ module thn_top
       .i_trk_applied      (trk_applied),
       .i_remeasure_req    (remeasure_req),
       .i_retrain_req      (apply_retrain_req),
+      .o_rd_held          (rd_held),
+      .o_hold_info        (hold_info),
       .i_commit           (commit_owned),
       .i_commit_data      (commit_data),
       .i_live_rd_left     (live_rd_left),
@@ -678,6 +683,7 @@ module thn_top
       .i_trk_down         (trk_down),
       .o_remeasure_req    (remeasure_req),
       .o_retrain_req      (apply_retrain_req),
+      .i_rd_held          (rd_held),
       .o_trk_applied      (trk_applied),
       .o_live_rd_code     (live_rd_code),
       .o_live_rd_left     (live_rd_left),

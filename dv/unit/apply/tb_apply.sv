@@ -94,6 +94,7 @@ module tb_apply;
       .o_remeasure_req(remeasure_req),
       .o_retrain_req  (retrain_req),
       .o_trk_applied  (trk_applied),
+      .i_rd_held      ('0),
       .o_live_rd_code (live_rd_code),
       .o_live_rd_left (live_rd_left),
       .o_live_rd_right(live_rd_right),

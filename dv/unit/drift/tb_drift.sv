@@ -60,6 +60,8 @@ module tb_drift #(
   span_t        [NUM_RANKS-1:0][     NUM_PINS-1:0] live_right = '0;
   logic         [NUM_RANKS-1:0][     NUM_PINS-1:0] pend_up = '0;
   logic         [NUM_RANKS-1:0][     NUM_PINS-1:0] pend_down = '0;
+  pin_mask_t    [NUM_RANKS-1:0]                    rd_held;
+  hold_info_t                                      hold_info;
 
   thn_drift #(
       .NUM_RANKS      (NUM_RANKS),
@@ -97,6 +99,8 @@ module tb_drift #(
       .i_trk_applied  (trk_applied),
       .i_remeasure_req(remeasure_req),
       .i_retrain_req  (retrain_req),
+      .o_rd_held      (rd_held),
+      .o_hold_info    (hold_info),
       .i_commit       (commit),
       .i_commit_data  (commit_data),
       .i_live_rd_left (live_left),
@@ -574,6 +578,13 @@ module tb_drift #(
   // A handed-over oscillator step adds its direction to the debt, or to the
   // debt being formed after a re-measure
   int   debt_forming [MAX_RANKS][NUM_PINS];  // cycle the new debt is in place, or -1
+  bit   held_model   [MAX_RANKS][NUM_PINS];
+  int   written_left [MAX_RANKS][NUM_PINS];  // distances of the last re-measure commit
+  int   written_right[MAX_RANKS][NUM_PINS];
+  int   hold_events = 0;
+  int   hold_count_model = 0;
+  int   hold_rank_model = 0;
+  int   hold_lane_model = 0;
   int   nudge_out    [MAX_RANKS][NUM_PINS];  // nudge step seen and not applied or dropped
   bit   stuck_up     [MAX_RANKS][NUM_PINS];  // up read steps are dropped
   bit   read_drops = 1'b1;
@@ -582,6 +593,7 @@ module tb_drift #(
   function automatic void nudge_gain(input int rank, input int pin, input int direction);
     int left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
     int raw = left + direction;
+    if (held_model[rank][pin]) return;
     if (debt_forming[rank][pin] < 0 || cycle >= debt_forming[rank][pin]) begin
       if (raw > 31) raw = 31;
       if (raw < -31) raw = -31;
@@ -636,6 +648,8 @@ module tb_drift #(
       else if (offset > distance) debt = offset - distance;
       else if (offset < -distance) debt = offset + distance;
       debt_forming[nudge_rank][pin] = cycle + 5;
+      written_left[nudge_rank][pin] = int'(live_left[nudge_rank][pin]);
+      written_right[nudge_rank][pin] = int'(live_right[nudge_rank][pin]);
       debt_model[nudge_rank][pin] = debt;
       debt_base[nudge_rank][pin]  = net_applied[nudge_rank][pin];
       port_steps[nudge_rank][pin] = 0;
@@ -643,17 +657,72 @@ module tb_drift #(
     nudge_due = -1;
   endfunction
 
-  // A new debt is saturated when it is in place
+  // A new debt is saturated when it is in place. A debt whose step the
+  // written distances leave no room for holds the code, with a debt of 0.
+  // The codes one commit newly holds make one hold event.
   function automatic void place_debts();
+    int new_lane = -1;
+    int new_rank = 0;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         automatic int left;
+        automatic bit no_room;
         if (debt_forming[rank][pin] != cycle) continue;
         debt_forming[rank][pin] = -1;
         left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
         if (left > 31) debt_model[rank][pin] -= left - 31;
         if (left < -31) debt_model[rank][pin] -= left + 31;
+        left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
+        no_room = left > 0 ? written_right[rank][pin] <= int'(cfg.guard)
+            : written_left[rank][pin] <= int'(cfg.guard);
+        if (left != 0 && no_room) begin
+          if (!held_model[rank][pin] && (new_lane < 0 || pin / PINS_PER_LANE < new_lane)) begin
+            new_lane = pin / PINS_PER_LANE;
+            new_rank = rank;
+          end
+          held_model[rank][pin] = 1'b1;
+          debt_model[rank][pin] -= left;
+        end else begin
+          held_model[rank][pin] = 1'b0;
+        end
       end
+    end
+    if (new_lane >= 0) begin
+      hold_events++;
+      retrain_expected++;
+      hold_rank_model = new_rank;
+      hold_lane_model = new_lane;
+      if (hold_count_model < 255) hold_count_model++;
+    end
+  endfunction
+
+  // Clears end the holds and the debts being formed of a lane
+  function automatic void model_clear_holds(input int rank, input int lane);
+    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+      held_model[rank][pin]   = 1'b0;
+      debt_forming[rank][pin] = -1;
+    end
+  endfunction
+
+  function automatic void check_held(input string label);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (rd_held[rank][pin] != held_model[rank][code_first(pin)]) begin
+          fail($sformatf("%s: held flag of rank %0d pin %0d is %0d", label, rank, pin,
+                         rd_held[rank][pin]));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_hold_info(input string label);
+    if (int'(hold_info.count) != hold_count_model
+        || (hold_count_model > 0 && (int'(hold_info.rank) != hold_rank_model
+        || int'(hold_info.lane) != hold_lane_model))) begin
+      fail($sformatf("%s: HOLD_INFO count %0d rank %0d lane %0d, expected %0d, %0d and %0d",
+                     label, hold_info.count, hold_info.rank, hold_info.lane, hold_count_model,
+                     hold_rank_model, hold_lane_model));
     end
   endfunction
 
@@ -1003,10 +1072,12 @@ module tb_drift #(
           for (int pin = 0; pin < NUM_PINS; pin++) pending[rank][kind][pin] = 0;
         end
         for (int pin = 0; pin < NUM_PINS; pin++) nudge_out[rank][pin] = 0;
+        for (int lane = 0; lane < NUM_LANES; lane++) model_clear_holds(rank, lane);
       end
     end
 
     if (base_load && INBAND_TRACKING) model_clear_lane(int'(base_sel.rank), int'(base_sel.lane));
+    if (base_load) model_clear_holds(int'(base_sel.rank), int'(base_sel.lane));
     if (commit && !commit_data.win_only) begin
       automatic int rank = int'(commit_data.rank);
       automatic int kind = target_e'(commit_data.target) == TGT_WR ? KIND_WR : KIND_RD;
@@ -1020,7 +1091,10 @@ module tb_drift #(
           end
         end
         if (target_e'(commit_data.target) == TGT_RD) begin
-          if (commit_data.lane_mask[lane]) model_clear_lane(rank, lane);
+          if (commit_data.lane_mask[lane]) begin
+            model_clear_lane(rank, lane);
+            model_clear_holds(rank, lane);
+          end
           if (lane % 2 == 1 && chan_hit) begin
             base_ok[rank][lane] = 1'b0;
             forget_osc(rank, lane);
@@ -1037,6 +1111,11 @@ module tb_drift #(
     end
 
     if (nudge_due == cycle) model_nudge_debt();
+    if (INBAND_TRACKING && cfg.inband_en) begin
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) model_clear_holds(rank, lane);
+      end
+    end
     place_debts();
     if (commit && commit_data.win_only && target_e'(commit_data.target) == TGT_RD) begin
       nudge_due  = cycle + 1;
@@ -1118,8 +1197,12 @@ module tb_drift #(
         debt_forming[rank][pin] = -1;
         nudge_out[rank][pin]   = 0;
         stuck_up[rank][pin]    = 1'b0;
+        held_model[rank][pin]  = 1'b0;
       end
     end
+    hold_count_model = 0;
+    hold_rank_model = 0;
+    hold_lane_model = 0;
     jitter_units = 0;
     nudge_mode = 1'b0;
     mixed_mode = 1'b0;
@@ -1898,6 +1981,196 @@ module tb_drift #(
     if (worst > 3 * STEP_UNITS / 2) fail("a code went past 1.5 fine steps from its center");
   endtask
 
+  // HELD CODES
+  // Lanes 2 and 5 of the last rank under a guard band of 4 and a nudge
+  // distance of 1. Distances of 0 and 4 give e = 2, d = 2 and a debt of +1
+  // whose step has no room, so their codes are held.
+  localparam int HOLD_RANK = NUM_RANKS - 1;
+  localparam lane_mask_t HOLD_LANES = 8'b0010_0100;
+
+  task automatic hold_windows(input lane_mask_t lanes, input int left, input int right);
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      if (lanes[pin/PINS_PER_LANE]) begin
+        live_left[HOLD_RANK][pin]  = span_t'(left);
+        live_right[HOLD_RANK][pin] = span_t'(right);
+      end
+    end
+  endtask
+
+  task automatic hold_setup();
+    reset_all();
+    nudge_mode = 1'b1;
+    cfg.guard = 6'd4;
+    cfg.nudge_dist = 4'd1;
+    window_gap = 20;
+    next_window = cycle + 20;
+    set_windows(20, 20);
+  endtask
+
+  // Holds the codes of the given lanes and checks the event it makes
+  task automatic hold_lanes(input string label, input lane_mask_t lanes, input int events);
+    int seen_then = retrain_seen;
+    hold_windows(lanes, 0, 4);
+    remeasure_commit(HOLD_RANK, lanes);
+    run(20);
+    check_held(label);
+    check_hold_info(label);
+    if (retrain_seen - seen_then != events) begin
+      fail($sformatf("%s: %0d retrain events, expected %0d", label, retrain_seen - seen_then,
+                     events));
+    end
+  endtask
+
+  function automatic int held_codes();
+    int total = 0;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (held_model[rank][pin] && code_first(pin) == pin) total++;
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic case_hold();
+    int starts_then;
+    int steps_then;
+    $display("[cycle %0d] held codes", cycle);
+    hold_setup();
+    cfg.retrain_en = 1'b1;
+    check_held("after reset");
+    check_hold_info("after reset");
+
+    // The example of the specification: a = 3 and b = 3 hold nothing
+    hold_windows(HOLD_LANES, 3, 3);
+    remeasure_commit(HOLD_RANK, HOLD_LANES);
+    run(20);
+    if (held_codes() != 0) fail("the model holds a code with a debt of 0");
+    check_held("a = 3, b = 3");
+
+    // Then a = 0 and b = 4: one event and one retrain for both lanes
+    starts_then = retrain_starts;
+    hold_lanes("entry", HOLD_LANES, 1);
+    if (held_codes() != 2 * (PER_BIT_DESKEW ? PINS_PER_LANE : 1))
+      fail($sformatf("the model holds %0d codes after the entry", held_codes()));
+    if (hold_count_model != 1 || hold_lane_model != 2 || hold_rank_model != HOLD_RANK)
+      fail("the model recorded the wrong hold event");
+    if (retrain_starts - starts_then != 1)
+      fail($sformatf("%0d retrains for one hold event", retrain_starts - starts_then));
+    steps_then = nudge_steps;
+    run(300);
+    if (nudge_steps != steps_then) fail("nudge steps of held codes");
+
+    // A later commit without room keeps the hold and makes no event
+    hold_lanes("held again", HOLD_LANES, 0);
+
+    // A commit whose step has room ends the hold, and its debt applies
+    hold_windows(HOLD_LANES, 10, 14);
+    remeasure_commit(HOLD_RANK, HOLD_LANES);
+    run(20);
+    if (held_codes() != 0) fail("the model keeps a hold after a commit with room");
+    check_held("commit with room");
+    run(300);
+    check_nudge_paid("after the hold");
+
+    // Lane 5 newly held while lane 2 stays held: HOLD_INFO names lane 5
+    hold_lanes("lane 2", 8'b0000_0100, 1);
+    hold_lanes("lanes 2 and 5", HOLD_LANES, 1);
+    if (hold_lane_model != 5) fail("the model recorded the wrong lowest new lane");
+    check_hold_info("lane 5 newly held");
+    step_cycle(1'b1);
+    run(4);
+    check_held("switch");
+    if (held_codes() != 0) fail("the model keeps a hold after a switch");
+  endtask
+
+  // Every clear ends a hold: a switch, a read commit, a load of stored rows,
+  // in-band tracking and a core reset
+  task automatic case_hold_clears();
+    $display("[cycle %0d] clears of held codes", cycle);
+    hold_setup();
+    for (int kind = 0; kind < 5; kind++) begin
+      automatic string label;
+      if (kind == 3 && !INBAND_TRACKING) continue;
+      hold_lanes($sformatf("before clear %0d", kind), HOLD_LANES, 1);
+      case (kind)
+        0: begin
+          label = "switch";
+          step_cycle(1'b1);
+        end
+        1: begin
+          label = "read commit of lane 2";
+          read_commit(HOLD_RANK, 8'b0000_0100);
+        end
+        2: begin
+          label = "load of lane 5";
+          load_once  = 1'b1;
+          base_sel   = '{rank: rank_t'(HOLD_RANK), lane: lane_t'(5)};
+          base_value = '0;
+          base_valid = 1'b0;
+          step_cycle();
+        end
+        3: begin
+          label = "in-band tracking";
+          cfg.inband_en = 1'b1;
+          run(3);
+          cfg.inband_en = 1'b0;
+        end
+        default: begin
+          label = "core reset";
+          hold_setup();
+          check_hold_info(label);
+        end
+      endcase
+      run(4);
+      check_held(label);
+      step_cycle(1'b1);
+      run(4);
+    end
+
+    // Hold events since the reset saturate at 255
+    for (int event_index = 0; event_index < 258; event_index++) begin
+      hold_windows(HOLD_LANES, 0, 4);
+      remeasure_commit(HOLD_RANK, event_index % 2 == 0 ? HOLD_LANES : 8'b0010_0000);
+      run(8);
+      step_cycle(1'b1);
+    end
+    run(4);
+    if (hold_count_model != 255) fail("the model did not saturate the hold count");
+    check_hold_info("saturated count");
+  endtask
+
+  // A DQO step handed over for a held code adds nothing to its debt: code 0
+  // is held, drops its part of three DQO steps up twice each, and no nudge
+  // step follows
+  task automatic case_hold_handoff();
+    int start_net[NUM_PINS];
+    int steps_then;
+    int handoffs_then;
+    $display("[cycle %0d] oscillator steps handed to a held code", cycle);
+    osc_nudge_setup();
+    cfg.guard = 6'd4;
+    set_first_code(0, 4, 1'b1);
+    remeasure_commit(0, 8'h01);
+    run(20);
+    check_held("held before the handoff");
+    if (!rd_held[0][0]) fail("code 0 not held before the handoff");
+    foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+    steps_then = mixed_nudge_steps;
+    handoffs_then = osc_handoffs;
+    hidden[0][1] = base[0][1] - 24;
+    window_gap = 8;
+    next_window = cycle + 8;
+    wait_rounds(1, 2000);
+    run(800);
+    check_moved("held code", start_net, 0, 3);
+    if (osc_handoffs - handoffs_then < 3)
+      fail($sformatf("%0d steps handed to the nudge, expected 3", osc_handoffs - handoffs_then));
+    if (mixed_nudge_steps != steps_then)
+      fail($sformatf("%0d nudge steps for a held code", mixed_nudge_steps - steps_then));
+    if (dut.u_nudge.debt_r[0][0] != '0) fail("held code with a debt after the handoffs");
+    window_gap = 0;
+  endtask
+
   // MAIN
   initial begin
     $display("thn_drift unit test: ranks %0d, per-bit %0d, in-band %0d", NUM_RANKS, PER_BIT_DESKEW,
@@ -1917,6 +2190,9 @@ module tb_drift #(
     case_nudge_held();
     case_nudge_pending_down();
     case_nudge_full();
+    case_hold();
+    case_hold_clears();
+    case_hold_handoff();
     case_periodic();
     case_osc(1'b1);
     if (INBAND_TRACKING) case_osc(1'b0);

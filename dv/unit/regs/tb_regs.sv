@@ -78,6 +78,7 @@ module tb_regs;
   cfg_t                                     cfg_image;
   logic                                     ret_valid;
   logic                                     live_owned;
+  hold_info_t                               hold_info;
 
   thn_regs dut (
       .i_clk             (clk),
@@ -121,6 +122,7 @@ module tb_regs;
       .i_fsp_valid       (fsp_valid),
       .i_ret_valid       (ret_valid),
       .i_live_owned      (live_owned),
+      .i_hold_info       (hold_info),
       .i_intr_event      (intr_event),
       .o_intr            (intr)
   );
@@ -278,6 +280,7 @@ module tb_regs;
     ext.core_hold = core_hold;
     ext.ret_valid = ret_valid;
     ext.live_owned = live_owned;
+    ext.hold_info = hold_info;
     return ext;
   endfunction
 
@@ -450,6 +453,7 @@ module tb_regs;
     fsp_valid            <= 4'($urandom);
     ret_valid            <= 1'($urandom);
     live_owned           <= 1'($urandom);
+    hold_info            <= hold_info_t'($urandom);
     for (int pin = 0; pin < NUM_PINS; pin++) err_cnt[pin] <= 16'($urandom);
     res_salt <= $urandom;
     @(posedge clk);
@@ -535,7 +539,8 @@ module tb_regs;
     for (int round = 0; round < 24; round++) begin
       shuffle_inputs();
       wr(A_RES_SEL, {23'($urandom), 1'($urandom), 1'b0, 7'($urandom_range(0, 71))});
-      for (addr_t addr = A_RES_CODE; addr <= A_FSP_STATUS; addr += 4) rd(addr);
+      for (addr_t addr = A_RES_CODE; addr <= A_HOLD_INFO; addr += 4) rd(addr);
+      wr(A_HOLD_INFO, $urandom, 4'($urandom));
       rd(A_STATUS);
       rd(A_ERR_INFO);
     end
@@ -1005,6 +1010,7 @@ module tb_regs;
     lock_restore = 1'b0;
     ret_valid = 1'b0;
     live_owned = 1'b0;
+    hold_info = '0;
     seq_status = '0;
     live_fsp = '0;
     fsp_valid = '0;

@@ -21,6 +21,7 @@ package tb_regs_pkg;
   localparam bit [11:0] A_TRAIN_CYCLES = 12'h11C;
   localparam bit [11:0] A_MRR_DATA = 12'h120;
   localparam bit [11:0] A_FSP_STATUS = 12'h124;
+  localparam bit [11:0] A_HOLD_INFO = 12'h128;
   localparam bit [11:0] A_TABLE = 12'h800;
   localparam bit [31:0] ID_EXPECTED = 32'h5448_0100;
   localparam int LAST_PIN = 71;
@@ -51,6 +52,7 @@ package tb_regs_pkg;
     bit          core_hold;
     bit          ret_valid;
     bit          live_owned;
+    hold_info_t  hold_info;
   } ext_t;
 
   // STAND-IN DATA
@@ -255,7 +257,7 @@ package tb_regs_pkg;
       end
       case (addr)
         A_ID, A_STATUS, A_ERR_INFO, A_RES_CODE, A_RES_RD_WIN, A_RES_WR_WIN, A_RES_LANE,
-        A_RES_LANE2, A_RES_ERRCNT, A_TRAIN_CYCLES, A_MRR_DATA, A_FSP_STATUS:
+        A_RES_LANE2, A_RES_ERRCNT, A_TRAIN_CYCLES, A_MRR_DATA, A_FSP_STATUS, A_HOLD_INFO:
         return K_RO;
         A_CTRL: return K_CTRL;
         A_LOCK: return K_LOCK;
@@ -354,6 +356,11 @@ package tb_regs_pkg;
           value[7:4] = ext.fsp_valid;
           value[8]   = ext.ret_valid;
           value[9]   = ext.live_owned;
+        end
+        A_HOLD_INFO: begin
+          value[2:0]   = ext.hold_info.lane;
+          value[8]     = ext.hold_info.rank;
+          value[23:16] = ext.hold_info.count;
         end
         default:        value = '0;
       endcase
