@@ -83,12 +83,13 @@ module thn_drift
   localparam logic [1:0] RND_READ = 2'd3;  // read sub-sequence requested
 
   // COMMITS
-  logic                                     commit;
-  logic                                     remeasure_commit;
-  logic                                     rd_commit;  // a read commit that is not a re-measure
-  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] forget;
-  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] rd_clear_lane;  // read commit or row load
-  pin_mask_t [NUM_RANKS-1:0][          1:0] queue_clear;
+  logic commit;
+  logic remeasure_commit;
+  logic rd_commit;  // a read commit that is not a re-measure
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] forget;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] rd_clear_lane;  // read commit or row load
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] base_hit;
+  logic [NUM_RANKS-1:0][1:0][NUM_LANES-1:0] queue_clear;
 
   assign commit = i_commit && !i_commit_data.win_only;
   assign remeasure_commit = i_commit && i_commit_data.win_only
@@ -98,6 +99,7 @@ module thn_drift
   always_comb begin
     forget        = '0;
     rd_clear_lane = '0;
+    base_hit      = '0;
     queue_clear   = '0;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       automatic logic hit = commit && i_commit_data.rank == rank_t'(rank);
@@ -106,12 +108,39 @@ module thn_drift
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         automatic logic chan_hit = i_commit_data.lane_mask[lane] || i_commit_data.lane_mask[lane^1];
         forget[rank][lane] = lane[0] ? rd_hit && chan_hit : wr_hit && chan_hit;
-        rd_clear_lane[rank][lane] = (rd_hit && i_commit_data.lane_mask[lane])
-            || (i_base_load && i_base_sel.rank == rank_t'(rank) && i_base_sel.lane == lane_t'(lane));
-        queue_clear[rank][KIND_RD][lane*PINS_PER_LANE+:PINS_PER_LANE] =
-            {PINS_PER_LANE{i_switch || (rd_hit && i_commit_data.lane_mask[lane])}};
-        queue_clear[rank][KIND_WR][lane*PINS_PER_LANE+:PINS_PER_LANE] =
-            {PINS_PER_LANE{i_switch || (wr_hit && i_commit_data.lane_mask[lane])}};
+        base_hit[rank][lane] = i_base_load && i_base_sel.rank == rank_t'(rank)
+            && i_base_sel.lane == lane_t'(lane);
+        rd_clear_lane[rank][lane] = (rd_hit && i_commit_data.lane_mask[lane]) || base_hit[rank][lane];
+        queue_clear[rank][KIND_RD][lane] = i_switch || (rd_hit && i_commit_data.lane_mask[lane]);
+        queue_clear[rank][KIND_WR][lane] = i_switch || (wr_hit && i_commit_data.lane_mask[lane]);
+      end
+    end
+  end
+
+  // The queue and the oscillators take the decode from flops and apply it
+  // as of the cycle before. A load in the commit's cycle already forgets
+  // everything the commit would, and then sets the baseline itself.
+  logic      [NUM_RANKS-1:0][          1:0][NUM_LANES-1:0] queue_clear_r;
+  logic      [NUM_RANKS-1:0][NUM_LANES-1:0]                forget_r;
+  pin_mask_t [NUM_RANKS-1:0][          1:0]                queue_clear_pins;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_clear_r <= '0;
+      forget_r      <= '0;
+    end else begin
+      queue_clear_r <= queue_clear;
+      forget_r      <= forget & ~base_hit;
+    end
+  end
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          queue_clear_pins[rank][kind][lane*PINS_PER_LANE+:PINS_PER_LANE] =
+              {PINS_PER_LANE{queue_clear_r[rank][kind][lane]}};
+        end
       end
     end
   end
@@ -319,7 +348,7 @@ module thn_drift
       .i_mrr_lane       (i_mrr_lane),
       .i_mrr_rank       (i_mrr_rank),
       .i_clear          (i_switch),
-      .i_forget         (forget),
+      .i_forget         (forget_r),
       .o_set_up         (osc_up),
       .o_set_down       (osc_down),
       .i_sent           (sent),
@@ -423,6 +452,8 @@ module thn_drift
   pin_mask_t [NUM_RANKS-1:0] nudge_outstanding;
   pin_mask_t [NUM_RANKS-1:0] owe_up_free;
   pin_mask_t [NUM_RANKS-1:0] owe_down_free;
+  pin_mask_t [NUM_RANKS-1:0] missed_up;
+  pin_mask_t [NUM_RANKS-1:0] missed_down;
   logic                      nudge_busy;
 
   always_comb begin
@@ -433,6 +464,13 @@ module thn_drift
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         automatic pin_t first = pin_t'((lane / 2) * 2 * PINS_PER_LANE);
         osc_hold[rank][lane] = lane[0] && (|nudge_outstanding[rank][first+:2*PINS_PER_LANE]);
+      end
+      // Codes a commit of this cycle forgets are not handed over, because the
+      // oscillators see the commit one cycle later
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        automatic lane_t dqo = lane_t'(2 * (pin / (2 * PINS_PER_LANE)) + 1);
+        missed_up[rank][pin]   = osc_missed_up[rank][pin] && !forget[rank][dqo];
+        missed_down[rank][pin] = osc_missed_down[rank][pin] && !forget[rank][dqo];
       end
     end
   end
@@ -460,8 +498,8 @@ module thn_drift
       .i_further        (owe_further),
       .i_further_full   (owe_further_full),
       .i_osc_busy       (osc_rd_busy),
-      .i_missed_up      (osc_missed_up),
-      .i_missed_down    (osc_missed_down),
+      .i_missed_up      (missed_up),
+      .i_missed_down    (missed_down),
       .o_set_up         (nudge_up),
       .o_set_down       (nudge_down),
       .i_sent           (nudge_sent),
@@ -494,7 +532,7 @@ module thn_drift
       .i_rst_n    (i_rst_n),
       .i_set_up   (set_up),
       .i_set_down (set_down),
-      .i_clear    (queue_clear),
+      .i_clear    (queue_clear_pins),
       .o_trk_valid(o_trk_valid),
       .o_trk_rank (o_trk_rank),
       .o_trk_wr   (o_trk_wr),

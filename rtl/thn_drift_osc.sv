@@ -23,7 +23,7 @@ module thn_drift_osc
 
     // Events that forget counts and steps
     input logic                                i_clear,
-    input logic [NUM_RANKS-1:0][NUM_LANES-1:0] i_forget, // a commit of the oscillator's codes
+    input logic [NUM_RANKS-1:0][NUM_LANES-1:0] i_forget, // commit of the last cycle, registered
 
     // Steps to the queue, steps on the step port, and what the windows applied
     output pin_mask_t    [NUM_RANKS-1:0][1:0] o_set_up,
@@ -130,17 +130,40 @@ module thn_drift_osc
   pin_mask_t [NUM_RANKS-1:0][1:0] set_down_nxt;
   pin_mask_t [NUM_RANKS-1:0] missed_up;
   pin_mask_t [NUM_RANKS-1:0] missed_down;
+  pin_mask_t [NUM_RANKS-1:0][1:0] set_up_r;
+  pin_mask_t [NUM_RANKS-1:0][1:0] set_down_r;
+
+  // State as a forget of the last cycle left it
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] base_valid;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] count_valid;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] owed_now;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] check_now;
+  pin_mask_t [NUM_RANKS-1:0][1:0] forget_pins;
+
+  assign base_valid  = base_valid_r & ~i_forget;
+  assign count_valid = count_valid_r & ~i_forget;
+  assign owed_now    = owed_r & ~i_forget;
+  assign check_now   = check_r & ~i_forget;
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        automatic int kind = lane[0] ? KIND_RD : KIND_WR;
+        forget_pins[rank][kind][(lane/2)*CHAN_PINS+:CHAN_PINS] = {CHAN_PINS{i_forget[rank][lane]}};
+      end
+    end
+  end
 
   always_comb begin
     base_nxt        = base_r;
-    base_valid_nxt  = base_valid_r;
+    base_valid_nxt  = base_valid;
     count_nxt       = count_r;
-    count_valid_nxt = count_valid_r;
+    count_valid_nxt = count_valid;
     low_nxt         = low_r;
     low_valid_nxt   = low_valid_r;
     stale_nxt       = '0;
-    check_nxt       = check_r;
-    owed_nxt        = owed_r;
+    check_nxt       = check_now;
+    owed_nxt        = owed_now;
     owed_up_nxt     = owed_up_r;
     remain_nxt      = remain_r;
     stage_nxt       = stage_r;
@@ -173,6 +196,10 @@ module thn_drift_osc
         automatic logic [OSC_W:0] moved;
         automatic logic new_count;
         automatic logic signed [DIFF_W-1:0] diff = $signed(diff_r[rank][lane]);
+        automatic logic base_ok = base_valid[rank][lane];
+        automatic logic count_ok = count_valid[rank][lane];
+        automatic logic owed = owed_now[rank][lane];
+        automatic logic stale = stale_r[rank][lane] || i_forget[rank][lane];
 
         new_count = byte_hit && mrr_dst_e'(i_mrr_dst) == MRR_TO_OSC_HI && low_valid_r[rank][lane];
 
@@ -184,9 +211,9 @@ module thn_drift_osc
           low_valid_nxt[rank][lane]   = 1'b0;
           count_nxt[rank][lane]       = {i_mrr_data, low_r[rank][lane]};
           count_valid_nxt[rank][lane] = 1'b1;
-          check_nxt[rank][lane]       = base_valid_r[rank][lane];
+          check_nxt[rank][lane]       = base_ok;
           stale_nxt[rank][lane]       = 1'b1;
-          if (!base_valid_r[rank][lane]) begin
+          if (!base_ok) begin
             base_nxt[rank][lane]       = {i_mrr_data, low_r[rank][lane]};
             base_valid_nxt[rank][lane] = 1'b1;
           end
@@ -196,18 +223,16 @@ module thn_drift_osc
         end
 
         // Retrain check of a new count
-        if (check_r[rank][lane] && !stale_r[rank][lane]) begin
+        if (check_now[rank][lane] && !stale) begin
           check_nxt[rank][lane] = 1'b0;
           retrain_nxt |= track && (diff > retrain_pos_r || diff < retrain_neg_r);
         end
 
-        owing[rank][lane] = track && step_on_r && (stale_r[rank][lane] || new_count
-            || (base_valid_r[rank][lane] && count_valid_r[rank][lane]
-            && (diff >= step_pos_r || diff <= step_neg_r)));
+        owing[rank][lane] = track && step_on_r && (stale || new_count
+            || (base_ok && count_ok && (diff >= step_pos_r || diff <= step_neg_r)));
 
         // Steps owed: a count below its baseline steps the codes up
-        if (track && step_on_r && base_valid_r[rank][lane] && count_valid_r[rank][lane]
-            && !stale_r[rank][lane] && !owed_r[rank][lane] && !i_hold[rank][lane]
+        if (track && step_on_r && base_ok && count_ok && !stale && !owed && !i_hold[rank][lane]
             && (diff >= step_pos_r || diff <= step_neg_r)) begin
           owed_nxt[rank][lane]    = 1'b1;
           owed_up_nxt[rank][lane] = diff <= step_neg_r;
@@ -233,7 +258,7 @@ module thn_drift_osc
             moved = OSC_TOP;
           end
         end
-        if (owed_r[rank][lane]) begin
+        if (owed) begin
           base_after[rank][lane] = moved[OSC_W-1:0];
         end
 
@@ -264,7 +289,7 @@ module thn_drift_osc
           STAGE_SENT: stage_nxt[rank][lane] = STAGE_PENDING;
           default: ;
         endcase
-        if (i_trk_applied.valid && owed_r[rank][lane]) begin
+        if (i_trk_applied.valid && owed) begin
           remain_nxt[rank][lane] = left;
           if (left == '0) begin
             base_nxt[rank][lane]  = base_after[rank][lane];
@@ -296,7 +321,7 @@ module thn_drift_osc
             end
           end
         end
-        if (new_count && owed_r[rank][lane] && stage_r[rank][lane] == STAGE_PARKED) begin
+        if (new_count && owed && stage_r[rank][lane] == STAGE_PARKED) begin
           stage_nxt[rank][lane] = STAGE_ASKED;
           if (owed_up_r[rank][lane]) begin
             set_up_nxt[rank][kind][first_pin+:CHAN_PINS] = remain_r[rank][lane];
@@ -306,7 +331,7 @@ module thn_drift_osc
         end
 
         // Forgetting and loading win over the steps above
-        if (i_clear || i_forget[rank][lane] || load_hit) begin
+        if (i_clear || load_hit) begin
           if (kind == KIND_RD) begin
             missed_up[rank][first_pin+:CHAN_PINS]   = '0;
             missed_down[rank][first_pin+:CHAN_PINS] = '0;
@@ -319,9 +344,6 @@ module thn_drift_osc
           set_down_nxt[rank][kind][first_pin+:CHAN_PINS] = '0;
           if (i_clear) begin
             low_valid_nxt[rank][lane] = 1'b0;
-          end
-          if (i_forget[rank][lane]) begin
-            base_valid_nxt[rank][lane] = 1'b0;
           end
           if (load_hit) begin
             base_nxt[rank][lane]       = i_base_value;
@@ -349,8 +371,8 @@ module thn_drift_osc
       stage_r       <= '0;
       retried_r     <= '0;
       o_retrain     <= 1'b0;
-      o_set_up      <= '0;
-      o_set_down    <= '0;
+      set_up_r      <= '0;
+      set_down_r    <= '0;
     end else begin
       base_r        <= base_nxt;
       base_valid_r  <= base_valid_nxt;
@@ -366,8 +388,8 @@ module thn_drift_osc
       stage_r       <= stage_nxt;
       retried_r     <= retried_nxt;
       o_retrain     <= retrain_nxt;
-      o_set_up      <= set_up_nxt;
-      o_set_down    <= set_down_nxt;
+      set_up_r      <= set_up_nxt;
+      set_down_r    <= set_down_nxt;
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           diff_r[rank][lane] <= {1'b0, count_r[rank][lane]} - {1'b0, base_r[rank][lane]};
@@ -391,13 +413,13 @@ module thn_drift_osc
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int chan = 0; chan < NUM_CHANNELS; chan++) begin
         automatic int   lane = 2 * chan + 1;
-        automatic logic out = owed_r[rank][lane] && owed_nxt[rank][lane] && i_rd_track;
+        automatic logic out = owed_now[rank][lane] && owed_nxt[rank][lane] && i_rd_track;
         o_rd_owe_up[rank][chan*CHAN_PINS+:CHAN_PINS] =
             remain_nxt[rank][lane] & {CHAN_PINS{out && owed_up_r[rank][lane]}};
         o_rd_owe_down[rank][chan*CHAN_PINS+:CHAN_PINS] =
             remain_nxt[rank][lane] & {CHAN_PINS{out && !owed_up_r[rank][lane]}};
         o_rd_busy[rank][chan*CHAN_PINS+:CHAN_PINS] =
-            {CHAN_PINS{owed_r[rank][lane] || owed_nxt[rank][lane] || owing[rank][lane]}};
+            {CHAN_PINS{owed_now[rank][lane] || owed_nxt[rank][lane] || owing[rank][lane]}};
       end
     end
   end
@@ -460,8 +482,8 @@ module thn_drift_osc
           automatic logic [3:0] steps;
 
           // Count and the baseline after the step in flight
-          far_live_r[rank][chan] <= i_rd_track && step_on_r && base_valid_r[rank][lane]
-              && count_valid_r[rank][lane];
+          far_live_r[rank][chan] <= i_rd_track && step_on_r && base_valid[rank][lane]
+              && count_valid[rank][lane];
           far_count_r[rank][chan] <= count_r[rank][lane];
           far_base_r[rank][chan] <= base_after[rank][lane];
 
@@ -527,8 +549,10 @@ module thn_drift_osc
   assign o_rd_missed_down  = missed_down;
 
   assign o_osc_base        = base_r;
-  assign o_osc_valid       = base_valid_r;
-  assign o_busy            = (|owed_r) || (|check_r) || (|o_set_up) || (|o_set_down);
+  assign o_osc_valid       = base_valid;
+  assign o_set_up          = set_up_r & ~forget_pins;
+  assign o_set_down        = set_down_r & ~forget_pins;
+  assign o_busy            = (|owed_now) || (|check_now) || (|o_set_up) || (|o_set_down);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

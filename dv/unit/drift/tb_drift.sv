@@ -841,6 +841,12 @@ module tb_drift #(
   bit       remeasure_once = 1'b0;
   bit       retrain_once = 1'b0;
 
+  // Steps of committed lanes seen after their commit
+  int         watch_from = -1;
+  int         watch_rank = 0;
+  bit         watch_wr = 1'b0;
+  lane_mask_t watch_lanes = '0;
+
   // One cycle: outputs of this cycle are checked, then the inputs of this
   // cycle are driven and fed to the model. A single process does the work of
   // every cycle, because Verilator copies a task body into each caller.
@@ -890,6 +896,16 @@ module tb_drift #(
     if (INBAND_TRACKING && cfg.inband_en) begin
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         for (int pin = 0; pin < NUM_PINS; pin++) follow_queue(rank, pin, cycle);
+      end
+    end
+    if (trk_valid && watch_from >= 0 && cycle > watch_from && int'(trk_rank) == watch_rank
+        && trk_wr == watch_wr) begin
+      automatic pin_mask_t stepped = trk_up | trk_down;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (watch_lanes[lane] && stepped[lane*PINS_PER_LANE+:PINS_PER_LANE] != '0) begin
+          fail($sformatf("step of rank %0d lane %0d %0d cycles after the commit of its codes",
+                         watch_rank, lane, cycle - watch_from));
+        end
       end
     end
     if (retrain_event) retrain_seen++;
@@ -1203,6 +1219,7 @@ module tb_drift #(
     hold_count_model = 0;
     hold_rank_model = 0;
     hold_lane_model = 0;
+    watch_from = -1;
     jitter_units = 0;
     nudge_mode = 1'b0;
     mixed_mode = 1'b0;
@@ -1513,11 +1530,12 @@ module tb_drift #(
     if (found != 1) fail($sformatf("%0d re-measure requests, expected 1", found));
   endtask
 
-  // Read commit of one rank and a lane mask, of codes or of windows only
-  task automatic read_commit(input int rank, input lane_mask_t lanes, input bit win_only = 1'b0);
+  // Commit of one rank and a lane mask, of codes or of read windows only
+  task automatic code_commit(input int rank, input lane_mask_t lanes, input bit win_only = 1'b0,
+                             input target_e target = TGT_RD);
     commit_once = 1'b1;
     commit_data = '0;
-    commit_data.target = 3'(TGT_RD);
+    commit_data.target = 3'(target);
     commit_data.rank = rank_t'(rank);
     commit_data.lane_mask = lanes;
     commit_data.win_only = win_only;
@@ -1527,7 +1545,7 @@ module tb_drift #(
   endtask
 
   task automatic remeasure_commit(input int rank, input lane_mask_t lanes);
-    read_commit(rank, lanes, 1'b1);
+    code_commit(rank, lanes, 1'b1);
   endtask
 
   task automatic random_windows();
@@ -1583,7 +1601,7 @@ module tb_drift #(
     random_windows();
     remeasure_commit(0, 8'hFF);
     run(2);
-    read_commit(0, 8'h01);
+    code_commit(0, 8'h01);
     run(600);
     for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
       if (port_steps[0][pin] != 0)
@@ -1829,7 +1847,7 @@ module tb_drift #(
     end
     remeasure_commit(0, 8'h02);
     run(20);
-    read_commit(0, 8'h01);
+    code_commit(0, 8'h01);
     run(40);
     window_gap  = 8;
     next_window = cycle + 1;
@@ -2099,7 +2117,7 @@ module tb_drift #(
         end
         1: begin
           label = "read commit of lane 2";
-          read_commit(HOLD_RANK, 8'b0000_0100);
+          code_commit(HOLD_RANK, 8'b0000_0100);
         end
         2: begin
           label = "load of lane 5";
@@ -2171,6 +2189,58 @@ module tb_drift #(
     window_gap = 0;
   endtask
 
+  // REGISTERED COMMIT DECODE
+  // A read commit of lane 3 in every cycle around the first nudge step of
+  // the lane: no step of the lane reaches the port after the commit.
+  task automatic case_commit_edge();
+    $display("[cycle %0d] commit around a queued step", cycle);
+    for (int offset = 0; offset < 10; offset++) begin
+      reset_all();
+      nudge_mode = 1'b1;
+      cfg.nudge_dist = 4'd0;
+      set_windows(20, 20);
+      for (int pin = 3 * PINS_PER_LANE; pin < 4 * PINS_PER_LANE; pin++) begin
+        live_left[0][pin]  = span_t'(10);
+        live_right[0][pin] = span_t'(20);
+      end
+      remeasure_commit(0, 8'h08);
+      run(3 + offset);
+      code_commit(0, 8'h08);
+      watch_from  = cycle;
+      watch_rank  = 0;
+      watch_wr    = 1'b0;
+      watch_lanes = 8'h08;
+      run(40);
+      watch_from = -1;
+    end
+    nudge_mode = 1'b0;
+  endtask
+
+  // A write commit of lane 1 in every cycle around a DQI step of channel 0:
+  // no step of lane 1's write codes reaches the port after the commit, and
+  // the step is forgotten with the baseline
+  task automatic case_commit_edge_osc();
+    $display("[cycle %0d] write commit around an oscillator step", cycle);
+    for (int offset = 0; offset < 10; offset++) begin
+      osc_nudge_setup();
+      window_gap = 8;
+      next_window = cycle + 8;
+      hidden[0][0] = base[0][0] - 16;
+      for (int waited = 0; waited < 3000 && count[0][0] != hidden[0][0]; waited++) step_cycle();
+      if (count[0][0] != hidden[0][0]) fail("no DQI count");
+      run(offset);
+      code_commit(0, 8'b0000_0010, 1'b0, TGT_WR);
+      watch_from  = cycle;
+      watch_rank  = 0;
+      watch_wr    = 1'b1;
+      watch_lanes = 8'b0000_0010;
+      run(60);
+      watch_from = -1;
+      if (osc_valid[0][0]) fail("DQI baseline still valid after the write commit");
+      window_gap = 0;
+    end
+  endtask
+
   // MAIN
   initial begin
     $display("thn_drift unit test: ranks %0d, per-bit %0d, in-band %0d", NUM_RANKS, PER_BIT_DESKEW,
@@ -2193,6 +2263,8 @@ module tb_drift #(
     case_hold();
     case_hold_clears();
     case_hold_handoff();
+    case_commit_edge();
+    case_commit_edge_osc();
     case_periodic();
     case_osc(1'b1);
     if (INBAND_TRACKING) case_osc(1'b0);
