@@ -2189,6 +2189,40 @@ module tb_drift #(
     window_gap = 0;
   endtask
 
+  // DEBT SATURATION
+  // Code 0 has a window 63 steps wide above it and drops its part of a DQO
+  // step up. The re-measure gives it a debt of +31 (62 saturated) while the
+  // oscillator step is in flight, and the step handed over keeps it at +31.
+  task automatic case_debt_saturation();
+    int handoffs_then;
+    int placed_at;
+    $display("[cycle %0d] nudge debt saturation", cycle);
+    osc_nudge_setup();
+    set_first_code(0, 127, 1'b1);
+    hidden[0][1] = base[0][1] - 8;
+    window_gap = 8;
+    next_window = cycle + 8;
+    for (int waited = 0; waited < 3000 && !in_flight[0][1]; waited++) step_cycle();
+    if (!in_flight[0][1]) fail("no DQO step in flight");
+    handoffs_then = osc_handoffs;
+    remeasure_commit(0, 8'h01);
+    placed_at = cycle;
+    run(6);
+    if (osc_handoffs != handoffs_then) fail("the step was handed over before the debt was placed");
+    if ($signed(dut.u_nudge.debt_r[0][0]) != 31)
+      fail($sformatf("placed debt %0d, expected 31", $signed(dut.u_nudge.debt_r[0][0])));
+    for (int waited = 0; waited < 500 && osc_handoffs == handoffs_then; waited++) step_cycle();
+    if (osc_handoffs == handoffs_then) fail("no step handed to the nudge");
+    step_cycle();
+    if ($signed(dut.u_nudge.debt_r[0][0]) != 31)
+      fail($sformatf("debt %0d after a step up was handed over at +31, expected 31",
+                     $signed(dut.u_nudge.debt_r[0][0])));
+    $display("debt saturation: placed %0d cycles after the commit, handed over %0d cycles after it",
+             6, cycle - placed_at);
+    window_gap = 0;
+    run(600);
+  endtask
+
   // REGISTERED COMMIT DECODE
   // A read commit of lane 3 in every cycle around the first nudge step of
   // the lane: no step of the lane reaches the port after the commit.
@@ -2241,6 +2275,45 @@ module tb_drift #(
     end
   endtask
 
+  // COUNTER SATURATION
+  // The round timer holds at 65,535 while the bus is held, so the start
+  // sub-sequence with an interval of 65,535 and the read sub-sequence with a
+  // run time of 65,535 are asked for as soon as the bus is released.
+  task automatic wait_request(input string label, input tbl_idx_t idx);
+    int released = cycle;
+    int found = -1;
+    requests.delete();
+    for (int waited = 0; waited < 10 && found < 0; waited++) begin
+      step_cycle();
+      foreach (requests[index]) if (requests[index].idx == idx) found = requests[index].cycle;
+    end
+    if (found < 0) fail($sformatf("%s: no request within 10 cycles of the release", label));
+    else if (found - released > 3)
+      fail($sformatf("%s: request %0d cycles after the release", label, found - released));
+  endtask
+
+  task automatic case_timer_saturation();
+    $display("[cycle %0d] round timer saturation", cycle);
+    reset_all();
+    cfg.osc_interval = 16'hFFFF;
+    cfg.osc_run = 16'hFFFF;
+    hold_bus = 1'b1;
+    step_cycle();
+    cfg.osc_en = 1'b1;
+    round_since = cycle;
+    run(70000);
+    if (requests.size() != 0) fail("sub-sequence asked for while the bus was held");
+    hold_bus = 1'b0;
+    wait_request("start after 70,000 cycles", START_IDX);
+    wait_idle(100);
+    hold_bus = 1'b1;
+    run(70000);
+    hold_bus = 1'b0;
+    wait_request("read after 70,000 cycles", READ_IDX);
+    wait_idle(2000);
+    run(20);
+  endtask
+
   // MAIN
   initial begin
     $display("thn_drift unit test: ranks %0d, per-bit %0d, in-band %0d", NUM_RANKS, PER_BIT_DESKEW,
@@ -2263,6 +2336,7 @@ module tb_drift #(
     case_hold();
     case_hold_clears();
     case_hold_handoff();
+    case_debt_saturation();
     case_commit_edge();
     case_commit_edge_osc();
     case_periodic();
@@ -2271,6 +2345,7 @@ module tb_drift #(
     case_cancel();
     case_saturation();
     case_remeasure();
+    case_timer_saturation();
     if (retrain_seen != retrain_expected + 1)
       fail($sformatf("%0d retrain events, expected %0d", retrain_seen, retrain_expected + 1));
     $display("retrain events %0d, retrain starts %0d, windows %0d", retrain_seen, retrain_starts,
