@@ -517,6 +517,7 @@ module tb_drift #(
           automatic bit drop = int'($urandom_range(99)) < drop_percent
               && (kind == KIND_WR || read_drops);
           if (kind == KIND_RD && pending[rank][kind][pin] == 1 && stuck_up[rank][pin]) drop = 1'b1;
+          if (kind == KIND_RD && pending[rank][kind][pin] == 2 && stuck_down[rank][pin]) drop = 1'b1;
           if (kept) continue;
           if (kind == KIND_RD) nudge_out[rank][pin] = 0;
           if (pending[rank][kind][pin] != 0 && !drop) begin
@@ -587,6 +588,7 @@ module tb_drift #(
   int   hold_lane_model = 0;
   int   nudge_out    [MAX_RANKS][NUM_PINS];  // nudge step seen and not applied or dropped
   bit   stuck_up     [MAX_RANKS][NUM_PINS];  // up read steps are dropped
+  bit   stuck_down   [MAX_RANKS][NUM_PINS];
   bit   read_drops = 1'b1;
   bit   mixed_mode = 1'b0;  // read steps of the oscillator and the nudge
 
@@ -1213,6 +1215,7 @@ module tb_drift #(
         debt_forming[rank][pin] = -1;
         nudge_out[rank][pin]   = 0;
         stuck_up[rank][pin]    = 1'b0;
+        stuck_down[rank][pin]  = 1'b0;
         held_model[rank][pin]  = 1'b0;
       end
     end
@@ -2190,35 +2193,34 @@ module tb_drift #(
   endtask
 
   // DEBT SATURATION
-  // Code 0 has a window 63 steps wide above it and drops its part of a DQO
-  // step up. The re-measure gives it a debt of +31 (62 saturated) while the
-  // oscillator step is in flight, and the step handed over keeps it at +31.
-  task automatic case_debt_saturation();
+  // Code 0 has a window 63 steps wide on one side and drops its part of a
+  // DQO step toward that side. The re-measure gives it a debt of 31 (62
+  // saturated) that way while the oscillator step is in flight, and the
+  // step handed over keeps it at 31.
+  task automatic case_debt_saturation(input bit up);
     int handoffs_then;
-    int placed_at;
-    $display("[cycle %0d] nudge debt saturation", cycle);
+    int expected = up ? 31 : -31;
+    $display("[cycle %0d] nudge debt saturation, up %0d", cycle, up);
     osc_nudge_setup();
-    set_first_code(0, 127, 1'b1);
-    hidden[0][1] = base[0][1] - 8;
+    set_first_code(up ? 0 : 127, up ? 127 : 0, up);
+    for (int pin = 0; pin < (PER_BIT_DESKEW ? 1 : PINS_PER_LANE); pin++) stuck_down[0][pin] = !up;
+    hidden[0][1] = base[0][1] + (up ? -8 : 8);
     window_gap = 8;
     next_window = cycle + 8;
     for (int waited = 0; waited < 3000 && !in_flight[0][1]; waited++) step_cycle();
     if (!in_flight[0][1]) fail("no DQO step in flight");
     handoffs_then = osc_handoffs;
     remeasure_commit(0, 8'h01);
-    placed_at = cycle;
     run(6);
     if (osc_handoffs != handoffs_then) fail("the step was handed over before the debt was placed");
-    if ($signed(dut.u_nudge.debt_r[0][0]) != 31)
-      fail($sformatf("placed debt %0d, expected 31", $signed(dut.u_nudge.debt_r[0][0])));
+    if ($signed(dut.u_nudge.debt_r[0][0]) != expected)
+      fail($sformatf("placed debt %0d, expected %0d", $signed(dut.u_nudge.debt_r[0][0]), expected));
     for (int waited = 0; waited < 500 && osc_handoffs == handoffs_then; waited++) step_cycle();
     if (osc_handoffs == handoffs_then) fail("no step handed to the nudge");
     step_cycle();
-    if ($signed(dut.u_nudge.debt_r[0][0]) != 31)
-      fail($sformatf("debt %0d after a step up was handed over at +31, expected 31",
-                     $signed(dut.u_nudge.debt_r[0][0])));
-    $display("debt saturation: placed %0d cycles after the commit, handed over %0d cycles after it",
-             6, cycle - placed_at);
+    if ($signed(dut.u_nudge.debt_r[0][0]) != expected)
+      fail($sformatf("debt %0d after a step was handed over at %0d", $signed(
+               dut.u_nudge.debt_r[0][0]), expected));
     window_gap = 0;
     run(600);
   endtask
@@ -2336,7 +2338,8 @@ module tb_drift #(
     case_hold();
     case_hold_clears();
     case_hold_handoff();
-    case_debt_saturation();
+    case_debt_saturation(1'b1);
+    case_debt_saturation(1'b0);
     case_commit_edge();
     case_commit_edge_osc();
     case_periodic();
