@@ -244,6 +244,17 @@ cover it. A test marked "planned" does not exist yet.
        the stuck code hands its part over to the nudge after the second
        drop, and the nudge stops asking once the code owes nothing.
      - ``top_track_guard_stuck``, ``drift_unit``
+   * - held_code
+     - A re-measure gives a code a debt whose step toward the center has
+       no room. In the unit test the code is held with a debt of 0, the
+       codes of one commit raise one retrain event, HOLD_INFO names the
+       commit's rank and lowest newly held lane and counts to 255, and a
+       DQO step handed over adds nothing. A later commit with room, a
+       switch, a read commit, a row load, in-band tracking and a core
+       reset each end the hold. The held flags are compared at the unit's
+       port. The gate in thn_apply that keeps a held code's dropped step
+       from asking for a re-measure has no unit test of its own.
+     - ``drift_unit``, ``regs_unit``
    * - sequencer_sleep
      - The sequencer clock runs only for entry reads, frames, deposits and
        answers. A low-power request and a switch arrive while it sleeps in

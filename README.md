@@ -69,8 +69,10 @@ header for software is `sw/thn_regs.h`.
   with per-set-point baselines, guard-band and periodic re-measures of the
   read windows, a nudge that moves untracked read codes toward their
   re-measured centers with one debt per code shared with the oscillators,
-  and the retrain interrupt and sub-sequence. An error budget with the
-  recommended tracking settings is part of the specification.
+  codes held with a retrain event when their window leaves no room for a
+  step (HOLD_INFO), and the retrain interrupt and sub-sequence. An error
+  budget with the recommended tracking settings is part of the
+  specification.
 - Live codes for both ranks with a registered trial override, one-cycle
   commit, pending steps batched into PHY-update windows of one fine step (a
   step against the pending one cancels it), and the PHY-update and
@@ -379,18 +381,17 @@ Targets missed (each after two attempts, with its best figure):
   during a re-measure. `top_track_ui_cross` passes (1.89).
 
 Design faults found by tests:
-- A read code whose window is narrower than twice its guard band cannot
-  move, and the nudge then loops (`top_track_guard_stuck`,
-  `top_track_guard_stuck_min`). A re-measure finds the nudge step that the
-  last drop asked for still outstanding, counts it in the pending step and
-  detaches it, the window drops it, the drop gives its direction back to
-  the debt and asks for the next re-measure. The runs saw 4 and 8
-  re-measures with PHY updates in 24,480 cycles, with no end. The codes
-  keep their values and reads are unaffected, but the loop costs bus time
-  and clock-enable time. A dropped detached step should end the debt like
-  any dropped step, and a code that cannot move at all needs a rule of its
-  own (a retrain event, for example), which the specification does not
-  yet give.
+- A read code whose window is narrower than twice its guard band looped
+  through re-measures, because a dropped nudge step that a re-measure had
+  detached gave its direction back to the debt. A dropped step now ends
+  its debt, and a code that no nudge step can move is held with a
+  retrain event (see Nudge in the specification). `top_track_guard_stuck`
+  and `top_track_guard_stuck_min` still fail, because their reference
+  model predates that change: it expects the stuck code's nudge step and
+  holds the DQO oscillator back behind it, so it reports the oscillator's
+  next step on the other codes as unexpected. In those runs the
+  re-measures stopped (6 while the delay steps were tracked, and the
+  test's check of at most one later re-measure passed).
 
 Design limits:
 - An abort wakes a sleeping sequencer for one cycle but does not clear a
@@ -433,14 +434,16 @@ Layout:
 Other limits:
 - Coverage misses that a test could reach: the `return` arms of
   `thn_patgen_lane` and of the margin clamp of `thn_eye_center`, which
-  Verilator 5.052 never counts although tests reach several of them,
-  16-bit counter saturation in `thn_drift` after 65,535 cycles, a read
-  timeout of 0 and a read timeout while draining in the sequencer, and the
-  saturation of a nudge debt at 31. Whether the vote saturation of `thn_cmp`
-  and one line of `thn_fsp` can be reached has not been decided. Of the
-  149 unhit covergroup bins, most are configuration crosses, resets in a
-  given block state and controller handshake collisions that no test
-  drives yet. Each is listed with its reason in `dv/coverage/unhit_bins`.
+  Verilator 5.052 never counts although tests reach several of them, and
+  a read timeout of 0 and a read timeout while draining in the sequencer.
+  `drift_unit` reaches the saturation of the round timer of `thn_drift`
+  and of a nudge debt at +31 and -31, seen so far in the coverage of
+  `drift_unit_min` alone and not in a merged run. Whether the vote
+  saturation of `thn_cmp` and one line of `thn_fsp` can be reached has not
+  been decided. Of the 149 unhit covergroup bins, most are configuration
+  crosses, resets in a given block state and controller handshake
+  collisions that no test drives yet. Each is listed with its reason in
+  `dv/coverage/unhit_bins`.
 - The proofs of the register bridge, the switch bound and the sequencer
   are bounded, not full (see `doc/formal.rst`). The bridge is proved only
   with the core clock at least as fast as the APB clock, as the
@@ -458,9 +461,11 @@ Other limits:
   (`thn_drift_nudge`), the pipeline of further owed steps in
   `thn_drift_osc`, the four-pass eye search with signed edges and the
   register bridge without its restore synchronizer are timed only by
-  their design to one 16-bit add or compare per stage. The commit decode
-  of `thn_drift` still reaches `thn_drift_queue` and `thn_drift_osc`
-  without a register.
+  their design to one 16-bit add or compare per stage. The last stage of
+  the nudge's debt pipeline holds two adds, the saturation and now the
+  hold decision, which no synthesis has timed. The commit decode of
+  `thn_drift` now reaches `thn_drift_queue` and `thn_drift_osc` from
+  flops.
 - The specification does not say which codes a read pin shows between
   the scan points of a re-measure. A top-level test saw stale trial codes
   of an earlier training in the cycle before a rank's first scan point,
