@@ -245,15 +245,18 @@ cover it. A test marked "planned" does not exist yet.
        drop, and the nudge stops asking once the code owes nothing.
      - ``top_track_guard_stuck``, ``drift_unit``
    * - held_code
-     - A re-measure gives a code a debt whose step toward the center has
-       no room. In the unit test the code is held with a debt of 0, the
-       codes of one commit raise one retrain event, HOLD_INFO names the
-       commit's rank and lowest newly held lane and counts to 255, and a
-       DQO step handed over adds nothing. A later commit with room, a
-       switch, a read commit, a row load, in-band tracking and a core
-       reset each end the hold. The held flags are compared at the unit's
-       port. The gate in thn_apply that keeps a held code's dropped step
-       from asking for a re-measure has no unit test of its own.
+     - A re-measure writes both distances of a code within the guard band
+       while its debt would not be 0. In the unit test the code is held
+       with a debt of 0, the codes of one commit raise one retrain event,
+       HOLD_INFO names the commit's rank and lowest newly held lane and
+       counts to 255, and a DQO step handed over adds nothing and asks for
+       a re-measure. A later commit with room, a switch, a read commit, a
+       row load and a core reset each end the hold, and in-band tracking
+       keeps it. A re-measure asked for while one runs adds one more only
+       from the running one's first commit on. The held flags are compared
+       at the unit's port. The gate in thn_apply that keeps a held code's
+       dropped step from asking for a re-measure has no unit test of its
+       own.
      - ``drift_unit``, ``regs_unit``
    * - sequencer_sleep
      - The sequencer clock runs only for entry reads, frames, deposits and

@@ -182,10 +182,17 @@ module thn_drift
   logic                    period_due;
   logic                    remeasure_end;
   logic                    remeasure_clear;  // forgets a queued re-measure
+  logic                    remeasure_ask;
+  logic                    measured_r;  // the running re-measure has made a commit
+  logic                    measured_nxt;
+  logic                    again_r;  // one more re-measure after the running one
+  logic                    again_nxt;
+  logic                    held_handover_r;  // a held code dropped a DQO step twice
 
   // PERIODIC RE-MEASURE
   assign remeasure_end = sub_req_r && i_sub_done && sub_remeasure_r;
   assign remeasure_clear = i_switch || rd_commit || i_base_load;
+  assign remeasure_ask = i_remeasure_req || held_handover_r || period_due;
   assign period_due = i_cfg.nudge_interval != '0 && period_r == i_cfg.nudge_interval;
 
   always_comb begin
@@ -202,13 +209,16 @@ module thn_drift
   assign take   = round_r == RND_READ && !cancel_r && !cancel;
 
   always_comb begin
-    round_nxt         = round_r;
-    timer_nxt         = timer_r;
-    cancel_nxt        = cancel_r;
-    remeasure_nxt     = (remeasure_r || i_remeasure_req || period_due) && !remeasure_clear;
-    retrain_nxt       = retrain_r && !i_switch;
-    sub_req_nxt       = sub_req_r;
-    sub_idx_nxt       = sub_idx_r;
+    round_nxt = round_r;
+    timer_nxt = timer_r;
+    cancel_nxt = cancel_r;
+    remeasure_nxt = (remeasure_r || remeasure_ask) && !remeasure_clear;
+    measured_nxt = measured_r || (sub_req_r && sub_remeasure_r && remeasure_commit);
+    again_nxt         = (again_r || (remeasure_ask && sub_req_r && sub_remeasure_r
+        && (measured_r || remeasure_commit))) && !remeasure_clear;
+    retrain_nxt = retrain_r && !i_switch;
+    sub_req_nxt = sub_req_r;
+    sub_idx_nxt = sub_idx_r;
     sub_remeasure_nxt = sub_remeasure_r;
     retrain_start_nxt = 1'b0;
 
@@ -221,7 +231,9 @@ module thn_drift
       sub_req_nxt       = 1'b0;
       sub_remeasure_nxt = 1'b0;
       if (sub_remeasure_r) begin
-        remeasure_nxt = (i_remeasure_req || period_due) && !remeasure_clear;
+        remeasure_nxt = (again_nxt || remeasure_ask) && !remeasure_clear;
+        measured_nxt  = 1'b0;
+        again_nxt     = 1'b0;
       end else if (round_r == RND_START && !cancel_r && !cancel) begin
         round_nxt = RND_RUN;
         timer_nxt = '0;
@@ -282,6 +294,8 @@ module thn_drift
       period_r        <= '0;
       cancel_r        <= 1'b0;
       remeasure_r     <= 1'b0;
+      measured_r      <= 1'b0;
+      again_r         <= 1'b0;
       retrain_r       <= 1'b0;
       sub_req_r       <= 1'b0;
       sub_idx_r       <= '0;
@@ -294,6 +308,8 @@ module thn_drift
       period_r        <= period_nxt;
       cancel_r        <= cancel_nxt;
       remeasure_r     <= remeasure_nxt;
+      measured_r      <= measured_nxt;
+      again_r         <= again_nxt;
       retrain_r       <= retrain_nxt;
       sub_req_r       <= sub_req_nxt;
       sub_idx_r       <= sub_idx_nxt;
@@ -472,6 +488,15 @@ module thn_drift
         missed_up[rank][pin]   = osc_missed_up[rank][pin] && !forget[rank][dqo];
         missed_down[rank][pin] = osc_missed_down[rank][pin] && !forget[rank][dqo];
       end
+    end
+  end
+
+  // A held code that hands a DQO step to the nudge asks for one re-measure
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_handover_r <= 1'b0;
+    end else begin
+      held_handover_r <= |((missed_up | missed_down) & o_rd_held);
     end
   end
 

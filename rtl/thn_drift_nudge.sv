@@ -71,8 +71,7 @@ module thn_drift_nudge
   always_comb begin
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int code = 0; code < NUM_CODES; code++) begin
-        clear[rank][code] = i_switch || !i_enable
-            || i_clear_lane[rank][(code * STRIDE) / PINS_PER_LANE];
+        clear[rank][code] = i_switch || i_clear_lane[rank][(code*STRIDE)/PINS_PER_LANE];
       end
     end
   end
@@ -266,8 +265,9 @@ module thn_drift_nudge
               (carry < DIFF_W'(LATE_MIN) ? LATE_MIN : LATE_W'(carry)));
         end
 
-        // New debt after a re-measure, which replaces the old one. A debt
-        // whose step would be dropped at the guard band holds the code.
+        // New debt after a re-measure, which replaces the old one. Both
+        // written distances within the guard band hold the code, unless the
+        // nudge works on it and d - D, d + D or 0 is 0.
         if (cut_r[rank][code] || dropped || i_further_full[rank][chan]
             || (above <= 0 && below >= 0)) begin
           placed = carry;
@@ -278,13 +278,14 @@ module thn_drift_nudge
         end
         new_debt = $unsigned(placed > DIFF_DEBT_MAX ? DEBT_MAX :
             (placed < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(placed)));
-        no_room = new_debt[DEBT_W-1] ? !room_down_r[rank][code] : !room_up_r[rank][code];
+        no_room = !room_up_r[rank][code] && !room_down_r[rank][code]
+            && (!i_enable || (!i_further_full[rank][chan] && (above > 0 || below < 0)));
         if (hit_r[rank][code][LAST_STAGE]) begin
           late_nxt[rank][code] = '0;
           cut_nxt[rank][code] = 1'b0;
-          held_nxt[rank][code] = new_debt != '0 && no_room;
-          new_hold_nxt[rank][code] = new_debt != '0 && no_room && !held_r[rank][code];
-          debt_nxt[rank][code] = (new_debt != '0 && no_room) ? '0 : new_debt;
+          held_nxt[rank][code] = no_room;
+          new_hold_nxt[rank][code] = no_room && !held_r[rank][code];
+          debt_nxt[rank][code] = no_room ? '0 : new_debt;
         end
 
         // A step toward the center when the code is free of other steps
@@ -301,15 +302,18 @@ module thn_drift_nudge
           end
         end
 
-        if (clear[rank][code]) begin
+        // While the filters track the read codes only holds are kept
+        if (clear[rank][code] || !i_enable) begin
           debt_nxt[rank][code]            = '0;
           late_nxt[rank][code]            = '0;
-          held_nxt[rank][code]            = 1'b0;
-          new_hold_nxt[rank][code]        = 1'b0;
           cut_nxt[rank][code]             = 1'b0;
           outstanding_nxt[rank][code]     = 1'b0;
           set_up_nxt[rank][pin+:STRIDE]   = '0;
           set_down_nxt[rank][pin+:STRIDE] = '0;
+        end
+        if (clear[rank][code]) begin
+          held_nxt[rank][code]     = 1'b0;
+          new_hold_nxt[rank][code] = 1'b0;
         end
       end
     end

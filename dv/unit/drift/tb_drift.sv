@@ -580,6 +580,7 @@ module tb_drift #(
   // debt being formed after a re-measure
   int   debt_forming [MAX_RANKS][NUM_PINS];  // cycle the new debt is in place, or -1
   bit   held_model   [MAX_RANKS][NUM_PINS];
+  int   debt_initial [MAX_RANKS][NUM_PINS];  // d - D, d + D or 0 of the last commit
   int   written_left [MAX_RANKS][NUM_PINS];  // distances of the last re-measure commit
   int   written_right[MAX_RANKS][NUM_PINS];
   int   hold_events = 0;
@@ -650,6 +651,7 @@ module tb_drift #(
       else if (offset > distance) debt = offset - distance;
       else if (offset < -distance) debt = offset + distance;
       debt_forming[nudge_rank][pin] = cycle + 5;
+      debt_initial[nudge_rank][pin] = debt;
       written_left[nudge_rank][pin] = int'(live_left[nudge_rank][pin]);
       written_right[nudge_rank][pin] = int'(live_right[nudge_rank][pin]);
       debt_model[nudge_rank][pin] = debt;
@@ -659,9 +661,10 @@ module tb_drift #(
     nudge_due = -1;
   endfunction
 
-  // A new debt is saturated when it is in place. A debt whose step the
-  // written distances leave no room for holds the code, with a debt of 0.
-  // The codes one commit newly holds make one hold event.
+  // A new debt is saturated when it is in place. Written distances both
+  // within the guard band hold the code, with a debt of 0, unless the nudge
+  // works on the code and d - D, d + D or 0 is 0. The codes one commit
+  // newly holds make one hold event.
   function automatic void place_debts();
     int new_lane = -1;
     int new_rank = 0;
@@ -675,9 +678,10 @@ module tb_drift #(
         if (left > 31) debt_model[rank][pin] -= left - 31;
         if (left < -31) debt_model[rank][pin] -= left + 31;
         left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
-        no_room = left > 0 ? written_right[rank][pin] <= int'(cfg.guard)
-            : written_left[rank][pin] <= int'(cfg.guard);
-        if (left != 0 && no_room) begin
+        no_room = written_right[rank][pin] <= int'(cfg.guard)
+            && written_left[rank][pin] <= int'(cfg.guard)
+            && ((INBAND_TRACKING && cfg.inband_en) || debt_initial[rank][pin] != 0);
+        if (no_room) begin
           if (!held_model[rank][pin] && (new_lane < 0 || pin / PINS_PER_LANE < new_lane)) begin
             new_lane = pin / PINS_PER_LANE;
             new_rank = rank;
@@ -1129,11 +1133,6 @@ module tb_drift #(
     end
 
     if (nudge_due == cycle) model_nudge_debt();
-    if (INBAND_TRACKING && cfg.inband_en) begin
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        for (int lane = 0; lane < NUM_LANES; lane++) model_clear_holds(rank, lane);
-      end
-    end
     place_debts();
     if (commit && commit_data.win_only && target_e'(commit_data.target) == TGT_RD) begin
       nudge_due  = cycle + 1;
@@ -1750,8 +1749,11 @@ module tb_drift #(
     hidden[0][1] = base[0][1] - 24;
     window_gap = 8;
     next_window = cycle + 8;
+    requests.delete();
     wait_rounds(1, 2000);
     run(800);
+    foreach (requests[index])
+      if (requests[index].remeasure) fail("a code that is not held asked for a re-measure");
     if (int'(osc_base[0][1]) != 20000 - 24) begin
       fail($sformatf("DQO baseline %0d with a code stuck, expected %0d", osc_base[0][1],
                      20000 - 24));
@@ -2002,6 +2004,35 @@ module tb_drift #(
     if (worst > 3 * STEP_UNITS / 2) fail("a code went past 1.5 fine steps from its center");
   endtask
 
+  // A re-measure asked for while one runs adds nothing before the running
+  // one's first commit, and one more re-measure from that commit on
+  task automatic case_remeasure_again();
+    $display("[cycle %0d] re-measure asked for while one runs", cycle);
+    for (int after_commit = 0; after_commit < 2; after_commit++) begin
+      int found = 0;
+      reset_all();
+      remeasure_once = 1'b1;
+      step_cycle();
+      for (int waited = 0; waited < 20 && !(serving && serve_rem); waited++) step_cycle();
+      if (!(serving && serve_rem)) fail("no re-measure runs");
+      serve_delay = 30;
+      remeasure_once = 1'b1;
+      step_cycle();
+      remeasure_commit(0, 8'h01);
+      if (after_commit) begin
+        run(2);
+        remeasure_once = 1'b1;
+        step_cycle();
+      end
+      wait_idle(200);
+      run(40);
+      foreach (requests[index]) if (requests[index].remeasure) found++;
+      if (found != 1 + after_commit)
+        fail($sformatf("%0d re-measures for a request %s the first commit, expected %0d", found,
+                       after_commit ? "after" : "before", 1 + after_commit));
+    end
+  endtask
+
   // HELD CODES
   // Lanes 2 and 5 of the last rank under a guard band of 4 and a nudge
   // distance of 1. Distances of 0 and 4 give e = 2, d = 2 and a debt of +1
@@ -2029,9 +2060,10 @@ module tb_drift #(
   endtask
 
   // Holds the codes of the given lanes and checks the event it makes
-  task automatic hold_lanes(input string label, input lane_mask_t lanes, input int events);
+  task automatic hold_lanes(input string label, input lane_mask_t lanes, input int events,
+                            input int left = 0, input int right = 4);
     int seen_then = retrain_seen;
-    hold_windows(lanes, 0, 4);
+    hold_windows(lanes, left, right);
     remeasure_commit(HOLD_RANK, lanes);
     run(20);
     check_held(label);
@@ -2102,10 +2134,20 @@ module tb_drift #(
     run(4);
     check_held("switch");
     if (held_codes() != 0) fail("the model keeps a hold after a switch");
+
+    // Under in-band tracking the distances alone decide: a = 3 and b = 3
+    if (INBAND_TRACKING) begin
+      cfg.inband_en = 1'b1;
+      hold_lanes("in-band tracking", HOLD_LANES, 1, 3, 3);
+      if (held_codes() == 0) fail("the model holds nothing under in-band tracking");
+      cfg.inband_en = 1'b0;
+      step_cycle(1'b1);
+      run(4);
+    end
   endtask
 
-  // Every clear ends a hold: a switch, a read commit, a load of stored rows,
-  // in-band tracking and a core reset
+  // Every clear ends a hold: a switch, a read commit, a load of stored rows
+  // and a core reset. In-band tracking keeps it.
   task automatic case_hold_clears();
     $display("[cycle %0d] clears of held codes", cycle);
     hold_setup();
@@ -2131,10 +2173,11 @@ module tb_drift #(
           step_cycle();
         end
         3: begin
-          label = "in-band tracking";
+          label = "in-band tracking, which keeps the hold";
           cfg.inband_en = 1'b1;
           run(3);
           cfg.inband_en = 1'b0;
+          if (held_codes() == 0) fail("the model ended a hold for in-band tracking");
         end
         default: begin
           label = "core reset";
@@ -2178,6 +2221,7 @@ module tb_drift #(
     foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
     steps_then = mixed_nudge_steps;
     handoffs_then = osc_handoffs;
+    requests.delete();
     hidden[0][1] = base[0][1] - 24;
     window_gap = 8;
     next_window = cycle + 8;
@@ -2189,6 +2233,13 @@ module tb_drift #(
     if (mixed_nudge_steps != steps_then)
       fail($sformatf("%0d nudge steps for a held code", mixed_nudge_steps - steps_then));
     if (dut.u_nudge.debt_r[0][0] != '0) fail("held code with a debt after the handoffs");
+    begin
+      int asked = 0;
+      foreach (requests[index]) if (requests[index].remeasure) asked++;
+      if (asked < 1 || asked > osc_handoffs - handoffs_then)
+        fail($sformatf("%0d re-measures for %0d steps a held code handed over", asked,
+                       osc_handoffs - handoffs_then));
+    end
     window_gap = 0;
   endtask
 
@@ -2348,6 +2399,7 @@ module tb_drift #(
     case_cancel();
     case_saturation();
     case_remeasure();
+    case_remeasure_again();
     case_timer_saturation();
     if (retrain_seen != retrain_expected + 1)
       fail($sformatf("%0d retrain events, expected %0d", retrain_seen, retrain_expected + 1));
