@@ -39,14 +39,16 @@ module thn_drift
     input rank_t       i_mrr_rank,
 
     // Step port of thn_apply
-    output logic         o_trk_valid,
-    output rank_t        o_trk_rank,
-    output logic         o_trk_wr,
-    output pin_mask_t    o_trk_up,
-    output pin_mask_t    o_trk_down,
-    input  trk_applied_t i_trk_applied,
-    input  logic         i_remeasure_req,
-    input  logic         i_retrain_req,
+    output logic o_trk_valid,
+    output rank_t o_trk_rank,
+    output logic o_trk_wr,
+    output pin_mask_t o_trk_up,
+    output pin_mask_t o_trk_down,
+    input trk_applied_t i_trk_applied,
+    input logic i_remeasure_req,
+    input logic i_retrain_req,
+    output pin_mask_t [NUM_RANKS-1:0] o_rd_held,  // drops of these codes ask for no re-measure
+    output hold_info_t o_hold_info,
 
     // Commits of trained codes, taken only while the bus is owned
     input logic    i_commit,
@@ -81,12 +83,13 @@ module thn_drift
   localparam logic [1:0] RND_READ = 2'd3;  // read sub-sequence requested
 
   // COMMITS
-  logic                                     commit;
-  logic                                     remeasure_commit;
-  logic                                     rd_commit;  // a read commit that is not a re-measure
-  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] forget;
-  logic      [NUM_RANKS-1:0][NUM_LANES-1:0] rd_clear_lane;  // read commit or row load
-  pin_mask_t [NUM_RANKS-1:0][          1:0] queue_clear;
+  logic commit;
+  logic remeasure_commit;
+  logic rd_commit;  // a read commit that is not a re-measure
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] forget;
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] rd_clear_lane;  // read commit or row load
+  logic [NUM_RANKS-1:0][NUM_LANES-1:0] base_hit;
+  logic [NUM_RANKS-1:0][1:0][NUM_LANES-1:0] queue_clear;
 
   assign commit = i_commit && !i_commit_data.win_only;
   assign remeasure_commit = i_commit && i_commit_data.win_only
@@ -96,6 +99,7 @@ module thn_drift
   always_comb begin
     forget        = '0;
     rd_clear_lane = '0;
+    base_hit      = '0;
     queue_clear   = '0;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       automatic logic hit = commit && i_commit_data.rank == rank_t'(rank);
@@ -104,12 +108,39 @@ module thn_drift
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         automatic logic chan_hit = i_commit_data.lane_mask[lane] || i_commit_data.lane_mask[lane^1];
         forget[rank][lane] = lane[0] ? rd_hit && chan_hit : wr_hit && chan_hit;
-        rd_clear_lane[rank][lane] = (rd_hit && i_commit_data.lane_mask[lane])
-            || (i_base_load && i_base_sel.rank == rank_t'(rank) && i_base_sel.lane == lane_t'(lane));
-        queue_clear[rank][KIND_RD][lane*PINS_PER_LANE+:PINS_PER_LANE] =
-            {PINS_PER_LANE{i_switch || (rd_hit && i_commit_data.lane_mask[lane])}};
-        queue_clear[rank][KIND_WR][lane*PINS_PER_LANE+:PINS_PER_LANE] =
-            {PINS_PER_LANE{i_switch || (wr_hit && i_commit_data.lane_mask[lane])}};
+        base_hit[rank][lane] = i_base_load && i_base_sel.rank == rank_t'(rank)
+            && i_base_sel.lane == lane_t'(lane);
+        rd_clear_lane[rank][lane] = (rd_hit && i_commit_data.lane_mask[lane]) || base_hit[rank][lane];
+        queue_clear[rank][KIND_RD][lane] = i_switch || (rd_hit && i_commit_data.lane_mask[lane]);
+        queue_clear[rank][KIND_WR][lane] = i_switch || (wr_hit && i_commit_data.lane_mask[lane]);
+      end
+    end
+  end
+
+  // The queue and the oscillators take the decode from flops and apply it
+  // as of the cycle before. A load in the commit's cycle already forgets
+  // everything the commit would, and then sets the baseline itself.
+  logic      [NUM_RANKS-1:0][          1:0][NUM_LANES-1:0] queue_clear_r;
+  logic      [NUM_RANKS-1:0][NUM_LANES-1:0]                forget_r;
+  pin_mask_t [NUM_RANKS-1:0][          1:0]                queue_clear_pins;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_clear_r <= '0;
+      forget_r      <= '0;
+    end else begin
+      queue_clear_r <= queue_clear;
+      forget_r      <= forget & ~base_hit;
+    end
+  end
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          queue_clear_pins[rank][kind][lane*PINS_PER_LANE+:PINS_PER_LANE] =
+              {PINS_PER_LANE{queue_clear_r[rank][kind][lane]}};
+        end
       end
     end
   end
@@ -142,6 +173,7 @@ module thn_drift
   logic                    retrain_start_nxt;
   logic                    retrain_event_r;
   logic                    osc_retrain;
+  logic                    hold_event;  // a re-measure commit held read codes
   logic                    free;
   logic                    cancel;
   logic                    take;
@@ -150,10 +182,17 @@ module thn_drift
   logic                    period_due;
   logic                    remeasure_end;
   logic                    remeasure_clear;  // forgets a queued re-measure
+  logic                    remeasure_ask;
+  logic                    measured_r;  // the running re-measure has made a commit
+  logic                    measured_nxt;
+  logic                    again_r;  // one more re-measure after the running one
+  logic                    again_nxt;
+  logic                    held_handover_r;  // a held code dropped a DQO step twice
 
   // PERIODIC RE-MEASURE
   assign remeasure_end = sub_req_r && i_sub_done && sub_remeasure_r;
   assign remeasure_clear = i_switch || rd_commit || i_base_load;
+  assign remeasure_ask = i_remeasure_req || held_handover_r || period_due;
   assign period_due = i_cfg.nudge_interval != '0 && period_r == i_cfg.nudge_interval;
 
   always_comb begin
@@ -170,17 +209,20 @@ module thn_drift
   assign take   = round_r == RND_READ && !cancel_r && !cancel;
 
   always_comb begin
-    round_nxt         = round_r;
-    timer_nxt         = timer_r;
-    cancel_nxt        = cancel_r;
-    remeasure_nxt     = (remeasure_r || i_remeasure_req || period_due) && !remeasure_clear;
-    retrain_nxt       = retrain_r && !i_switch;
-    sub_req_nxt       = sub_req_r;
-    sub_idx_nxt       = sub_idx_r;
+    round_nxt = round_r;
+    timer_nxt = timer_r;
+    cancel_nxt = cancel_r;
+    remeasure_nxt = (remeasure_r || remeasure_ask) && !remeasure_clear;
+    measured_nxt = measured_r || (sub_req_r && sub_remeasure_r && remeasure_commit);
+    again_nxt         = (again_r || (remeasure_ask && sub_req_r && sub_remeasure_r
+        && (measured_r || remeasure_commit))) && !remeasure_clear;
+    retrain_nxt = retrain_r && !i_switch;
+    sub_req_nxt = sub_req_r;
+    sub_idx_nxt = sub_idx_r;
     sub_remeasure_nxt = sub_remeasure_r;
     retrain_start_nxt = 1'b0;
 
-    if (i_cfg.retrain_en && (osc_retrain || i_retrain_req)) begin
+    if (i_cfg.retrain_en && (osc_retrain || i_retrain_req || hold_event)) begin
       retrain_nxt = 1'b1;
     end
 
@@ -189,7 +231,9 @@ module thn_drift
       sub_req_nxt       = 1'b0;
       sub_remeasure_nxt = 1'b0;
       if (sub_remeasure_r) begin
-        remeasure_nxt = (i_remeasure_req || period_due) && !remeasure_clear;
+        remeasure_nxt = (again_nxt || remeasure_ask) && !remeasure_clear;
+        measured_nxt  = 1'b0;
+        again_nxt     = 1'b0;
       end else if (round_r == RND_START && !cancel_r && !cancel) begin
         round_nxt = RND_RUN;
         timer_nxt = '0;
@@ -250,6 +294,8 @@ module thn_drift
       period_r        <= '0;
       cancel_r        <= 1'b0;
       remeasure_r     <= 1'b0;
+      measured_r      <= 1'b0;
+      again_r         <= 1'b0;
       retrain_r       <= 1'b0;
       sub_req_r       <= 1'b0;
       sub_idx_r       <= '0;
@@ -262,12 +308,14 @@ module thn_drift
       period_r        <= period_nxt;
       cancel_r        <= cancel_nxt;
       remeasure_r     <= remeasure_nxt;
+      measured_r      <= measured_nxt;
+      again_r         <= again_nxt;
       retrain_r       <= retrain_nxt;
       sub_req_r       <= sub_req_nxt;
       sub_idx_r       <= sub_idx_nxt;
       sub_remeasure_r <= sub_remeasure_nxt;
       retrain_start_r <= retrain_start_nxt;
-      retrain_event_r <= osc_retrain || i_retrain_req;
+      retrain_event_r <= osc_retrain || i_retrain_req || hold_event;
     end
   end
 
@@ -316,7 +364,7 @@ module thn_drift
       .i_mrr_lane       (i_mrr_lane),
       .i_mrr_rank       (i_mrr_rank),
       .i_clear          (i_switch),
-      .i_forget         (forget),
+      .i_forget         (forget_r),
       .o_set_up         (osc_up),
       .o_set_down       (osc_down),
       .i_sent           (sent),
@@ -420,6 +468,8 @@ module thn_drift
   pin_mask_t [NUM_RANKS-1:0] nudge_outstanding;
   pin_mask_t [NUM_RANKS-1:0] owe_up_free;
   pin_mask_t [NUM_RANKS-1:0] owe_down_free;
+  pin_mask_t [NUM_RANKS-1:0] missed_up;
+  pin_mask_t [NUM_RANKS-1:0] missed_down;
   logic                      nudge_busy;
 
   always_comb begin
@@ -431,6 +481,22 @@ module thn_drift
         automatic pin_t first = pin_t'((lane / 2) * 2 * PINS_PER_LANE);
         osc_hold[rank][lane] = lane[0] && (|nudge_outstanding[rank][first+:2*PINS_PER_LANE]);
       end
+      // Codes a commit of this cycle forgets are not handed over, because the
+      // oscillators see the commit one cycle later
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        automatic lane_t dqo = lane_t'(2 * (pin / (2 * PINS_PER_LANE)) + 1);
+        missed_up[rank][pin]   = osc_missed_up[rank][pin] && !forget[rank][dqo];
+        missed_down[rank][pin] = osc_missed_down[rank][pin] && !forget[rank][dqo];
+      end
+    end
+  end
+
+  // A held code that hands a DQO step to the nudge asks for one re-measure
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_handover_r <= 1'b0;
+    end else begin
+      held_handover_r <= |((missed_up | missed_down) & o_rd_held);
     end
   end
 
@@ -442,6 +508,7 @@ module thn_drift
       .i_rst_n          (i_rst_n),
       .i_enable         (!inband_on),
       .i_distance       (i_cfg.nudge_dist),
+      .i_guard          (i_cfg.guard),
       .i_remeasure      (remeasure_commit),
       .i_remeasure_rank (i_commit_data.rank),
       .i_remeasure_lanes(i_commit_data.lane_mask),
@@ -456,13 +523,16 @@ module thn_drift
       .i_further        (owe_further),
       .i_further_full   (owe_further_full),
       .i_osc_busy       (osc_rd_busy),
-      .i_missed_up      (osc_missed_up),
-      .i_missed_down    (osc_missed_down),
+      .i_missed_up      (missed_up),
+      .i_missed_down    (missed_down),
       .o_set_up         (nudge_up),
       .o_set_down       (nudge_down),
       .i_sent           (nudge_sent),
       .i_trk_applied    (i_trk_applied),
       .o_outstanding    (nudge_outstanding),
+      .o_held           (o_rd_held),
+      .o_hold_event     (hold_event),
+      .o_hold_info      (o_hold_info),
       .o_busy           (nudge_busy)
   );
 
@@ -487,7 +557,7 @@ module thn_drift
       .i_rst_n    (i_rst_n),
       .i_set_up   (set_up),
       .i_set_down (set_down),
-      .i_clear    (queue_clear),
+      .i_clear    (queue_clear_pins),
       .o_trk_valid(o_trk_valid),
       .o_trk_rank (o_trk_rank),
       .o_trk_wr   (o_trk_wr),

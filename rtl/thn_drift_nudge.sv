@@ -7,8 +7,9 @@ module thn_drift_nudge
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
-    input logic       i_enable,   // read codes untracked by the filters
+    input logic       i_enable,    // read codes untracked by the filters
     input logic [3:0] i_distance,
+    input logic [5:0] i_guard,
 
     // Re-measure commit of read windows, and the events that clear debt
     input logic                                      i_remeasure,
@@ -36,6 +37,11 @@ module thn_drift_nudge
     input  pin_mask_t    [NUM_RANKS-1:0] i_sent,
     input  trk_applied_t                 i_trk_applied,
     output pin_mask_t    [NUM_RANKS-1:0] o_outstanding,
+
+    // Held codes and hold events
+    output pin_mask_t  [NUM_RANKS-1:0] o_held,
+    output logic                       o_hold_event,
+    output hold_info_t                 o_hold_info,
 
     output logic o_busy
 );
@@ -65,8 +71,7 @@ module thn_drift_nudge
   always_comb begin
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int code = 0; code < NUM_CODES; code++) begin
-        clear[rank][code] = i_switch || !i_enable
-            || i_clear_lane[rank][(code * STRIDE) / PINS_PER_LANE];
+        clear[rank][code] = i_switch || i_clear_lane[rank][(code*STRIDE)/PINS_PER_LANE];
       end
     end
   end
@@ -86,7 +91,10 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] offset_r;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] above_r;  // offset minus the distance
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DIFF_W-1:0] below_r;  // offset plus the distance
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] room_up_r;  // written right distance above the guard band
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] room_down_r;  // written left distance above the guard band
   logic signed [DIFF_W-1:0] distance_r;
+  span_t guard_r;
 
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] outstanding_r;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] up_r;  // direction of the outstanding step
@@ -102,9 +110,13 @@ module thn_drift_nudge
       offset_r     <= '0;
       above_r      <= '0;
       below_r      <= '0;
+      room_up_r    <= '0;
+      room_down_r  <= '0;
       distance_r   <= '0;
+      guard_r      <= '0;
     end else begin
       distance_r <= $signed(DIFF_W'(i_distance));
+      guard_r    <= SPAN_W'(i_guard);
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         for (int code = 0; code < NUM_CODES; code++) begin
           automatic pin_t pin = pin_t'(code * STRIDE);
@@ -129,6 +141,8 @@ module thn_drift_nudge
           if (hit_r[rank][code][0]) begin
             width_diff_r[rank][code] <= {1'b0, i_right[rank][pin]} - {1'b0, i_left[rank][pin]};
             made_r[rank][code] <= $unsigned(pend + owe + own);
+            room_up_r[rank][code] <= i_right[rank][pin] > guard_r;
+            room_down_r[rank][code] <= i_left[rank][pin] > guard_r;
           end
 
           // Half the width difference, rounded toward zero
@@ -153,6 +167,12 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] charge_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][1:0] stage_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][LATE_W-1:0] late_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] held_r;  // no step of the nudge can move the code
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] held_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] new_hold_r;  // held by the commit just placed
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] new_hold_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] cut_r;  // a drop ended the debt being formed
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] cut_nxt;
   pin_mask_t [NUM_RANKS-1:0] set_up_nxt;
   pin_mask_t [NUM_RANKS-1:0] set_down_nxt;
 
@@ -163,6 +183,9 @@ module thn_drift_nudge
     charge_nxt      = charge_r;
     stage_nxt       = stage_r;
     late_nxt        = late_r;
+    held_nxt        = held_r;
+    new_hold_nxt    = '0;
+    cut_nxt         = cut_r;
     set_up_nxt      = '0;
     set_down_nxt    = '0;
 
@@ -183,11 +206,14 @@ module thn_drift_nudge
         logic
         result = outstanding_r[rank][code] && stage_r[rank][code] == STAGE_PENDING
             && i_trk_applied.valid;
+        automatic logic dropped = result && !moved && !kept;
         automatic logic forming = hit_r[rank][code][LAST_STAGE:1] != '0;
         automatic logic signed [DIFF_W-1:0] gain = '0;  // added to the debt
         automatic logic signed [DIFF_W-1:0] carry = '0;
         automatic logic signed [DIFF_W-1:0] placed = '0;
         automatic logic signed [DIFF_W-1:0] sum = '0;
+        automatic logic [DEBT_W-1:0] new_debt;
+        automatic logic no_room;
 
         // Outstanding step through the queue, the port and the window
         case (stage_r[rank][code])
@@ -201,24 +227,22 @@ module thn_drift_nudge
         endcase
 
         // Window result. A step that a re-measure commit kept pending stays
-        // outstanding. A charged step pays the debt, a detached one only
-        // gives its direction back when it is dropped.
+        // outstanding. A charged step pays the debt, and any dropped step
+        // ends it, detached or not.
         if (result && (moved || !kept)) begin
           outstanding_nxt[rank][code] = 1'b0;
         end
-        if (result && !moved && !kept && !charge_r[rank][code]) begin
-          gain = up_r[rank][code] ? DIFF_W'(1) : -DIFF_W'(1);
-        end else if (result && moved && charge_r[rank][code]) begin
+        if (result && moved && charge_r[rank][code]) begin
           gain = up_r[rank][code] ? -DIFF_W'(1) : DIFF_W'(1);
         end
-        if (i_missed_up[rank][pin]) begin
+        if (i_missed_up[rank][pin] && !held_r[rank][code]) begin
           gain = DIFF_W'(1);
-        end else if (i_missed_down[rank][pin]) begin
+        end else if (i_missed_down[rank][pin] && !held_r[rank][code]) begin
           gain = -DIFF_W'(1);
         end
 
         sum = $signed(DIFF_W'($signed(debt_r[rank][code]))) + gain;
-        if (result && !moved && !kept && charge_r[rank][code]) begin
+        if (dropped) begin
           debt_nxt[rank][code] = '0;
         end else if (!forming && gain != '0) begin
           debt_nxt[rank][code] = $unsigned(
@@ -230,25 +254,38 @@ module thn_drift_nudge
           charge_nxt[rank][code] = 1'b0;
         end
 
-        // Gains while a new debt is formed wait for it
-        carry = $signed(DIFF_W'($signed(late_r[rank][code]))) + gain;
+        // Gains while a new debt is formed wait for it. A drop in that time
+        // ends the new debt too, and only later gains are placed.
+        if (hit_r[rank][code] != '0 && dropped) begin
+          cut_nxt[rank][code] = 1'b1;
+        end
+        carry = $signed(DIFF_W'($signed(dropped ? '0 : late_r[rank][code]))) + gain;
         if (forming && !hit_r[rank][code][LAST_STAGE]) begin
           late_nxt[rank][code] = $unsigned(carry > DIFF_W'(LATE_MAX) ? LATE_MAX :
               (carry < DIFF_W'(LATE_MIN) ? LATE_MIN : LATE_W'(carry)));
         end
 
-        // New debt after a re-measure, which replaces the old one
-        if (i_further_full[rank][chan] || (above <= 0 && below >= 0)) begin
+        // New debt after a re-measure, which replaces the old one. Both
+        // written distances within the guard band hold the code, unless the
+        // nudge works on it and d - D, d + D or 0 is 0.
+        if (cut_r[rank][code] || dropped || i_further_full[rank][chan]
+            || (above <= 0 && below >= 0)) begin
           placed = carry;
         end else if (above > 0) begin
           placed = $signed(above_r[rank][code]) - further + carry;
         end else begin
           placed = $signed(below_r[rank][code]) - further + carry;
         end
+        new_debt = $unsigned(placed > DIFF_DEBT_MAX ? DEBT_MAX :
+            (placed < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(placed)));
+        no_room = !room_up_r[rank][code] && !room_down_r[rank][code]
+            && (!i_enable || (!i_further_full[rank][chan] && (above > 0 || below < 0)));
         if (hit_r[rank][code][LAST_STAGE]) begin
           late_nxt[rank][code] = '0;
-          debt_nxt[rank][code] = $unsigned(placed > DIFF_DEBT_MAX ? DEBT_MAX :
-              (placed < DIFF_DEBT_MIN ? DEBT_MIN : DEBT_W'(placed)));
+          cut_nxt[rank][code] = 1'b0;
+          held_nxt[rank][code] = no_room;
+          new_hold_nxt[rank][code] = no_room && !held_r[rank][code];
+          debt_nxt[rank][code] = no_room ? '0 : new_debt;
         end
 
         // A step toward the center when the code is free of other steps
@@ -265,12 +302,18 @@ module thn_drift_nudge
           end
         end
 
-        if (clear[rank][code]) begin
+        // While the filters track the read codes only holds are kept
+        if (clear[rank][code] || !i_enable) begin
           debt_nxt[rank][code]            = '0;
           late_nxt[rank][code]            = '0;
+          cut_nxt[rank][code]             = 1'b0;
           outstanding_nxt[rank][code]     = 1'b0;
           set_up_nxt[rank][pin+:STRIDE]   = '0;
           set_down_nxt[rank][pin+:STRIDE] = '0;
+        end
+        if (clear[rank][code]) begin
+          held_nxt[rank][code]     = 1'b0;
+          new_hold_nxt[rank][code] = 1'b0;
         end
       end
     end
@@ -284,6 +327,9 @@ module thn_drift_nudge
       charge_r      <= '0;
       stage_r       <= '0;
       late_r        <= '0;
+      held_r        <= '0;
+      new_hold_r    <= '0;
+      cut_r         <= '0;
       o_set_up      <= '0;
       o_set_down    <= '0;
     end else begin
@@ -293,6 +339,9 @@ module thn_drift_nudge
       charge_r      <= charge_nxt;
       stage_r       <= stage_nxt;
       late_r        <= late_nxt;
+      held_r        <= held_nxt;
+      new_hold_r    <= new_hold_nxt;
+      cut_r         <= cut_nxt;
       o_set_up      <= set_up_nxt;
       o_set_down    <= set_down_nxt;
     end
@@ -302,10 +351,53 @@ module thn_drift_nudge
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int code = 0; code < NUM_CODES; code++) begin
         o_outstanding[rank][code*STRIDE+:STRIDE] = {STRIDE{outstanding_r[rank][code]}};
+        o_held[rank][code*STRIDE+:STRIDE]        = {STRIDE{held_r[rank][code]}};
       end
     end
   end
 
+  // HOLD EVENTS
+  // The codes one commit holds are placed in the same cycle and make one
+  // event. Only the commit's rank has new holds then.
+  logic       hold_event_r;
+  hold_info_t hold_info_r;
+  logic       hold_any;
+  rank_t      hold_rank;
+  lane_t      hold_lane;
+
+  always_comb begin
+    hold_any  = 1'b0;
+    hold_rank = '0;
+    hold_lane = '0;
+    for (int rank = NUM_RANKS - 1; rank >= 0; rank--) begin
+      for (int code = NUM_CODES - 1; code >= 0; code--) begin
+        if (new_hold_r[rank][code]) begin
+          hold_any  = 1'b1;
+          hold_rank = rank_t'(rank);
+          hold_lane = lane_t'((code * STRIDE) / PINS_PER_LANE);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_event_r <= 1'b0;
+      hold_info_r  <= '0;
+    end else begin
+      hold_event_r <= hold_any;
+      if (hold_any) begin
+        hold_info_r.rank <= hold_rank;
+        hold_info_r.lane <= hold_lane;
+        if (hold_info_r.count != '1) begin
+          hold_info_r.count <= hold_info_r.count + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_hold_event = hold_event_r;
+  assign o_hold_info = hold_info_r;
   assign o_busy = (|outstanding_r) || (|debt_r) || (|hit_r);
 
   // ASSERTIONS
@@ -314,8 +406,15 @@ module thn_drift_nudge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_set_up & o_set_down) == '0)
   else $error("thn_drift_nudge: a code was asked to step both ways");
 
-  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_debt_rank
-    for (genvar code = 0; code < NUM_CODES; code++) begin : g_debt_code
+  thn_drift_nudge_quiet_when_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_enable |=> o_set_up == '0 && o_set_down == '0)
+  else $error("thn_drift_nudge: a step for a code an in-band filter tracks");
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_code_rank
+    for (genvar code = 0; code < NUM_CODES; code++) begin : g_code
+      localparam int PIN = code * STRIDE;
+
       thn_drift_nudge_debt_range :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) $signed(
           debt_r[rank][code]
@@ -323,21 +422,22 @@ module thn_drift_nudge
           debt_r[rank][code]
       ) <= DEBT_MAX)
       else $error("thn_drift_nudge: debt of rank %0d code %0d outside its range", rank, code);
+
+      thn_drift_nudge_one_outstanding :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        outstanding_r[rank][code] |-> (o_set_up[rank][PIN] == 1'b0
+          && o_set_down[rank][PIN] == 1'b0) || $rose(
+          outstanding_r[rank][code]
+      ))
+      else $error("thn_drift_nudge: a second step asked for rank %0d code %0d", rank, code);
+
+      thn_drift_nudge_held_no_debt :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_r[rank][code] |-> debt_r[rank][code] == '0)
+      else $error("thn_drift_nudge: held code of rank %0d code %0d has a debt", rank, code);
     end
   end
 
-  thn_drift_nudge_quiet_when_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_enable |=> o_set_up == '0 && o_set_down == '0)
-  else $error("thn_drift_nudge: a step for a code an in-band filter tracks");
-
-  thn_drift_nudge_one_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    outstanding_r[0][0] |-> (o_set_up[0][0] == 1'b0 && o_set_down[0][0] == 1'b0)
-      || $rose(
-      outstanding_r[0][0]
-  ))
-  else $error("thn_drift_nudge: a second step asked for while one is outstanding");
 `endif
 
 endmodule

@@ -60,6 +60,8 @@ module tb_drift #(
   span_t        [NUM_RANKS-1:0][     NUM_PINS-1:0] live_right = '0;
   logic         [NUM_RANKS-1:0][     NUM_PINS-1:0] pend_up = '0;
   logic         [NUM_RANKS-1:0][     NUM_PINS-1:0] pend_down = '0;
+  pin_mask_t    [NUM_RANKS-1:0]                    rd_held;
+  hold_info_t                                      hold_info;
 
   thn_drift #(
       .NUM_RANKS      (NUM_RANKS),
@@ -97,6 +99,8 @@ module tb_drift #(
       .i_trk_applied  (trk_applied),
       .i_remeasure_req(remeasure_req),
       .i_retrain_req  (retrain_req),
+      .o_rd_held      (rd_held),
+      .o_hold_info    (hold_info),
       .i_commit       (commit),
       .i_commit_data  (commit_data),
       .i_live_rd_left (live_left),
@@ -513,6 +517,7 @@ module tb_drift #(
           automatic bit drop = int'($urandom_range(99)) < drop_percent
               && (kind == KIND_WR || read_drops);
           if (kind == KIND_RD && pending[rank][kind][pin] == 1 && stuck_up[rank][pin]) drop = 1'b1;
+          if (kind == KIND_RD && pending[rank][kind][pin] == 2 && stuck_down[rank][pin]) drop = 1'b1;
           if (kept) continue;
           if (kind == KIND_RD) nudge_out[rank][pin] = 0;
           if (pending[rank][kind][pin] != 0 && !drop) begin
@@ -574,14 +579,24 @@ module tb_drift #(
   // A handed-over oscillator step adds its direction to the debt, or to the
   // debt being formed after a re-measure
   int   debt_forming [MAX_RANKS][NUM_PINS];  // cycle the new debt is in place, or -1
+  bit   held_model   [MAX_RANKS][NUM_PINS];
+  int   debt_initial [MAX_RANKS][NUM_PINS];  // d - D, d + D or 0 of the last commit
+  int   written_left [MAX_RANKS][NUM_PINS];  // distances of the last re-measure commit
+  int   written_right[MAX_RANKS][NUM_PINS];
+  int   hold_events = 0;
+  int   hold_count_model = 0;
+  int   hold_rank_model = 0;
+  int   hold_lane_model = 0;
   int   nudge_out    [MAX_RANKS][NUM_PINS];  // nudge step seen and not applied or dropped
   bit   stuck_up     [MAX_RANKS][NUM_PINS];  // up read steps are dropped
+  bit   stuck_down   [MAX_RANKS][NUM_PINS];
   bit   read_drops = 1'b1;
   bit   mixed_mode = 1'b0;  // read steps of the oscillator and the nudge
 
   function automatic void nudge_gain(input int rank, input int pin, input int direction);
     int left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
     int raw = left + direction;
+    if (held_model[rank][pin]) return;
     if (debt_forming[rank][pin] < 0 || cycle >= debt_forming[rank][pin]) begin
       if (raw > 31) raw = 31;
       if (raw < -31) raw = -31;
@@ -636,6 +651,9 @@ module tb_drift #(
       else if (offset > distance) debt = offset - distance;
       else if (offset < -distance) debt = offset + distance;
       debt_forming[nudge_rank][pin] = cycle + 5;
+      debt_initial[nudge_rank][pin] = debt;
+      written_left[nudge_rank][pin] = int'(live_left[nudge_rank][pin]);
+      written_right[nudge_rank][pin] = int'(live_right[nudge_rank][pin]);
       debt_model[nudge_rank][pin] = debt;
       debt_base[nudge_rank][pin]  = net_applied[nudge_rank][pin];
       port_steps[nudge_rank][pin] = 0;
@@ -643,17 +661,74 @@ module tb_drift #(
     nudge_due = -1;
   endfunction
 
-  // A new debt is saturated when it is in place
+  // A new debt is saturated when it is in place. Written distances both
+  // within the guard band hold the code, with a debt of 0, unless the nudge
+  // works on the code and d - D, d + D or 0 is 0. The codes one commit
+  // newly holds make one hold event.
   function automatic void place_debts();
+    int new_lane = -1;
+    int new_rank = 0;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         automatic int left;
+        automatic bit no_room;
         if (debt_forming[rank][pin] != cycle) continue;
         debt_forming[rank][pin] = -1;
         left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
         if (left > 31) debt_model[rank][pin] -= left - 31;
         if (left < -31) debt_model[rank][pin] -= left + 31;
+        left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
+        no_room = written_right[rank][pin] <= int'(cfg.guard)
+            && written_left[rank][pin] <= int'(cfg.guard)
+            && ((INBAND_TRACKING && cfg.inband_en) || debt_initial[rank][pin] != 0);
+        if (no_room) begin
+          if (!held_model[rank][pin] && (new_lane < 0 || pin / PINS_PER_LANE < new_lane)) begin
+            new_lane = pin / PINS_PER_LANE;
+            new_rank = rank;
+          end
+          held_model[rank][pin] = 1'b1;
+          debt_model[rank][pin] -= left;
+        end else begin
+          held_model[rank][pin] = 1'b0;
+        end
       end
+    end
+    if (new_lane >= 0) begin
+      hold_events++;
+      retrain_expected++;
+      hold_rank_model = new_rank;
+      hold_lane_model = new_lane;
+      if (hold_count_model < 255) hold_count_model++;
+    end
+  endfunction
+
+  // Clears end the holds and the debts being formed of a lane
+  function automatic void model_clear_holds(input int rank, input int lane);
+    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+      held_model[rank][pin]   = 1'b0;
+      debt_forming[rank][pin] = -1;
+    end
+  endfunction
+
+  function automatic void check_held(input string label);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (rd_held[rank][pin] != held_model[rank][code_first(pin)]) begin
+          fail($sformatf("%s: held flag of rank %0d pin %0d is %0d", label, rank, pin,
+                         rd_held[rank][pin]));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_hold_info(input string label);
+    if (int'(hold_info.count) != hold_count_model
+        || (hold_count_model > 0 && (int'(hold_info.rank) != hold_rank_model
+        || int'(hold_info.lane) != hold_lane_model))) begin
+      fail($sformatf("%s: HOLD_INFO count %0d rank %0d lane %0d, expected %0d, %0d and %0d",
+                     label, hold_info.count, hold_info.rank, hold_info.lane, hold_count_model,
+                     hold_rank_model, hold_lane_model));
     end
   endfunction
 
@@ -772,6 +847,12 @@ module tb_drift #(
   bit       remeasure_once = 1'b0;
   bit       retrain_once = 1'b0;
 
+  // Steps of committed lanes seen after their commit
+  int         watch_from = -1;
+  int         watch_rank = 0;
+  bit         watch_wr = 1'b0;
+  lane_mask_t watch_lanes = '0;
+
   // One cycle: outputs of this cycle are checked, then the inputs of this
   // cycle are driven and fed to the model. A single process does the work of
   // every cycle, because Verilator copies a task body into each caller.
@@ -821,6 +902,16 @@ module tb_drift #(
     if (INBAND_TRACKING && cfg.inband_en) begin
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         for (int pin = 0; pin < NUM_PINS; pin++) follow_queue(rank, pin, cycle);
+      end
+    end
+    if (trk_valid && watch_from >= 0 && cycle > watch_from && int'(trk_rank) == watch_rank
+        && trk_wr == watch_wr) begin
+      automatic pin_mask_t stepped = trk_up | trk_down;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (watch_lanes[lane] && stepped[lane*PINS_PER_LANE+:PINS_PER_LANE] != '0) begin
+          fail($sformatf("step of rank %0d lane %0d %0d cycles after the commit of its codes",
+                         watch_rank, lane, cycle - watch_from));
+        end
       end
     end
     if (retrain_event) retrain_seen++;
@@ -1003,10 +1094,12 @@ module tb_drift #(
           for (int pin = 0; pin < NUM_PINS; pin++) pending[rank][kind][pin] = 0;
         end
         for (int pin = 0; pin < NUM_PINS; pin++) nudge_out[rank][pin] = 0;
+        for (int lane = 0; lane < NUM_LANES; lane++) model_clear_holds(rank, lane);
       end
     end
 
     if (base_load && INBAND_TRACKING) model_clear_lane(int'(base_sel.rank), int'(base_sel.lane));
+    if (base_load) model_clear_holds(int'(base_sel.rank), int'(base_sel.lane));
     if (commit && !commit_data.win_only) begin
       automatic int rank = int'(commit_data.rank);
       automatic int kind = target_e'(commit_data.target) == TGT_WR ? KIND_WR : KIND_RD;
@@ -1020,7 +1113,10 @@ module tb_drift #(
           end
         end
         if (target_e'(commit_data.target) == TGT_RD) begin
-          if (commit_data.lane_mask[lane]) model_clear_lane(rank, lane);
+          if (commit_data.lane_mask[lane]) begin
+            model_clear_lane(rank, lane);
+            model_clear_holds(rank, lane);
+          end
           if (lane % 2 == 1 && chan_hit) begin
             base_ok[rank][lane] = 1'b0;
             forget_osc(rank, lane);
@@ -1118,8 +1214,14 @@ module tb_drift #(
         debt_forming[rank][pin] = -1;
         nudge_out[rank][pin]   = 0;
         stuck_up[rank][pin]    = 1'b0;
+        stuck_down[rank][pin]  = 1'b0;
+        held_model[rank][pin]  = 1'b0;
       end
     end
+    hold_count_model = 0;
+    hold_rank_model = 0;
+    hold_lane_model = 0;
+    watch_from = -1;
     jitter_units = 0;
     nudge_mode = 1'b0;
     mixed_mode = 1'b0;
@@ -1430,11 +1532,12 @@ module tb_drift #(
     if (found != 1) fail($sformatf("%0d re-measure requests, expected 1", found));
   endtask
 
-  // Read commit of one rank and a lane mask, of codes or of windows only
-  task automatic read_commit(input int rank, input lane_mask_t lanes, input bit win_only = 1'b0);
+  // Commit of one rank and a lane mask, of codes or of read windows only
+  task automatic code_commit(input int rank, input lane_mask_t lanes, input bit win_only = 1'b0,
+                             input target_e target = TGT_RD);
     commit_once = 1'b1;
     commit_data = '0;
-    commit_data.target = 3'(TGT_RD);
+    commit_data.target = 3'(target);
     commit_data.rank = rank_t'(rank);
     commit_data.lane_mask = lanes;
     commit_data.win_only = win_only;
@@ -1444,7 +1547,7 @@ module tb_drift #(
   endtask
 
   task automatic remeasure_commit(input int rank, input lane_mask_t lanes);
-    read_commit(rank, lanes, 1'b1);
+    code_commit(rank, lanes, 1'b1);
   endtask
 
   task automatic random_windows();
@@ -1500,7 +1603,7 @@ module tb_drift #(
     random_windows();
     remeasure_commit(0, 8'hFF);
     run(2);
-    read_commit(0, 8'h01);
+    code_commit(0, 8'h01);
     run(600);
     for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
       if (port_steps[0][pin] != 0)
@@ -1646,8 +1749,11 @@ module tb_drift #(
     hidden[0][1] = base[0][1] - 24;
     window_gap = 8;
     next_window = cycle + 8;
+    requests.delete();
     wait_rounds(1, 2000);
     run(800);
+    foreach (requests[index])
+      if (requests[index].remeasure) fail("a code that is not held asked for a re-measure");
     if (int'(osc_base[0][1]) != 20000 - 24) begin
       fail($sformatf("DQO baseline %0d with a code stuck, expected %0d", osc_base[0][1],
                      20000 - 24));
@@ -1663,10 +1769,12 @@ module tb_drift #(
   endtask
 
   // A nudge step still outstanding at a re-measure commit is counted once
-  // and then detached. Applied, the code ends one below the center 154. Dropped
-  // at the guard band, its step comes back to the new debt of -13.
+  // and then detached. Applied, the code ends one below the center 154.
+  // Dropped at the guard band, before or after the new debt of -13 is in
+  // place, it ends that debt, so the code does not move at all.
   task automatic case_nudge_detached(input bit stuck);
     int start_net[NUM_PINS];
+    int steps_then;
     $display("[cycle %0d] nudge step across a re-measure, dropped %0d", cycle, stuck);
     for (int delay = 0; delay < 10; delay++) begin
       reset_all();
@@ -1675,6 +1783,7 @@ module tb_drift #(
       set_windows(20, 20);
       set_first_code(10, 14, 1'b0);
       foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+      steps_then = mixed_nudge_steps;
       remeasure_commit(0, 8'h01);
       run(5 + delay);
       if (stuck) set_first_code(30, 4, 1'b1);
@@ -1685,7 +1794,11 @@ module tb_drift #(
       next_window = cycle + 1;
       run(600);
       check_moved($sformatf("detached step %0d cycles after the debt", delay), start_net,
-                  stuck ? -12 : 3, 0);
+                  stuck ? 0 : 3, 0);
+      if (mixed_nudge_steps - steps_then != (stuck ? 1 : 3)) begin
+        fail($sformatf("%0d nudge steps with the detached one, expected %0d",
+                       mixed_nudge_steps - steps_then, stuck ? 1 : 3));
+      end
     end
     window_gap = 0;
   endtask
@@ -1739,7 +1852,7 @@ module tb_drift #(
     end
     remeasure_commit(0, 8'h02);
     run(20);
-    read_commit(0, 8'h01);
+    code_commit(0, 8'h01);
     run(40);
     window_gap  = 8;
     next_window = cycle + 1;
@@ -1891,6 +2004,369 @@ module tb_drift #(
     if (worst > 3 * STEP_UNITS / 2) fail("a code went past 1.5 fine steps from its center");
   endtask
 
+  // A re-measure asked for while one runs adds nothing before the running
+  // one's first commit, and one more re-measure from that commit on
+  task automatic case_remeasure_again();
+    $display("[cycle %0d] re-measure asked for while one runs", cycle);
+    for (int after_commit = 0; after_commit < 2; after_commit++) begin
+      int found = 0;
+      reset_all();
+      remeasure_once = 1'b1;
+      step_cycle();
+      for (int waited = 0; waited < 20 && !(serving && serve_rem); waited++) step_cycle();
+      if (!(serving && serve_rem)) fail("no re-measure runs");
+      serve_delay = 30;
+      remeasure_once = 1'b1;
+      step_cycle();
+      remeasure_commit(0, 8'h01);
+      if (after_commit) begin
+        run(2);
+        remeasure_once = 1'b1;
+        step_cycle();
+      end
+      wait_idle(200);
+      run(40);
+      foreach (requests[index]) if (requests[index].remeasure) found++;
+      if (found != 1 + after_commit)
+        fail($sformatf("%0d re-measures for a request %s the first commit, expected %0d", found,
+                       after_commit ? "after" : "before", 1 + after_commit));
+    end
+  endtask
+
+  // HELD CODES
+  // Lanes 2 and 5 of the last rank under a guard band of 4 and a nudge
+  // distance of 1. Distances of 0 and 4 give e = 2, d = 2 and a debt of +1
+  // whose step has no room, so their codes are held.
+  localparam int HOLD_RANK = NUM_RANKS - 1;
+  localparam lane_mask_t HOLD_LANES = 8'b0010_0100;
+
+  task automatic hold_windows(input lane_mask_t lanes, input int left, input int right);
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      if (lanes[pin/PINS_PER_LANE]) begin
+        live_left[HOLD_RANK][pin]  = span_t'(left);
+        live_right[HOLD_RANK][pin] = span_t'(right);
+      end
+    end
+  endtask
+
+  task automatic hold_setup();
+    reset_all();
+    nudge_mode = 1'b1;
+    cfg.guard = 6'd4;
+    cfg.nudge_dist = 4'd1;
+    window_gap = 20;
+    next_window = cycle + 20;
+    set_windows(20, 20);
+  endtask
+
+  // Holds the codes of the given lanes and checks the event it makes
+  task automatic hold_lanes(input string label, input lane_mask_t lanes, input int events,
+                            input int left = 0, input int right = 4);
+    int seen_then = retrain_seen;
+    hold_windows(lanes, left, right);
+    remeasure_commit(HOLD_RANK, lanes);
+    run(20);
+    check_held(label);
+    check_hold_info(label);
+    if (retrain_seen - seen_then != events) begin
+      fail($sformatf("%s: %0d retrain events, expected %0d", label, retrain_seen - seen_then,
+                     events));
+    end
+  endtask
+
+  function automatic int held_codes();
+    int total = 0;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (held_model[rank][pin] && code_first(pin) == pin) total++;
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic case_hold();
+    int starts_then;
+    int steps_then;
+    $display("[cycle %0d] held codes", cycle);
+    hold_setup();
+    cfg.retrain_en = 1'b1;
+    check_held("after reset");
+    check_hold_info("after reset");
+
+    // The example of the specification: a = 3 and b = 3 hold nothing
+    hold_windows(HOLD_LANES, 3, 3);
+    remeasure_commit(HOLD_RANK, HOLD_LANES);
+    run(20);
+    if (held_codes() != 0) fail("the model holds a code with a debt of 0");
+    check_held("a = 3, b = 3");
+
+    // Then a = 0 and b = 4: one event and one retrain for both lanes
+    starts_then = retrain_starts;
+    hold_lanes("entry", HOLD_LANES, 1);
+    if (held_codes() != 2 * (PER_BIT_DESKEW ? PINS_PER_LANE : 1))
+      fail($sformatf("the model holds %0d codes after the entry", held_codes()));
+    if (hold_count_model != 1 || hold_lane_model != 2 || hold_rank_model != HOLD_RANK)
+      fail("the model recorded the wrong hold event");
+    if (retrain_starts - starts_then != 1)
+      fail($sformatf("%0d retrains for one hold event", retrain_starts - starts_then));
+    steps_then = nudge_steps;
+    run(300);
+    if (nudge_steps != steps_then) fail("nudge steps of held codes");
+
+    // A later commit without room keeps the hold and makes no event
+    hold_lanes("held again", HOLD_LANES, 0);
+
+    // A commit whose step has room ends the hold, and its debt applies
+    hold_windows(HOLD_LANES, 10, 14);
+    remeasure_commit(HOLD_RANK, HOLD_LANES);
+    run(20);
+    if (held_codes() != 0) fail("the model keeps a hold after a commit with room");
+    check_held("commit with room");
+    run(300);
+    check_nudge_paid("after the hold");
+
+    // Lane 5 newly held while lane 2 stays held: HOLD_INFO names lane 5
+    hold_lanes("lane 2", 8'b0000_0100, 1);
+    hold_lanes("lanes 2 and 5", HOLD_LANES, 1);
+    if (hold_lane_model != 5) fail("the model recorded the wrong lowest new lane");
+    check_hold_info("lane 5 newly held");
+    step_cycle(1'b1);
+    run(4);
+    check_held("switch");
+    if (held_codes() != 0) fail("the model keeps a hold after a switch");
+
+    // Under in-band tracking the distances alone decide: a = 3 and b = 3
+    if (INBAND_TRACKING) begin
+      cfg.inband_en = 1'b1;
+      hold_lanes("in-band tracking", HOLD_LANES, 1, 3, 3);
+      if (held_codes() == 0) fail("the model holds nothing under in-band tracking");
+      cfg.inband_en = 1'b0;
+      step_cycle(1'b1);
+      run(4);
+    end
+  endtask
+
+  // Every clear ends a hold: a switch, a read commit, a load of stored rows
+  // and a core reset. In-band tracking keeps it.
+  task automatic case_hold_clears();
+    $display("[cycle %0d] clears of held codes", cycle);
+    hold_setup();
+    for (int kind = 0; kind < 5; kind++) begin
+      automatic string label;
+      if (kind == 3 && !INBAND_TRACKING) continue;
+      hold_lanes($sformatf("before clear %0d", kind), HOLD_LANES, 1);
+      case (kind)
+        0: begin
+          label = "switch";
+          step_cycle(1'b1);
+        end
+        1: begin
+          label = "read commit of lane 2";
+          code_commit(HOLD_RANK, 8'b0000_0100);
+        end
+        2: begin
+          label = "load of lane 5";
+          load_once  = 1'b1;
+          base_sel   = '{rank: rank_t'(HOLD_RANK), lane: lane_t'(5)};
+          base_value = '0;
+          base_valid = 1'b0;
+          step_cycle();
+        end
+        3: begin
+          label = "in-band tracking, which keeps the hold";
+          cfg.inband_en = 1'b1;
+          run(3);
+          cfg.inband_en = 1'b0;
+          if (held_codes() == 0) fail("the model ended a hold for in-band tracking");
+        end
+        default: begin
+          label = "core reset";
+          hold_setup();
+          check_hold_info(label);
+        end
+      endcase
+      run(4);
+      check_held(label);
+      step_cycle(1'b1);
+      run(4);
+    end
+
+    // Hold events since the reset saturate at 255
+    for (int event_index = 0; event_index < 258; event_index++) begin
+      hold_windows(HOLD_LANES, 0, 4);
+      remeasure_commit(HOLD_RANK, event_index % 2 == 0 ? HOLD_LANES : 8'b0010_0000);
+      run(8);
+      step_cycle(1'b1);
+    end
+    run(4);
+    if (hold_count_model != 255) fail("the model did not saturate the hold count");
+    check_hold_info("saturated count");
+  endtask
+
+  // A DQO step handed over for a held code adds nothing to its debt: code 0
+  // is held, drops its part of three DQO steps up twice each, and no nudge
+  // step follows
+  task automatic case_hold_handoff();
+    int start_net[NUM_PINS];
+    int steps_then;
+    int handoffs_then;
+    $display("[cycle %0d] oscillator steps handed to a held code", cycle);
+    osc_nudge_setup();
+    cfg.guard = 6'd4;
+    set_first_code(0, 4, 1'b1);
+    remeasure_commit(0, 8'h01);
+    run(20);
+    check_held("held before the handoff");
+    if (!rd_held[0][0]) fail("code 0 not held before the handoff");
+    foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+    steps_then = mixed_nudge_steps;
+    handoffs_then = osc_handoffs;
+    requests.delete();
+    hidden[0][1] = base[0][1] - 24;
+    window_gap = 8;
+    next_window = cycle + 8;
+    wait_rounds(1, 2000);
+    run(800);
+    check_moved("held code", start_net, 0, 3);
+    if (osc_handoffs - handoffs_then < 3)
+      fail($sformatf("%0d steps handed to the nudge, expected 3", osc_handoffs - handoffs_then));
+    if (mixed_nudge_steps != steps_then)
+      fail($sformatf("%0d nudge steps for a held code", mixed_nudge_steps - steps_then));
+    if (dut.u_nudge.debt_r[0][0] != '0) fail("held code with a debt after the handoffs");
+    begin
+      int asked = 0;
+      foreach (requests[index]) if (requests[index].remeasure) asked++;
+      if (asked < 1 || asked > osc_handoffs - handoffs_then)
+        fail($sformatf("%0d re-measures for %0d steps a held code handed over", asked,
+                       osc_handoffs - handoffs_then));
+    end
+    window_gap = 0;
+  endtask
+
+  // DEBT SATURATION
+  // Code 0 has a window 63 steps wide on one side and drops its part of a
+  // DQO step toward that side. The re-measure gives it a debt of 31 (62
+  // saturated) that way while the oscillator step is in flight, and the
+  // step handed over keeps it at 31.
+  task automatic case_debt_saturation(input bit up);
+    int handoffs_then;
+    int expected = up ? 31 : -31;
+    $display("[cycle %0d] nudge debt saturation, up %0d", cycle, up);
+    osc_nudge_setup();
+    set_first_code(up ? 0 : 127, up ? 127 : 0, up);
+    for (int pin = 0; pin < (PER_BIT_DESKEW ? 1 : PINS_PER_LANE); pin++) stuck_down[0][pin] = !up;
+    hidden[0][1] = base[0][1] + (up ? -8 : 8);
+    window_gap = 8;
+    next_window = cycle + 8;
+    for (int waited = 0; waited < 3000 && !in_flight[0][1]; waited++) step_cycle();
+    if (!in_flight[0][1]) fail("no DQO step in flight");
+    handoffs_then = osc_handoffs;
+    remeasure_commit(0, 8'h01);
+    run(6);
+    if (osc_handoffs != handoffs_then) fail("the step was handed over before the debt was placed");
+    if ($signed(dut.u_nudge.debt_r[0][0]) != expected)
+      fail($sformatf("placed debt %0d, expected %0d", $signed(dut.u_nudge.debt_r[0][0]), expected));
+    for (int waited = 0; waited < 500 && osc_handoffs == handoffs_then; waited++) step_cycle();
+    if (osc_handoffs == handoffs_then) fail("no step handed to the nudge");
+    step_cycle();
+    if ($signed(dut.u_nudge.debt_r[0][0]) != expected)
+      fail($sformatf("debt %0d after a step was handed over at %0d", $signed(
+               dut.u_nudge.debt_r[0][0]), expected));
+    window_gap = 0;
+    run(600);
+  endtask
+
+  // REGISTERED COMMIT DECODE
+  // A read commit of lane 3 in every cycle around the first nudge step of
+  // the lane: no step of the lane reaches the port after the commit.
+  task automatic case_commit_edge();
+    $display("[cycle %0d] commit around a queued step", cycle);
+    for (int offset = 0; offset < 10; offset++) begin
+      reset_all();
+      nudge_mode = 1'b1;
+      cfg.nudge_dist = 4'd0;
+      set_windows(20, 20);
+      for (int pin = 3 * PINS_PER_LANE; pin < 4 * PINS_PER_LANE; pin++) begin
+        live_left[0][pin]  = span_t'(10);
+        live_right[0][pin] = span_t'(20);
+      end
+      remeasure_commit(0, 8'h08);
+      run(3 + offset);
+      code_commit(0, 8'h08);
+      watch_from  = cycle;
+      watch_rank  = 0;
+      watch_wr    = 1'b0;
+      watch_lanes = 8'h08;
+      run(40);
+      watch_from = -1;
+    end
+    nudge_mode = 1'b0;
+  endtask
+
+  // A write commit of lane 1 in every cycle around a DQI step of channel 0:
+  // no step of lane 1's write codes reaches the port after the commit, and
+  // the step is forgotten with the baseline
+  task automatic case_commit_edge_osc();
+    $display("[cycle %0d] write commit around an oscillator step", cycle);
+    for (int offset = 0; offset < 10; offset++) begin
+      osc_nudge_setup();
+      window_gap = 8;
+      next_window = cycle + 8;
+      hidden[0][0] = base[0][0] - 16;
+      for (int waited = 0; waited < 3000 && count[0][0] != hidden[0][0]; waited++) step_cycle();
+      if (count[0][0] != hidden[0][0]) fail("no DQI count");
+      run(offset);
+      code_commit(0, 8'b0000_0010, 1'b0, TGT_WR);
+      watch_from  = cycle;
+      watch_rank  = 0;
+      watch_wr    = 1'b1;
+      watch_lanes = 8'b0000_0010;
+      run(60);
+      watch_from = -1;
+      if (osc_valid[0][0]) fail("DQI baseline still valid after the write commit");
+      window_gap = 0;
+    end
+  endtask
+
+  // COUNTER SATURATION
+  // The round timer holds at 65,535 while the bus is held, so the start
+  // sub-sequence with an interval of 65,535 and the read sub-sequence with a
+  // run time of 65,535 are asked for as soon as the bus is released.
+  task automatic wait_request(input string label, input tbl_idx_t idx);
+    int released = cycle;
+    int found = -1;
+    requests.delete();
+    for (int waited = 0; waited < 10 && found < 0; waited++) begin
+      step_cycle();
+      foreach (requests[index]) if (requests[index].idx == idx) found = requests[index].cycle;
+    end
+    if (found < 0) fail($sformatf("%s: no request within 10 cycles of the release", label));
+    else if (found - released > 3)
+      fail($sformatf("%s: request %0d cycles after the release", label, found - released));
+  endtask
+
+  task automatic case_timer_saturation();
+    $display("[cycle %0d] round timer saturation", cycle);
+    reset_all();
+    cfg.osc_interval = 16'hFFFF;
+    cfg.osc_run = 16'hFFFF;
+    hold_bus = 1'b1;
+    step_cycle();
+    cfg.osc_en = 1'b1;
+    round_since = cycle;
+    run(70000);
+    if (requests.size() != 0) fail("sub-sequence asked for while the bus was held");
+    hold_bus = 1'b0;
+    wait_request("start after 70,000 cycles", START_IDX);
+    wait_idle(100);
+    hold_bus = 1'b1;
+    run(70000);
+    hold_bus = 1'b0;
+    wait_request("read after 70,000 cycles", READ_IDX);
+    wait_idle(2000);
+    run(20);
+  endtask
+
   // MAIN
   initial begin
     $display("thn_drift unit test: ranks %0d, per-bit %0d, in-band %0d", NUM_RANKS, PER_BIT_DESKEW,
@@ -1910,12 +2386,21 @@ module tb_drift #(
     case_nudge_held();
     case_nudge_pending_down();
     case_nudge_full();
+    case_hold();
+    case_hold_clears();
+    case_hold_handoff();
+    case_debt_saturation(1'b1);
+    case_debt_saturation(1'b0);
+    case_commit_edge();
+    case_commit_edge_osc();
     case_periodic();
     case_osc(1'b1);
     if (INBAND_TRACKING) case_osc(1'b0);
     case_cancel();
     case_saturation();
     case_remeasure();
+    case_remeasure_again();
+    case_timer_saturation();
     if (retrain_seen != retrain_expected + 1)
       fail($sformatf("%0d retrain events, expected %0d", retrain_seen, retrain_expected + 1));
     $display("retrain events %0d, retrain starts %0d, windows %0d", retrain_seen, retrain_starts,
