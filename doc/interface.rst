@@ -891,7 +891,7 @@ Four profiles, each with these fields:
      - first coarse delay code
    * - delay step
      - 1 to 63
-     - coarse delay step, and the span of each fine edge scan
+     - coarse delay step, which also sets the span of each fine edge scan
    * - delay count
      - 1 to 32
      - coarse delay points per row
@@ -1035,7 +1035,9 @@ Lane edges without per-bit deskew
    smallest d_R has no window (NO_WINDOW, the lane's pin 0).
 
    Every pin of the lane still gets its own left and right edge of each
-   pass from its own results at the lane's points, as above. The
+   pass from its own results at the lane's points, as above, where L and
+   R are the lane's. A pin's edge is d_0 or d_last only when the lane has
+   no scan on that side. The
    innermost of several noisy edges lies inside their common true edge on
    average, so the passes that choose the lane's innermost pin are not
    the passes that measure its edge:
@@ -1074,8 +1076,8 @@ Timing of trial codes
    A trial code reaches the code ports 3 cycles after the search unit
    sets it. With per-lane deskew, the trial code of a lane is that of its
    pin 0. Trial codes are driven only while the block holds the bus.
-   When the step ends, passes, fails or is aborted, the ports show the live
-   codes again.
+   When the step ends, passes, fails or is aborted, the ports
+   show the live codes again.
 
 Write-eye search
 ----------------
@@ -1145,8 +1147,8 @@ H is the guard band of TRACK_CFG plus 3. Without per-bit deskew every pin
 of a lane uses the values of the lane's pin 0, and the lane passes a point
 only when all nine of its pins pass.
 
-The profile's delay and Vref fields are neither used nor checked, so a
-re-measure never stops with PROFILE. The settle time and ``bursts`` apply
+The profile's delay, Vref and fine passes fields are neither used nor
+checked, so a re-measure never stops with PROFILE. The settle time and ``bursts`` apply
 as in the read eye.
 
 Scans

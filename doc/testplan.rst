@@ -71,6 +71,21 @@ cover it. A test marked "planned" does not exist yet.
        the specification.
      - ``eye_code_ends``, ``eye_lane_code_ends``, ``eye_unit``,
        ``eye_lane_unit``
+   * - fine_passes
+     - One, four and 32 fine passes on a clean eye, with the point count
+       checked, and on random jittered eyes. A coarse point one code inside
+       the true edge that fails once, so the run ends a whole step inside
+       the eye, where the wider spans must still find the true edge on both
+       sides. Fine passes fields of 6 and 7 stop read-eye and write-eye
+       steps with PROFILE before any point, and a re-measure ignores the
+       field. In the minimal build, 30 trials of nine jittered pins that
+       share both lane edges against one jittered pin whose lane mates
+       have a wider eye: the shared mean edges must lie no more than half a
+       code further inside.
+     - ``eye_pass_counts``, ``eye_lane_pass_counts``,
+       ``eye_coarse_near_edge``, ``eye_lane_coarse_near_edge``,
+       ``eye_fine_passes_field``, ``eye_lane_fine_passes_field``,
+       ``eye_lane_edge_bias``, ``eye_unit``, ``eye_lane_unit``
    * - sequencer
      - CMD, MRR and WAIT entries with operand deposit, rank loop, waits,
        dependency and illegal-entry errors, read and MRR time-outs. MRR

@@ -21,6 +21,7 @@ rtl/thn_seq_wake.sv
 rtl/thn_patgen_lane.sv
 rtl/thn_patgen.sv
 rtl/thn_cmp.sv
+rtl/thn_eye_sum.sv
 rtl/thn_eye_edge.sv
 rtl/thn_eye_span.sv
 rtl/thn_eye_coarse.sv

@@ -52,6 +52,10 @@ module thn_eye
   localparam int WINDOWS = PER_BIT_DESKEW ? NUM_PINS : NUM_LANES;
   localparam int WINDOW_PINS = PER_BIT_DESKEW ? 1 : PINS_PER_LANE;
 
+  // Cycles from a final edge to its window sum. A lane adds the choice
+  // tree, the chosen edge register and its own sum to the pin sum.
+  localparam int SUM_LATENCY = PER_BIT_DESKEW ? 1 : 3 + $clog2(PINS_PER_LANE);
+
   typedef logic [LEN_W-1:0] len_t;
   typedef logic [MAX_COARSE_POINTS-1:0] points_t;  // one bit per coarse position
 
@@ -91,7 +95,8 @@ module thn_eye
       .POS_W      (POS_W),
       .LEN_W      (LEN_W),
       .HALF_W     (HALF_W),
-      .PIN_LATENCY(PIN_LATENCY)
+      .PIN_LATENCY(PIN_LATENCY),
+      .SUM_LATENCY(SUM_LATENCY)
   ) u_ctrl (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -232,10 +237,6 @@ module thn_eye
   len_t      [NUM_PINS-1:0] width;
   pin_mask_t                has_window;
   pin_mask_t                two_region;
-  code_t     [NUM_PINS-1:0] pin_code;
-  edge_sum_t [NUM_PINS-1:0] pin_left;
-  edge_sum_t [NUM_PINS-1:0] pin_right;
-  pin_mask_t                pin_inner_fail;
   code_t     [NUM_PINS-1:0] best_left;
   code_t     [NUM_PINS-1:0] best_right;
   pin_mask_t                best_first;
@@ -268,27 +269,14 @@ module thn_eye
         .o_best_left     (best_left[pin_index]),
         .o_best_right    (best_right[pin_index]),
         .o_best_first    (best_first[pin_index]),
-        .o_best_last     (best_last[pin_index]),
-        .i_code_load     (lane_cmd[LANE].code_load),
-        .i_code          (lane_cmd[LANE].code),
-        .i_remeasure     (lane_cmd[LANE].remeasure),
-        .i_span_start    (span_start[pin_index/WINDOW_PINS]),
-        .i_live_code     (window_live_code[pin_index/WINDOW_PINS]),
-        .i_setup         (lane_cmd[LANE].setup),
-        .i_setup_right   (lane_cmd[LANE].setup_right),
-        .i_setup_first   (lane_cmd[LANE].setup_first),
-        .i_setup_offset  (lane_cmd[LANE].setup_offset),
-        .i_left_result   (lane_cmd[LANE].left_result),
-        .i_right_result  (lane_cmd[LANE].right_result),
-        .o_code          (pin_code[pin_index]),
-        .o_left_sum      (pin_left[pin_index]),
-        .o_right_sum     (pin_right[pin_index]),
-        .o_inner_fail    (pin_inner_fail[pin_index])
+        .o_best_last     (best_last[pin_index])
     );
   end
 
   // ROW SCORES
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_score
+    logic [$clog2(PINS_PER_LANE)-1:0] narrowest;
+
     thn_eye_tree #(
         .WIDTH   (LEN_W),
         .COUNT   (PINS_PER_LANE),
@@ -296,8 +284,12 @@ module thn_eye
     ) u_score (
         .i_clk   (i_clk),
         .i_values(width[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-        .o_value (score[lane])
+        .o_value (score[lane]),
+        .o_index (narrowest)
     );
+
+    logic unused_narrowest;
+    assign unused_narrowest = ^narrowest;
   end
 
   // WINDOWS
@@ -309,44 +301,60 @@ module thn_eye
   logic [WINDOWS-1:0] window_mask;
 
   if (PER_BIT_DESKEW) begin : g_pin_window
-    assign trial_code        = pin_code;
-    assign window_low        = pin_left;
-    assign window_high       = pin_right;
-    assign window_empty      = '0;
-    assign window_inner_fail = pin_inner_fail;
-    assign window_mask       = pin_mask;
+    for (genvar pin_index = 0; pin_index < NUM_PINS; pin_index++) begin : g_edge
+      localparam int LANE = pin_index / PINS_PER_LANE;
 
-    // The coarse runs of the best row only feed the lane scans.
-    logic unused_best;
-    assign unused_best = ^{best_left, best_right, best_first, best_last};
+      edge_t unused_left_edge;
+      edge_t unused_right_edge;
+
+      thn_eye_edge #(
+          .COUNT (1),
+          .CHOOSE(1'b0)
+      ) u_edge (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_cmd       (lane_cmd[LANE]),
+          .i_run_left  (best_left[pin_index]),
+          .i_run_right (best_right[pin_index]),
+          .i_has_left  (!best_first[pin_index]),
+          .i_has_right (!best_last[pin_index]),
+          .i_span_start(span_start[pin_index]),
+          .i_live_code (window_live_code[pin_index]),
+          .i_pass      (pin_pass[pin_index]),
+          .o_code      (trial_code[pin_index]),
+          .o_left_edge (unused_left_edge),
+          .o_right_edge(unused_right_edge),
+          .o_left_sum  (window_low[pin_index]),
+          .o_right_sum (window_high[pin_index]),
+          .o_inner_fail(window_inner_fail[pin_index])
+      );
+
+      logic unused_edges;
+      assign unused_edges = ^{unused_left_edge, unused_right_edge};
+    end
+
+    assign window_empty = '0;
+    assign window_mask  = pin_mask;
   end else begin : g_lane_window
     code_t [NUM_LANES-1:0] lane_code;
 
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
       thn_eye_lane u_lane (
-          .i_clk         (i_clk),
-          .i_rst_n       (i_rst_n),
-          .i_best_left   (best_left[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .i_best_right  (best_right[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .i_best_first  (best_first[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .i_best_last   (best_last[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .i_code_load   (lane_cmd[lane].code_load),
-          .i_code        (lane_cmd[lane].code),
-          .i_remeasure   (lane_cmd[lane].remeasure),
-          .i_span_start  (span_start[lane]),
-          .i_live_code   (window_live_code[lane]),
-          .i_setup       (lane_cmd[lane].setup),
-          .i_setup_right (lane_cmd[lane].setup_right),
-          .i_setup_first (lane_cmd[lane].setup_first),
-          .i_setup_offset(lane_cmd[lane].setup_offset),
-          .i_left_result (lane_cmd[lane].left_result),
-          .i_right_result(lane_cmd[lane].right_result),
-          .i_pass        (pin_pass[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .o_code        (lane_code[lane]),
-          .o_left_sum    (window_low[lane]),
-          .o_right_sum   (window_high[lane]),
-          .o_empty       (window_empty[lane]),
-          .o_inner_fail  (window_inner_fail[lane])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_best_left (best_left[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_best_right(best_right[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_best_first(best_first[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_best_last (best_last[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_cmd       (lane_cmd[lane]),
+          .i_span_start(span_start[lane]),
+          .i_live_code (window_live_code[lane]),
+          .i_pass      (pin_pass[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .o_code      (lane_code[lane]),
+          .o_left_sum  (window_low[lane]),
+          .o_right_sum (window_high[lane]),
+          .o_empty     (window_empty[lane]),
+          .o_inner_fail(window_inner_fail[lane])
       );
     end
 
@@ -355,11 +363,6 @@ module thn_eye
     end
 
     assign window_mask = lane_mask;
-
-    // The pins' own fine scans are left unused, because the lane scans
-    // replace them in this build.
-    logic unused_pin_scan;
-    assign unused_pin_scan = ^{pin_code, pin_left, pin_right, pin_inner_fail};
   end
 
   // CENTERS AND MARGINS

@@ -138,7 +138,8 @@ module thn_eye_coarse
 
   assign profile_bad = check_bad_r || i_profile.dly_step == '0 || i_profile.dly_count == '0 ||
       i_profile.dly_count > count_t'(MAX_COARSE_POINTS) || i_profile.vref_count == '0 ||
-      (i_profile.vref_step == '0 && i_profile.vref_count > count_t'(1));
+      (i_profile.vref_step == '0 && i_profile.vref_count > count_t'(1)) ||
+      i_profile.fine_passes > FINE_FIELD_W'(unsigned'(FINE_PASSES_W));
   assign check_done = check_dly_left_r == '0 && check_vref_left_r == '0;
 
   // TRACKER COMMANDS
@@ -380,7 +381,7 @@ module thn_eye_coarse
                             i_profile.min_margin, i_step_profile.gate_offset,
                             i_step_profile.vref_set_idx, i_step_profile.settle,
                             i_step_profile.min_margin, i_step_profile.dly_step,
-                            i_step_profile.vref_step};
+                            i_step_profile.vref_step, i_step_profile.fine_passes};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

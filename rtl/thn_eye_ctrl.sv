@@ -5,7 +5,8 @@ module thn_eye_ctrl
     parameter int POS_W = $clog2(MAX_COARSE_POINTS),
     parameter int LEN_W = $clog2(MAX_COARSE_POINTS + 1),
     parameter int HALF_W = 7,
-    parameter int PIN_LATENCY = 2  // command decode to the pins
+    parameter int PIN_LATENCY = 2,  // command decode to the pins
+    parameter int SUM_LATENCY = 1  // final edge to its window sum
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -61,14 +62,14 @@ module thn_eye_ctrl
 );
 
   // SIZES
-  localparam int WAIT_W = 4;
+  localparam int WAIT_W = 5;
   localparam int SCAN_W = HALF_W + 1;
 
   // Cycles from stable inputs to a valid output of the score tree, the
   // margin pipeline, the lowest-pin finder and the span start pipeline.
   // Every wait on a pin result adds PIN_LATENCY.
   localparam int TREE_LATENCY = $clog2(PINS_PER_LANE);
-  localparam int CENTER_LATENCY = 4;  // edge sum register and the margin pipeline
+  localparam int CENTER_LATENCY = SUM_LATENCY + 3;  // window sums and the margin pipeline
   localparam int FIRST_LATENCY = 2;
   localparam int SPAN_LATENCY = 4;
 
@@ -85,8 +86,7 @@ module thn_eye_ctrl
   typedef logic [SCAN_W-1:0] scan_t;
   typedef logic [HALF_W-1:0] half_t;
   typedef logic [FINE_PASSES_W-1:0] pass_t;
-
-  localparam pass_t LAST_PASS = '1;
+  typedef logic [FINE_FIELD_W-1:0] fine_log_t;
 
   // STEP AND PROFILE
   eye_state_e state_r;
@@ -101,8 +101,6 @@ module thn_eye_ctrl
   logic       remeasure_r;
   pin_mask_t  pin_mask;
   profile_t   step_profile;
-  count_t     fine_points;
-  code_t      left_offset;
   scan_t      scan_points;
 
   half_t      span_half_r;
@@ -117,9 +115,6 @@ module thn_eye_ctrl
   assign result_ok = i_point_valid && i_point_tag == o_tag;
   assign vset_done = i_vref_set_done && vset_r;
   assign step_profile = i_cfg.profile[i_step.profile];
-  assign fine_points = (profile_r.dly_step > count_t'(1)) ? count_t'(profile_r.dly_step) : '0;
-  assign left_offset = code_t'(1) - code_t'(profile_r.dly_step);
-  assign scan_points = remeasure_r ? {span_half_r, 1'b1} : scan_t'(fine_points);
 
   for (genvar pin = 0; pin < NUM_PINS; pin++) begin : g_pin_mask
     assign pin_mask[pin] = lane_mask_r[pin/PINS_PER_LANE];
@@ -151,6 +146,70 @@ module thn_eye_ctrl
       span_top_r <= CODE_MAX - code_t'({span_half_r, 1'b0});
     end
   end
+
+  // FINE PASS GEOMETRY
+  // A span holds step + 2w codes, w = floor(step / 2), from d_L - step - w + 1
+  // on the left and from d_R - w on the right. The limits tell which run ends
+  // move a span whole into the code range. Every value settles within two
+  // cycles of the step start, long before the first fine pass.
+  typedef logic [5:0] half_step_t;
+  typedef logic [FINE_PASSES_W:0] passes_t;
+
+  half_step_t       half_step;
+  logic             fine_scan;
+  scan_t            step_sum_r;  // step + w
+  scan_t            span_r;  // step + 2w
+  scan_t            fine_points_r;
+  fine_log_t        fine_log_r;
+  code_t            left_offset_r;
+  code_t            left_low_r;
+  code_t            left_high_r;
+  code_t            right_offset_r;
+  code_t            right_low_r;
+  code_t            right_high_r;
+  code_t            fine_top_r;
+  logic       [2:0] pass_shift_r;
+  pass_t            last_pass_r;
+  pass_t            half_pass_r;  // first measuring pass of a lane, 0 with one pass
+
+  assign half_step = half_step_t'(profile_r.dly_step[5:1]);
+  assign fine_scan = profile_r.dly_step > 6'd1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_sum_r     <= '0;
+      span_r         <= '0;
+      fine_points_r  <= '0;
+      fine_log_r     <= '0;
+      left_offset_r  <= '0;
+      left_low_r     <= '0;
+      left_high_r    <= '0;
+      right_offset_r <= '0;
+      right_low_r    <= '0;
+      right_high_r   <= '0;
+      fine_top_r     <= '0;
+      pass_shift_r   <= '0;
+      last_pass_r    <= '0;
+      half_pass_r    <= '0;
+    end else begin
+      step_sum_r     <= scan_t'(profile_r.dly_step) + scan_t'(half_step);
+      span_r         <= scan_t'(profile_r.dly_step) + scan_t'({half_step, 1'b0});
+      fine_points_r  <= fine_scan ? span_r : '0;
+      fine_log_r     <= (fine_scan && !remeasure_r) ? profile_r.fine_passes : '0;
+      left_offset_r  <= code_t'(1) - code_t'(step_sum_r);
+      left_low_r     <= code_t'(step_sum_r) - code_t'(1);
+      left_high_r    <= CODE_MAX - code_t'(half_step);
+      right_offset_r <= '0 - code_t'(half_step);
+      right_low_r    <= code_t'(half_step);
+      right_high_r   <= '0 - code_t'(step_sum_r);
+      fine_top_r     <= '0 - code_t'(span_r);
+      pass_shift_r   <= 3'(unsigned'(FINE_PASSES_W)) - 3'(fine_log_r);
+      last_pass_r    <= ~(pass_t'('1) << fine_log_r);
+      half_pass_r    <= pass_t'(passes_t'(1) << fine_log_r >> 1);
+    end
+  end
+
+  assign scan_points = remeasure_r ? {span_half_r, 1'b1} : fine_points_r;
 
   // CONTROL
   eye_state_e       state_nxt;
@@ -186,7 +245,7 @@ module thn_eye_ctrl
   pin_t             pin_nxt;
 
   assign lone_capture = state_r == EYE_SCAN_START && wait_r == wait_t'(LONE_LATENCY);
-  assign passes_done  = remeasure_r || pass_r == LAST_PASS;
+  assign passes_done  = remeasure_r || pass_r == last_pass_r;
   assign score_valid  = state_r == EYE_SCORE && wait_r == wait_t'(TREE_LATENCY + PIN_LATENCY);
 
   // COARSE PASS
@@ -395,7 +454,7 @@ module thn_eye_ctrl
         scan_k_nxt = scan_t'(1);
         if (remeasure_r) begin
           state_nxt = EYE_LEFT_REQ;
-        end else if (fine_points == '0) begin
+        end else if (fine_points_r == '0) begin
           state_nxt = EYE_RIGHT_SETUP;
         end else if (write_r && pass_r == '0) begin
           vset_nxt  = 1'b1;
@@ -522,24 +581,30 @@ module thn_eye_ctrl
   logic       window_check_r;
 
   always_comb begin
-    cmd_nxt              = '0;
-    cmd_nxt.row_sel      = row_sel;
-    cmd_nxt.row_write    = state_r == EYE_ROW_WAIT && result_ok;
-    cmd_nxt.scan_clear   = lone_capture;
-    cmd_nxt.scan_advance = scan_advance;
-    cmd_nxt.scan_first   = scan_first;
-    cmd_nxt.scan_last    = scan_last;
-    cmd_nxt.lone_write   = state_r == EYE_LONE_WAIT && result_ok;
-    cmd_nxt.code_load    = state_r == EYE_ROW_REQ || state_r == EYE_LONE_REQ;
-    cmd_nxt.code         = scan_code;
-    cmd_nxt.prev_code    = prev_code;
-    cmd_nxt.remeasure    = remeasure_r;
-    cmd_nxt.setup        = state_r == EYE_LEFT_SETUP || state_r == EYE_RIGHT_SETUP;
-    cmd_nxt.setup_right  = state_r == EYE_RIGHT_SETUP;
-    cmd_nxt.setup_first  = pass_r == '0;
-    cmd_nxt.setup_offset = cmd_nxt.setup_right ? '0 : left_offset;
-    cmd_nxt.left_result  = state_r == EYE_LEFT_WAIT && result_ok;
-    cmd_nxt.right_result = state_r == EYE_RIGHT_WAIT && result_ok;
+    cmd_nxt               = '0;
+    cmd_nxt.row_sel       = row_sel;
+    cmd_nxt.row_write     = state_r == EYE_ROW_WAIT && result_ok;
+    cmd_nxt.scan_clear    = lone_capture;
+    cmd_nxt.scan_advance  = scan_advance;
+    cmd_nxt.scan_first    = scan_first;
+    cmd_nxt.scan_last     = scan_last;
+    cmd_nxt.lone_write    = state_r == EYE_LONE_WAIT && result_ok;
+    cmd_nxt.code_load     = state_r == EYE_ROW_REQ || state_r == EYE_LONE_REQ;
+    cmd_nxt.code          = scan_code;
+    cmd_nxt.prev_code     = prev_code;
+    cmd_nxt.remeasure     = remeasure_r;
+    cmd_nxt.setup         = state_r == EYE_LEFT_SETUP || state_r == EYE_RIGHT_SETUP;
+    cmd_nxt.setup_right   = state_r == EYE_RIGHT_SETUP;
+    cmd_nxt.setup_first   = pass_r == '0;
+    cmd_nxt.setup_hold    = (pass_r & half_pass_r) != '0;
+    cmd_nxt.setup_measure = pass_r == half_pass_r;
+    cmd_nxt.pass_shift    = pass_shift_r;
+    cmd_nxt.setup_offset  = cmd_nxt.setup_right ? right_offset_r : left_offset_r;
+    cmd_nxt.setup_low     = cmd_nxt.setup_right ? right_low_r : left_low_r;
+    cmd_nxt.setup_high    = cmd_nxt.setup_right ? right_high_r : left_high_r;
+    cmd_nxt.setup_top     = fine_top_r;
+    cmd_nxt.left_result   = state_r == EYE_LEFT_WAIT && result_ok;
+    cmd_nxt.right_result  = state_r == EYE_RIGHT_WAIT && result_ok;
   end
 
   always_ff @(posedge i_clk) begin

@@ -1,4 +1,4 @@
-// Shared trial code and fine edge scan of one lane without per-bit deskew.
+// Shared trial code, pin edges and chosen lane edges of one lane without per-bit deskew.
 module thn_eye_lane
   import thn_pkg::*;
 (
@@ -12,17 +12,9 @@ module thn_eye_lane
     input logic  [PINS_PER_LANE-1:0] i_best_last,
 
     // TRIAL CODE AND FINE EDGES
-    input  logic                          i_code_load,
-    input  code_t                         i_code,
-    input  logic                          i_remeasure,
+    input  eye_cmd_t                      i_cmd,
     input  code_t                         i_span_start,
     input  code_t                         i_live_code,
-    input  logic                          i_setup,
-    input  logic                          i_setup_right,
-    input  logic                          i_setup_first,
-    input  code_t                         i_setup_offset,
-    input  logic                          i_left_result,
-    input  logic                          i_right_result,
     input  logic      [PINS_PER_LANE-1:0] i_pass,
     output code_t                         o_code,
     output edge_sum_t                     o_left_sum,
@@ -31,14 +23,23 @@ module thn_eye_lane
     output logic                          o_inner_fail
 );
 
+  localparam int PIN_W = $clog2(PINS_PER_LANE);
+  localparam int SHIFT_W = 3;
+
+  typedef logic [PIN_W-1:0] lane_pin_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+  typedef logic [EDGE_SUM_W-1:0] order_t;  // a sum with its sign bit flipped, ordered unsigned
+
   // COMMON COARSE RUN
   // The search sets up the fine pass at least as many cycles after the last
   // best row as the trees are deep, so the trees and flags carry no reset.
-  code_t run_left;
-  code_t run_right;
-  logic  has_left_r;
-  logic  has_right_r;
-  logic  empty_r;
+  code_t     run_left;
+  code_t     run_right;
+  lane_pin_t unused_run_left_pin;
+  lane_pin_t unused_run_right_pin;
+  logic      has_left_r;
+  logic      has_right_r;
+  logic      empty_r;
 
   thn_eye_tree #(
       .WIDTH   (CODE_W),
@@ -47,7 +48,8 @@ module thn_eye_lane
   ) u_run_left (
       .i_clk   (i_clk),
       .i_values(i_best_left),
-      .o_value (run_left)
+      .o_value (run_left),
+      .o_index (unused_run_left_pin)
   );
 
   thn_eye_tree #(
@@ -57,7 +59,8 @@ module thn_eye_lane
   ) u_run_right (
       .i_clk   (i_clk),
       .i_values(i_best_right),
-      .o_value (run_right)
+      .o_value (run_right),
+      .o_index (unused_run_right_pin)
   );
 
   always_ff @(posedge i_clk) begin
@@ -66,54 +69,128 @@ module thn_eye_lane
     empty_r     <= run_left > run_right;
   end
 
-  // FINE EDGE SCAN
-  // Tracking the last failing left point and the first failing right point
-  // of any pin gives the largest left edge and the smallest right edge of
-  // the lane's pins, so the pins need no edges of their own. A re-measure
-  // always scans from the start of its span.
-  logic  lane_pass;
-  logic  has_scan;
-  code_t setup_code;
-  edge_t right_init;
+  // PIN EDGES AT THE LANE'S POINTS
+  edge_t     [PINS_PER_LANE-1:0] pin_left;
+  edge_t     [PINS_PER_LANE-1:0] pin_right;
+  edge_sum_t [PINS_PER_LANE-1:0] pin_left_sum;
+  edge_sum_t [PINS_PER_LANE-1:0] pin_right_sum;
+  logic      [PINS_PER_LANE-1:0] pin_inner_fail;
 
-  assign lane_pass = i_pass == '1;
-
-  always_comb begin
-    if (i_remeasure) begin
-      has_scan   = 1'b1;
-      setup_code = i_span_start;
-      right_init = edge_t'(i_span_start) - edge_t'(1);
-    end else begin
-      has_scan   = i_setup_right ? has_right_r : has_left_r;
-      setup_code = (i_setup_right ? run_right : run_left) + i_setup_offset;
-      right_init = edge_t'(run_right);
-    end
-  end
-
-  thn_eye_edge u_edge (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_code_load   (i_code_load),
-      .i_code        (i_code),
-      .i_setup       (i_setup),
-      .i_setup_right (i_setup_right),
-      .i_setup_first (i_setup_first),
-      .i_has_scan    (has_scan),
-      .i_setup_code  (setup_code),
-      .i_hold_code   (run_left),
-      .i_right_init  (right_init),
-      .i_limit_en    (i_remeasure),
-      .i_limit       (i_live_code),
-      .i_left_result (i_left_result),
-      .i_right_result(i_right_result),
-      .i_pass        (lane_pass),
-      .o_code        (o_code),
-      .o_left_sum    (o_left_sum),
-      .o_right_sum   (o_right_sum),
-      .o_inner_fail  (o_inner_fail)
+  thn_eye_edge #(
+      .COUNT (PINS_PER_LANE),
+      .CHOOSE(1'b1)
+  ) u_edge (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd       (i_cmd),
+      .i_run_left  (run_left),
+      .i_run_right (run_right),
+      .i_has_left  (has_left_r),
+      .i_has_right (has_right_r),
+      .i_span_start(i_span_start),
+      .i_live_code (i_live_code),
+      .i_pass      (i_pass),
+      .o_code      (o_code),
+      .o_left_edge (pin_left),
+      .o_right_edge(pin_right),
+      .o_left_sum  (pin_left_sum),
+      .o_right_sum (pin_right_sum),
+      .o_inner_fail(pin_inner_fail)
   );
 
-  assign o_empty = empty_r;
+  // CHOICE OF THE INNERMOST PINS
+  // The pins' sums of the choosing passes are held once the lane measures,
+  // so the trees settle early in its first measuring pass and stay.
+  order_t    [PINS_PER_LANE-1:0] left_order;
+  order_t    [PINS_PER_LANE-1:0] right_order;
+  order_t                        unused_left_best;
+  order_t                        unused_right_best;
+  lane_pin_t                     left_pin;
+  lane_pin_t                     right_pin;
+
+  for (genvar pin = 0; pin < PINS_PER_LANE; pin++) begin : g_order
+    assign left_order[pin] = {~pin_left_sum[pin][EDGE_SUM_W-1], pin_left_sum[pin][EDGE_SUM_W-2:0]};
+    assign right_order[pin] = {
+      ~pin_right_sum[pin][EDGE_SUM_W-1], pin_right_sum[pin][EDGE_SUM_W-2:0]
+    };
+  end
+
+  thn_eye_tree #(
+      .WIDTH   (EDGE_SUM_W),
+      .COUNT   (PINS_PER_LANE),
+      .TAKE_MAX(1'b1)
+  ) u_choose_left (
+      .i_clk   (i_clk),
+      .i_values(left_order),
+      .o_value (unused_left_best),
+      .o_index (left_pin)
+  );
+
+  thn_eye_tree #(
+      .WIDTH   (EDGE_SUM_W),
+      .COUNT   (PINS_PER_LANE),
+      .TAKE_MAX(1'b0)
+  ) u_choose_right (
+      .i_clk   (i_clk),
+      .i_values(right_order),
+      .o_value (unused_right_best),
+      .o_index (right_pin)
+  );
+
+  // LANE EDGE SUMS
+  // A measuring pass adds the chosen pins' edges times 2**(pass_shift+1),
+  // because only half of the passes measure. The one pass of a single-pass
+  // search, a short delay step and a re-measure both chooses and measures.
+  edge_t     left_edge_r;
+  edge_t     right_edge_r;
+  shift_t    lane_shift;
+  edge_sum_t left_round;
+
+  assign lane_shift = (i_cmd.pass_shift == shift_t'(unsigned'(FINE_PASSES_W))) ? i_cmd.pass_shift :
+      i_cmd.pass_shift + shift_t'(1);
+  assign left_round = edge_sum_t'(2 ** FINE_PASSES_W) - (edge_sum_t'(1) <<< i_cmd.pass_shift);
+
+  always_ff @(posedge i_clk) begin
+    left_edge_r  <= pin_left[left_pin];
+    right_edge_r <= pin_right[right_pin];
+  end
+
+  thn_eye_sum u_left_sum (
+      .i_clk    (i_clk),
+      .i_setup  (i_cmd.setup && !i_cmd.setup_right),
+      .i_restart(i_cmd.setup_measure),
+      .i_start  (left_round),
+      .i_hold   (1'b0),
+      .i_edge   (left_edge_r),
+      .i_shift  (lane_shift),
+      .o_sum    (o_left_sum)
+  );
+
+  thn_eye_sum u_right_sum (
+      .i_clk    (i_clk),
+      .i_setup  (i_cmd.setup && i_cmd.setup_right),
+      .i_restart(i_cmd.setup_measure),
+      .i_start  ('0),
+      .i_hold   (1'b0),
+      .i_edge   (right_edge_r),
+      .i_shift  (lane_shift),
+      .o_sum    (o_right_sum)
+  );
+
+  // A re-measure loses the lane's side when any pin's innermost point fails.
+  logic inner_fail_r;
+
+  always_ff @(posedge i_clk) begin
+    inner_fail_r <= pin_inner_fail != '0;
+  end
+
+  assign o_empty      = empty_r;
+  assign o_inner_fail = inner_fail_r;
+
+  logic unused_outputs;
+  assign unused_outputs = ^{
+    unused_run_left_pin, unused_run_right_pin, unused_left_best, unused_right_best
+  };
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -135,9 +212,21 @@ module thn_eye_lane
 
   thn_eye_lane_settled_at_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_setup && !i_remeasure |-> run_left == expected_left && run_right == expected_right &&
-        has_left_r == (i_best_first != '1) && has_right_r == (i_best_last != '1))
+    i_cmd.setup && !i_cmd.remeasure |-> run_left == expected_left &&
+        run_right == expected_right && has_left_r == (i_best_first != '1) &&
+        has_right_r == (i_best_last != '1))
   else $error("thn_eye_lane: fine pass set up before the coarse runs settled");
+
+  // A later measuring pass takes the edges of the pins chosen before it.
+  thn_eye_lane_choice_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd.setup && !i_cmd.setup_measure && i_cmd.setup_hold |->
+        $stable(
+      left_pin
+  ) && $stable(
+      right_pin
+  ))
+  else $error("thn_eye_lane: lane edge chosen again during the measuring passes");
 `endif
 
 endmodule

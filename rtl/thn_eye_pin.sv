@@ -1,4 +1,4 @@
-// Pass record, run tracker and fine edge scan of one pin in the eye search.
+// Pass record, run tracker and best coarse run of one pin in the eye search.
 module thn_eye_pin
   import thn_pkg::*;
 #(
@@ -31,24 +31,7 @@ module thn_eye_pin
     output code_t o_best_left,
     output code_t o_best_right,
     output logic  o_best_first,
-    output logic  o_best_last,
-
-    // TRIAL CODE AND FINE EDGES
-    input logic i_code_load,
-    input code_t i_code,
-    input logic i_remeasure,
-    input code_t i_span_start,
-    input code_t i_live_code,
-    input logic i_setup,
-    input logic i_setup_right,
-    input logic i_setup_first,
-    input code_t i_setup_offset,
-    input logic i_left_result,
-    input logic i_right_result,
-    output code_t o_code,
-    output edge_sum_t o_left_sum,
-    output edge_sum_t o_right_sum,
-    output logic o_inner_fail
+    output logic  o_best_last
 );
 
   typedef logic [LEN_W-1:0] len_t;
@@ -237,62 +220,11 @@ module thn_eye_pin
   assign o_best_first = best_first_r;
   assign o_best_last  = best_last_r;
 
-  // FINE EDGE SCAN
-  // A re-measure always scans from the start of its span, and its right
-  // edge starts one below the span.
-  logic  has_scan;
-  code_t setup_code;
-  edge_t right_init;
-
-  always_comb begin
-    if (i_remeasure) begin
-      has_scan   = 1'b1;
-      setup_code = i_span_start;
-      right_init = edge_t'(i_span_start) - edge_t'(1);
-    end else begin
-      has_scan   = i_setup_right ? !best_last_r : !best_first_r;
-      setup_code = (i_setup_right ? best_right_r : best_left_r) + i_setup_offset;
-      right_init = edge_t'(best_right_r);
-    end
-  end
-
-  thn_eye_edge u_edge (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_code_load   (i_code_load),
-      .i_code        (i_code),
-      .i_setup       (i_setup),
-      .i_setup_right (i_setup_right),
-      .i_setup_first (i_setup_first),
-      .i_has_scan    (has_scan),
-      .i_setup_code  (setup_code),
-      .i_hold_code   (best_left_r),
-      .i_right_init  (right_init),
-      .i_limit_en    (i_remeasure),
-      .i_limit       (i_live_code),
-      .i_left_result (i_left_result),
-      .i_right_result(i_right_result),
-      .i_pass        (i_pass),
-      .o_code        (o_code),
-      .o_left_sum    (o_left_sum),
-      .o_right_sum   (o_right_sum),
-      .o_inner_fail  (o_inner_fail)
-  );
-
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [7:0] commands;
+  logic [3:0] commands;
 
-  assign commands = {
-    i_row_write,
-    i_scan_clear,
-    i_scan_advance,
-    i_lone_write,
-    i_code_load,
-    i_setup,
-    i_left_result,
-    i_right_result
-  };
+  assign commands = {i_row_write, i_scan_clear, i_scan_advance, i_lone_write};
 
   thn_eye_pin_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(commands))

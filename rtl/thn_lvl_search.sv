@@ -115,7 +115,7 @@ module thn_lvl_search
   // Vref, settle and set-point fields belong to the other steps
   logic unused_profile;
   assign unused_profile = ^{i_profile.gate_offset, i_profile.vref_set_idx, i_profile.settle,
-                            i_profile.vref_count, i_profile.vref_step, i_profile.vref_start};
+                            i_profile.vref_count, i_profile.vref_step, i_profile.vref_start, i_profile.fine_passes};
 
   // CONTROL SIGNALS TO THE SLOTS
   code_t code_r;

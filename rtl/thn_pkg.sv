@@ -28,7 +28,8 @@ package thn_pkg;
   localparam int TAG_W = 8;
   localparam int ERRCNT_W = 16;
   localparam int MAX_COARSE_POINTS = 32;
-  localparam int FINE_PASSES_W = 2;  // the fine delay pass runs 2**FINE_PASSES_W times
+  localparam int FINE_PASSES_W = 5;  // edge sums are sized for 2**FINE_PASSES_W fine delay passes
+  localparam int FINE_FIELD_W = 3;  // fine passes field of a profile
   localparam int EDGE_W = CODE_W + 2;  // signed, a fine edge lies one code beyond either end
   localparam int EDGE_SUM_W = EDGE_W + FINE_PASSES_W;
 
@@ -192,16 +193,17 @@ package thn_pkg;
 
   // SEARCH PROFILE
   typedef struct packed {
-    code_t      gate_offset;   // gate step only, added to the preamble edge
-    tbl_idx_t   vref_set_idx;  // write eye only
-    logic [7:0] settle;
-    margin_t    min_margin;
-    logic [5:0] vref_count;
-    logic [3:0] vref_step;
-    vref_t      vref_start;
-    logic [5:0] dly_count;
-    logic [5:0] dly_step;
-    code_t      dly_start;
+    logic [FINE_FIELD_W-1:0] fine_passes;   // read and write eye, 2**n fine delay passes
+    code_t                   gate_offset;   // gate step only, added to the preamble edge
+    tbl_idx_t                vref_set_idx;  // write eye only
+    logic [7:0]              settle;
+    margin_t                 min_margin;
+    logic [5:0]              vref_count;
+    logic [3:0]              vref_step;
+    vref_t                   vref_start;
+    logic [5:0]              dly_count;
+    logic [5:0]              dly_step;
+    code_t                   dly_start;
   } profile_t;
 
   // ACTIVE CONFIGURATION (shadow copy held by thn_regs)
@@ -322,8 +324,14 @@ package thn_pkg;
     logic                         remeasure;
     logic                         setup;
     logic                         setup_right;
-    logic                         setup_first;   // setup of the first fine pass
-    code_t                        setup_offset;
+    logic                         setup_first;    // setup of the first fine pass
+    logic                         setup_hold;     // pins stop summing, the lane choice is made
+    logic                         setup_measure;  // first pass that measures the lane edges
+    logic [2:0]                   pass_shift;     // edge weight of one pass, 2**pass_shift
+    code_t                        setup_offset;   // span start less the coarse run end
+    code_t                        setup_low;      // run ends below this start the span at 0
+    code_t                        setup_high;     // run ends above this start the span at setup_top
+    code_t                        setup_top;
     logic                         left_result;
     logic                         right_result;
   } eye_cmd_t;

@@ -51,13 +51,14 @@ module thn_regs_cfg
       cfg.prbs_seed[lane] = 31'h5EED0 + 31'(unsigned'(lane));
     end
     for (int prof = 0; prof < NUM_PROFILES; prof++) begin
-      cfg.profile[prof].dly_step   = 6'd8;
-      cfg.profile[prof].dly_count  = 6'd16;
-      cfg.profile[prof].vref_start = 7'd32;
-      cfg.profile[prof].vref_step  = 4'd4;
-      cfg.profile[prof].vref_count = 6'd16;
-      cfg.profile[prof].min_margin = 7'd8;
-      cfg.profile[prof].settle     = 8'd8;
+      cfg.profile[prof].dly_step    = 6'd8;
+      cfg.profile[prof].dly_count   = 6'd16;
+      cfg.profile[prof].vref_start  = 7'd32;
+      cfg.profile[prof].vref_step   = 4'd4;
+      cfg.profile[prof].vref_count  = 6'd16;
+      cfg.profile[prof].min_margin  = 7'd8;
+      cfg.profile[prof].settle      = 8'd8;
+      cfg.profile[prof].fine_passes = 3'd5;
     end
     return cfg;
   endfunction
@@ -84,7 +85,10 @@ module thn_regs_cfg
         image[15:8]  = prof.settle;
         image[22:16] = prof.vref_set_idx;
       end
-      default: image[9:0] = prof.gate_offset;
+      default: begin
+        image[9:0]   = prof.gate_offset;
+        image[18:16] = prof.fine_passes;
+      end
     endcase
     return image;
   endfunction
@@ -180,7 +184,10 @@ module thn_regs_cfg
           result.profile[addr[5:4]].settle       = value[15:8];
           result.profile[addr[5:4]].vref_set_idx = value[22:16];
         end
-        default: result.profile[addr[5:4]].gate_offset = value[9:0];
+        default: begin
+          result.profile[addr[5:4]].gate_offset = value[9:0];
+          result.profile[addr[5:4]].fine_passes = value[18:16];
+        end
       endcase
     end else begin
       case ({

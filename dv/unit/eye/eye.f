@@ -1,6 +1,7 @@
 rtl/thn_pkg.sv
 rtl/thn_eye_tree.sv
 rtl/thn_eye_first.sv
+rtl/thn_eye_sum.sv
 rtl/thn_eye_edge.sv
 rtl/thn_eye_span.sv
 rtl/thn_eye_coarse.sv

@@ -48,8 +48,6 @@ package eye_tb_pkg;
     return (value >= 0) ? value / divisor : -((-value + divisor - 1) / divisor);
   endfunction
 
-  localparam int FINE_PASSES = 4;
-
   // SEARCH PROFILE
   class eye_profile;
     int dly_start;
@@ -60,17 +58,19 @@ package eye_tb_pkg;
     int vref_count;
     int min_margin;
     int settle;
+    int fine_passes;  // 2**fine_passes fine delay passes
 
     function new(int dly_start = 0, int dly_step = 4, int dly_count = 16, int vref_start = 40,
-                 int vref_step = 0, int vref_count = 1, int min_margin = 0);
-      this.dly_start  = dly_start;
-      this.dly_step   = dly_step;
-      this.dly_count  = dly_count;
-      this.vref_start = vref_start;
-      this.vref_step  = vref_step;
-      this.vref_count = vref_count;
-      this.min_margin = min_margin;
-      this.settle     = 8;
+                 int vref_step = 0, int vref_count = 1, int min_margin = 0, int fine_passes = 2);
+      this.dly_start   = dly_start;
+      this.dly_step    = dly_step;
+      this.dly_count   = dly_count;
+      this.vref_start  = vref_start;
+      this.vref_step   = vref_step;
+      this.vref_count  = vref_count;
+      this.min_margin  = min_margin;
+      this.settle      = 8;
+      this.fine_passes = fine_passes;
     endfunction
 
     function profile_t pack();
@@ -85,6 +85,7 @@ package eye_tb_pkg;
       value.min_margin   = margin_t'(min_margin);
       value.settle       = 8'(settle);
       value.vref_set_idx = '0;
+      value.fine_passes  = FINE_FIELD_W'(fine_passes);
       return value;
     endfunction
 
@@ -94,6 +95,7 @@ package eye_tb_pkg;
       if (vref_count == 0) return 1;
       if (vref_start + (vref_count - 1) * vref_step > VREF_TOP) return 1;
       if (vref_step == 0 && vref_count > 1) return 1;
+      if (fine_passes > 5) return 1;
       return 0;
     endfunction
 
@@ -103,14 +105,15 @@ package eye_tb_pkg;
 
     function string show();
       return $sformatf(
-          "dly %0d+%0d*%0d vref %0d+%0d*%0d min %0d",
+          "dly %0d+%0d*%0d vref %0d+%0d*%0d min %0d passes %0d",
           dly_start,
           dly_step,
           dly_count,
           vref_start,
           vref_step,
           vref_count,
-          min_margin
+          min_margin,
+          1 << fine_passes
       );
     endfunction
   endclass
@@ -258,6 +261,8 @@ package eye_tb_pkg;
     int lone_points;
     int skipped_lane_rows;
     int rows;
+    int chosen_left[NUM_LANES];  // lane's pin whose edges measure each side
+    int chosen_right[NUM_LANES];
 
     function new(eye_profile prof, int lane_mask, int rank, bit per_bit, eye_point points[$],
                  bit write = 0);
@@ -446,8 +451,6 @@ package eye_tb_pkg;
       bit skip[NUM_LANES];
       int center_vref[NUM_LANES];
       int code[NUM_PINS];
-      int fail_left[NUM_PINS];
-      int fail_right[NUM_PINS];
       int low_index[NUM_PINS];
       int high_index[NUM_PINS];
       int left[NUM_PINS];
@@ -456,6 +459,14 @@ package eye_tb_pkg;
       int right_sum[NUM_PINS];
       int center[NUM_PINS];
       int fine_points;
+      int passes;
+      int half;
+      int span;
+      int left_start[NUM_PINS];
+      int right_start[NUM_PINS];
+      bit found[NUM_PINS];
+      int pass_left[1 << FINE_PASSES_W][NUM_PINS];
+      int pass_right[1 << FINE_PASSES_W][NUM_PINS];
       bit fail[NUM_PINS];
       int step;
       int last_vref;
@@ -539,65 +550,117 @@ package eye_tb_pkg;
         end
       end
 
-      // Fine delay passes. Each scans the coarse boundary point and the
-      // step - 1 codes beyond it, and the window edges are summed over the
-      // passes.
-      fine_points = (step > 1) ? step : 0;
-      foreach (left_sum[pin]) begin
-        left_sum[pin]  = 0;
-        right_sum[pin] = 0;
+      // Fine delay passes. Each span holds step + 2w codes around a coarse
+      // run end, moved whole into the code range, and every pin gets its own
+      // edges of every pass.
+      passes      = 1 << prof.fine_passes;
+      half        = step / 2;
+      span        = step + 2 * half;
+      fine_points = (step > 1) ? span : 0;
+      foreach (left_start[pin]) begin
+        left_start[pin]  = clip(delay[low_index[pin]] - step - half + 1, 0, CODE_TOP + 1 - span);
+        right_start[pin] = clip(delay[high_index[pin]] - half, 0, CODE_TOP + 1 - span);
       end
-      for (int pass = 0; pass < FINE_PASSES; pass++) begin
-        foreach (fail_left[pin]) begin
-          fail_left[pin]  = 0;
-          fail_right[pin] = step;
-        end
-        for (int k = 1; k <= fine_points; k++) begin
-          foreach (code[pin]) begin
-            code[pin] = (low_index[pin] > 0) ? delay[low_index[pin]] - step + k : delay[low_index[pin]];
-          end
-          take($sformatf("pass %0d left scan %0d", pass, k), code, fine_vref, pass == 0 && k == 1);
-          foreach (code[pin]) if (low_index[pin] > 0 && !taken[pin]) fail_left[pin] = k;
+      for (int pass = 0; pass < passes; pass++) begin
+        foreach (left[pin]) begin
+          left[pin] = (low_index[pin] == 0) ? delay[0] : left_start[pin];
+          right[pin] = (high_index[pin] == count - 1) ? delay[count-1] :
+              right_start[pin] + span - 1;
+          found[pin] = 0;
         end
         for (int k = 0; k < fine_points; k++) begin
           foreach (code[pin]) begin
-            code[pin] = (high_index[pin] < count - 1) ? delay[high_index[pin]] + k : delay[low_index[pin]];
+            code[pin] = (low_index[pin] > 0) ? left_start[pin] + k : delay[low_index[pin]];
+          end
+          take($sformatf("pass %0d left scan %0d", pass, k), code, fine_vref, pass == 0 && k == 0);
+          foreach (code[pin]) if (low_index[pin] > 0 && !taken[pin]) left[pin] = code[pin] + 1;
+        end
+        for (int k = 0; k < fine_points; k++) begin
+          foreach (code[pin]) begin
+            code[pin] = (high_index[pin] < count - 1) ? right_start[pin] + k : delay[low_index[pin]];
           end
           take($sformatf("pass %0d right scan %0d", pass, k), code, fine_vref);
           foreach (code[pin]) begin
-            if (high_index[pin] < count - 1 && !taken[pin] && fail_right[pin] == step)
-              fail_right[pin] = k;
-          end
-        end
-        foreach (left[pin]) begin
-          left[pin] = (low_index[pin] == 0) ? delay[0] :
-              delay[low_index[pin]] - step + 1 + fail_left[pin];
-          right[pin] = (high_index[pin] == count - 1) ? delay[count-1] :
-              delay[high_index[pin]] + fail_right[pin] - 1;
-        end
-        // Without deskew every pin of a lane takes the lane window of the
-        // pass, the largest left edge and the smallest right edge of its pins.
-        if (!per_bit) begin
-          for (int lane = 0; lane < NUM_LANES; lane++) begin
-            int base;
-            int lane_left;
-            int lane_right;
-            base       = lane * PINS_PER_LANE;
-            lane_left  = 0;
-            lane_right = CODE_TOP;
-            for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
-              if (left[pin] > lane_left) lane_left = left[pin];
-              if (right[pin] < lane_right) lane_right = right[pin];
-            end
-            for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
-              left[pin]  = lane_left;
-              right[pin] = lane_right;
+            if (high_index[pin] < count - 1 && !taken[pin] && !found[pin]) begin
+              right[pin] = code[pin] - 1;
+              found[pin] = 1;
             end
           end
         end
         foreach (left[pin]) begin
-          left_sum[pin] += left[pin];
-          right_sum[pin] += right[pin];
+          pass_left[pass][pin]  = left[pin];
+          pass_right[pass][pin] = right[pin];
+        end
+      end
+      if (step <= 1) begin
+        // No scan, so every pass has the run ends as its edges.
+        for (int pass = 0; pass < passes; pass++) begin
+          foreach (left[pin]) begin
+            pass_left[pass][pin]  = delay[low_index[pin]];
+            pass_right[pass][pin] = delay[high_index[pin]];
+          end
+        end
+      end
+
+      // Edge sums. Without deskew the first half of the passes choose the
+      // lane's innermost pin of each side, and the second half measure the
+      // lane edges as the chosen pins' edges, counted twice.
+      foreach (left_sum[pin]) begin
+        left_sum[pin]  = 0;
+        right_sum[pin] = 0;
+        for (int pass = 0; pass < passes; pass++) begin
+          left_sum[pin] += pass_left[pass][pin];
+          right_sum[pin] += pass_right[pass][pin];
+        end
+      end
+      if (!per_bit) begin
+        int choose;
+        choose = (passes == 1) ? 1 : passes / 2;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          int base;
+          int left_pin;
+          int right_pin;
+          int best_left;
+          int best_right;
+          int lane_left;
+          int lane_right;
+          base = lane * PINS_PER_LANE;
+          left_pin = base;
+          right_pin = base;
+          for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
+            int pin_left;
+            int pin_right;
+            pin_left  = 0;
+            pin_right = 0;
+            for (int pass = 0; pass < choose; pass++) begin
+              pin_left += pass_left[pass][pin];
+              pin_right += pass_right[pass][pin];
+            end
+            if (pin == base || pin_left > best_left) begin
+              best_left = pin_left;
+              left_pin  = pin;
+            end
+            if (pin == base || pin_right < best_right) begin
+              best_right = pin_right;
+              right_pin  = pin;
+            end
+          end
+          lane_left  = 0;
+          lane_right = 0;
+          for (int pass = passes - choose; pass < passes; pass++) begin
+            lane_left += pass_left[pass][left_pin];
+            lane_right += pass_right[pass][right_pin];
+          end
+          if (passes > 1) begin
+            lane_left  = 2 * lane_left;
+            lane_right = 2 * lane_right;
+          end
+          chosen_left[lane]  = left_pin - base;
+          chosen_right[lane] = right_pin - base;
+          for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
+            left_sum[pin]  = lane_left;
+            right_sum[pin] = lane_right;
+          end
         end
       end
       if (used != points.size())
@@ -611,9 +674,9 @@ package eye_tb_pkg;
       foreach (center[pin]) begin
         int margin_left;
         int margin_right;
-        center[pin] = floor_div(left_sum[pin] + right_sum[pin] + 3, 2 * FINE_PASSES);
-        margin_left = floor_div(FINE_PASSES * center[pin] - left_sum[pin], FINE_PASSES);
-        margin_right = floor_div(right_sum[pin] - FINE_PASSES * center[pin], FINE_PASSES);
+        center[pin] = floor_div(left_sum[pin] + right_sum[pin] + passes - 1, 2 * passes);
+        margin_left = floor_div(passes * center[pin] - left_sum[pin], passes);
+        margin_right = floor_div(right_sum[pin] - passes * center[pin], passes);
         result.code[pin] = center[pin];
         result.win_left[pin] = clip(margin_left, 0, WIN_TOP);
         result.win_right[pin] = clip(margin_right, 0, WIN_TOP);
@@ -1389,18 +1452,27 @@ package eye_tb_pkg;
       check_step("window_above_end", prof, 'hFF, stated(766, 66, 66, 0, 60));
     endtask
 
-    // Edges beyond the code range. With delay start 0 and step 4, code 0 is
-    // measured once in the coarse row and then five times in each fine
-    // pass, four times held during the left scan and once at the start of
-    // the right scan. A right scan that fails at d_R = 0 gives the edge -1.
-    // With the last coarse delay at 1023, code 1023 is measured at the end
-    // of each left scan and held through the right scan, and a left scan
-    // that fails there gives the edge 1024.
+    // Edges beyond the code range, with four fine passes. With delay start
+    // 0 and step 4 a span holds 8 codes, and code 0 is measured once in the
+    // coarse row and then nine times in each fine pass, eight times held
+    // during the left scan and once at the start of the right span, which
+    // is moved up to 0..7. A right scan that fails at code 0 gives the edge
+    // -1. With the last coarse delay at 1023 the left span is moved down to
+    // 1016..1023, code 1023 ends each left scan and is held through the
+    // right scan, and a left scan that fails there gives the edge 1024.
     function void force_all(int code, bit results[$]);
       foreach (env.model.pins[pin]) begin
         env.model.pins[pin].forced_code = code;
         env.model.pins[pin].forced      = results;
       end
+    endfunction
+
+    // Every measurement of code passes up to the failing one, the count-th.
+    function void force_fail(int code, int count);
+      bit results[$];
+      repeat (count - 1) results.push_back(1);
+      results.push_back(0);
+      force_all(code, results);
     endfunction
 
     task automatic code_ends();
@@ -1413,11 +1485,15 @@ package eye_tb_pkg;
       force_all(0, '{1});
       check_step("eye_at_code_zero_lost", prof, 'hFF, stated_fail(int'(CAUSE_NO_WINDOW), 0));
 
-      // Right edges 2, -1, 2, 2: SR = 5, code floor(8 / 8) = 1, margins 1
-      // and floor(1 / 4) = 0.
+      // Right edges 2, 2, 2, -1, the 37th measurement of code 0 starting
+      // the right scan of the last pass. Per pin SR = 5, code floor(8 / 8) =
+      // 1, margins 1 and floor(1 / 4) = 0. Without deskew every pin's right
+      // sum of the choosing passes is 4, so pin 0 measures, SR = 2 * (2 -
+      // 1) = 2, and the code is floor(5 / 8) = 0 with margins 0.
       env.model.set_all(0, 2);
-      force_all(0, '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0});
-      check_step("eye_at_code_zero", prof, 'hFF, stated(1, 1, 0, 0, 40));
+      force_fail(0, 37);
+      check_step("eye_at_code_zero", prof, 'hFF, per_bit ? stated(1, 1, 0, 0, 40) : stated(
+                 0, 0, 0, 0, 40));
 
       // Every left edge 1024: SL = 4096, SR = 4092, code floor(8191 / 8) =
       // 1023, left margin -1.
@@ -1426,11 +1502,146 @@ package eye_tb_pkg;
       force_all(1023, '{1});
       check_step("eye_at_code_top_lost", prof, 'hFF, stated_fail(int'(CAUSE_NO_WINDOW), 0));
 
-      // Left edges 1021, 1024, 1021, 1021: SL = 4087, code floor(8182 / 8)
-      // = 1022, margins floor(1 / 4) = 0 and 1.
+      // Left edges 1021, 1021, 1021, 1024, the 29th measurement of code
+      // 1023 ending the left scan of the last pass. Per pin SL = 4087, code
+      // floor(8182 / 8) = 1022, margins floor(1 / 4) = 0 and 1. Without
+      // deskew SL = 2 * (1021 + 1024) = 4090, the code is floor(8185 / 8) =
+      // 1023 and both margins are 0.
       env.model.set_all(1021, 1023);
-      force_all(1023, '{1, 1, 1, 1, 1, 1, 0});
-      check_step("eye_at_code_top", prof, 'hFF, stated(1022, 0, 1, 0, 40));
+      force_fail(1023, 29);
+      check_step("eye_at_code_top", prof, 'hFF, per_bit ? stated(1022, 0, 1, 0, 40) : stated(
+                 1023, 0, 0, 0, 40));
+    endtask
+
+    // A coarse point one code inside the true edge fails once, so the run
+    // ends a whole step inside the eye. Lanes 0 to 3 lose point 16 by the
+    // left edge 15 and lanes 4 to 7 point 56 by the right edge 57. Each span
+    // reaches w = 4 codes past the coarse points, so every pass still finds
+    // both true edges: code 36 and margins 21.
+    task automatic coarse_near_edge();
+      eye_profile prof;
+      prof = new(0, 8, 16, 40, 0, 1, 0);
+      env.model.set_all(15, 57);
+      foreach (env.model.pins[pin]) begin
+        env.model.pins[pin].forced_code = (pin / PINS_PER_LANE < 4) ? 16 : 56;
+        env.model.pins[pin].forced      = '{0};
+      end
+      check_step("coarse_near_edge", prof, 'hFF, stated(36, 21, 21, 0, 40));
+    endtask
+
+    // One, four and 32 fine passes on a clean eye 22..95 (step 6, so w = 3
+    // and 12 codes a span), then on random jittered eyes.
+    task automatic pass_counts();
+      int fields[3];
+      fields = '{0, 2, 5};
+      foreach (fields[index]) begin
+        eye_profile prof;
+        int         passes;
+        passes = 1 << fields[index];
+        prof   = new(0, 6, 20, 40, 0, 1, 5, fields[index]);
+        env.model.set_all(22, 95);
+        check_step($sformatf("passes_%0d_clean", passes), prof, 'hFF, stated(58, 36, 37, 0, 40));
+        if (env.points.size() != 20 + passes * 2 * 12) begin
+          env.fail($sformatf(
+                   "passes_%0d_clean: %0d points, expected %0d",
+                   passes,
+                   env.points.size(),
+                   20 + passes * 2 * 12
+                   ));
+        end
+        for (int trial = 0; trial < 3; trial++) begin
+          prof = random_profile();
+          prof.fine_passes = fields[index];
+          random_model(prof, 3);
+          check_step($sformatf("passes_%0d_jitter_%0d", passes, trial), prof, random_mask(), null);
+        end
+      end
+    endtask
+
+    // Fine passes fields 6 and 7 stop the eye steps with PROFILE, and a
+    // re-measure neither uses nor checks the field.
+    task automatic fine_passes_field();
+      eye_profile prof;
+      prof = new(0, 4, 16, 40, 0, 1, 0, 6);
+      env.model.set_all(10, 50);
+      check_step("fine_passes_6", prof, 'hFF, stated_fail(int'(CAUSE_PROFILE), 0));
+      if (env.points.size() != 0) env.fail("fine_passes_6: points measured");
+      check_step("wr_fine_passes_6", prof, 'hFF, stated_fail(int'(CAUSE_PROFILE), 0), 1);
+      if (env.points.size() != 0) env.fail("wr_fine_passes_6: points measured");
+      prof.fine_passes = 7;
+      check_step("fine_passes_7", prof, 'hFF, stated_fail(int'(CAUSE_PROFILE), 0));
+      if (env.points.size() != 0) env.fail("fine_passes_7: points measured");
+      prof.fine_passes = 5;
+      check_step("fine_passes_5", prof, 'hFF, stated(30, 20, 20, 0, 40));
+      env.model.set_all(100, 200, 64, 200);
+      set_live(0, 150, 56, 56, 64);
+      prof.fine_passes = 6;
+      check_remeasure("remeasure_fine_passes_6", 0, 'hFF, 4, stated(150, 50, 50, 0, 64), prof);
+    endtask
+
+    // Pins of a lane that share both edges, each with jitter, against one
+    // jittered pin whose lane mates have a wider clean eye. Over many
+    // trials the lane edges of the first must not lie further inside than
+    // those of the lone pin. The coarse points stay clear of the jitter, so
+    // both runs and spans are the same. Each edge is read back as the code
+    // less or plus its margin.
+    task automatic lane_edge_bias();
+      eye_profile prof;
+      real        sums   [2] [2];
+      int         samples[2];
+      prof = new(0, 8, 24, 40, 0, 1, 0, 3);
+      foreach (samples[shared]) samples[shared] = 0;
+      foreach (sums[shared, side]) sums[shared][side] = 0.0;
+      for (int trial = 0; trial < 30; trial++) begin
+        for (int shared = 0; shared < 2; shared++) begin
+          for (int pin = 0; pin < NUM_PINS; pin++) begin
+            bit lone;
+            lone = shared == 0 && pin % PINS_PER_LANE != 0;
+            if (lone) begin
+              env.model.pins[pin] = new(50, 150);
+            end else begin
+              env.model.pins[pin]            = new(60, 140);
+              env.model.pins[pin].jitter     = 3;
+              env.model.pins[pin].jitter_pct = 30;
+            end
+          end
+          check_step($sformatf("lane_edge_%s_%0d", shared ? "shared" : "lone", trial), prof, 'hFF,
+                     null);
+          if (!env.done_seen || !env.dut.ok) continue;
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            int pin;
+            pin = lane * PINS_PER_LANE;
+            sums[shared][0] += env.dut.code[pin] - env.dut.win_left[pin];
+            sums[shared][1] += env.dut.code[pin] + env.dut.win_right[pin];
+            samples[shared]++;
+          end
+        end
+      end
+      if (samples[0] < 100 || samples[1] < 100) begin
+        env.fail("lane_edge_bias: too few committed steps");
+        return;
+      end
+      begin
+        real lone_left;
+        real lone_right;
+        real shared_left;
+        real shared_right;
+        lone_left    = sums[0][0] / samples[0];
+        lone_right   = sums[0][1] / samples[0];
+        shared_left  = sums[1][0] / samples[1];
+        shared_right = sums[1][1] / samples[1];
+        $display("lane_edge_bias: mean edges %.3f..%.3f with one jittered pin, %.3f..%.3f shared",
+                 lone_left, lone_right, shared_left, shared_right);
+        if (shared_left - lone_left > 0.5 || lone_right - shared_right > 0.5) begin
+          env.fail($sformatf(
+                   "lane_edge_bias: shared edges %.3f..%.3f pulled inside the lone pin's %.3f..%.3f",
+                   shared_left,
+                   shared_right,
+                   lone_left,
+                   lone_right
+                   ));
+        end
+      end
     endtask
 
     task automatic no_window();
@@ -1616,12 +1827,11 @@ package eye_tb_pkg;
     endfunction
 
     task automatic check_remeasure(string name, int rank, int lane_mask, int guard,
-                                   eye_outcome expected_out);
+                                   eye_outcome expected_out, eye_profile prof = null);
       eye_remeasure_ref search;
       eye_outcome       expected;
-      eye_profile       prof;
       scramble_live(1 - rank);
-      prof = random_profile();
+      if (prof == null) prof = random_profile();
       env.start(prof, env.rng.range(0, NUM_PROFILES - 1), rank, lane_mask, int'(STEP_RD_EYE), 1,
                 guard);
       env.wait_done(200_000);
@@ -1761,7 +1971,9 @@ package eye_tb_pkg;
       prof.vref_count = env.rng.chance(20) ? 1 : env.rng.range(2, 8);
       prof.vref_start = env.rng.range(0, VREF_TOP - (prof.vref_count - 1) * prof.vref_step);
       if (env.rng.chance(10)) prof.vref_start = 0;
-      prof.min_margin = env.rng.chance(30) ? 0 : env.rng.range(1, 10);
+      prof.min_margin  = env.rng.chance(30) ? 0 : env.rng.range(1, 10);
+      prof.fine_passes = env.rng.chance(40) ? 2 : env.rng.range(0, 5);
+      if (env.rng.chance(3)) prof.fine_passes = env.rng.range(6, 7);
       return prof;
     endfunction
 
@@ -1908,12 +2120,6 @@ package eye_tb_pkg;
       env.vif.step = '0;
       env.reset(4);
 
-      // The search must run the fine delay pass as often as the testbench.
-      if (2 ** FINE_PASSES_W != FINE_PASSES) begin
-        env.fail($sformatf(
-                 "design runs %0d fine passes, expected %0d", 2 ** FINE_PASSES_W, FINE_PASSES));
-      end
-
       // A single directed case runs alone with +case=NAME.
       if ($value$plusargs("case=%s", only)) begin
         case (only)
@@ -1929,6 +2135,10 @@ package eye_tb_pkg;
           "fine_vref_at_limits": fine_vref_at_limits();
           "short_profiles": short_profiles();
           "profile_errors": profile_errors();
+          "coarse_near_edge": coarse_near_edge();
+          "pass_counts": pass_counts();
+          "fine_passes_field": fine_passes_field();
+          "lane_edge_bias": lane_edge_bias();
           "wr_lone_point": wr_lone_point();
           "wr_two_regions": wr_two_regions();
           "wr_eye": begin
@@ -1960,6 +2170,9 @@ package eye_tb_pkg;
       fine_vref_at_limits();
       short_profiles();
       profile_errors();
+      coarse_near_edge();
+      pass_counts();
+      fine_passes_field();
       other_kinds();
       wr_lone_point();
       wr_two_regions();

@@ -197,7 +197,10 @@ package tb_regs_pkg;
             mask = 32'h007F_FF7F;
             reset_value = 32'h0000_0808;
           end
-          default: mask = 32'h0000_03FF;
+          default: begin
+            mask = 32'h0007_03FF;
+            reset_value = 32'h0005_0000;
+          end
         endcase
       end else begin
         case (addr)
@@ -478,7 +481,9 @@ package tb_regs_pkg;
         cfg.profile[prof].min_margin = word[6:0];
         cfg.profile[prof].settle = word[15:8];
         cfg.profile[prof].vref_set_idx = word[22:16];
-        cfg.profile[prof].gate_offset = image[base+12][9:0];
+        word = image[base+12];
+        cfg.profile[prof].gate_offset = word[9:0];
+        cfg.profile[prof].fine_passes = word[18:16];
       end
       return cfg;
     endfunction
