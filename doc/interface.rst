@@ -1076,7 +1076,10 @@ Timing of trial codes
    A trial code reaches the code ports 3 cycles after the search unit
    sets it. With per-lane deskew, the trial code of a lane is that of its
    pin 0. Trial codes are driven only while the block holds the bus.
-   When the step ends, passes, fails or is aborted, the ports
+   A step shows the live codes until it sets its first trial code, so the
+   ports never show a code left by an earlier step. Between two points a
+   pin keeps the code of the point just measured until the next point sets
+   its code. When the step ends, passes, fails or is aborted, the ports
    show the live codes again.
 
 Write-eye search
@@ -1159,6 +1162,13 @@ Scans
    1023 - 2H is lowered to it, so a span is moved whole into the code
    range. A rank therefore takes 4H + 2 points (30 with the reset guard
    band of 4).
+
+Trial codes
+   A re-measure drives trial codes only during its scans. Each scan's
+   trial codes start when its first point sets its code and end in the
+   cycle after the result of its last point, with the timing of read
+   trial codes. Before the first scan of a rank, between the two scans and
+   after the last one, the ports show the live codes.
 
 Edges
    * The left scan counts only points at or below c. The new left edge is

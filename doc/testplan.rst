@@ -86,6 +86,13 @@ cover it. A test marked "planned" does not exist yet.
        ``eye_coarse_near_edge``, ``eye_lane_coarse_near_edge``,
        ``eye_fine_passes_field``, ``eye_lane_fine_passes_field``,
        ``eye_lane_edge_bias``, ``eye_unit``, ``eye_lane_unit``
+   * - trial_codes
+     - In every unit step, each code the override shows must be that of
+       the point requested last or of the next one, so no step shows codes
+       left by an earlier one. A re-measure must drop the override in the
+       cycle after the last point of each scan returns.
+     - ``eye_unit``, ``eye_lane_unit``, ``eye_remeasure``,
+       ``eye_lane_remeasure``
    * - sequencer
      - CMD, MRR and WAIT entries with operand deposit, rank loop, waits,
        dependency and illegal-entry errors, read and MRR time-outs. MRR

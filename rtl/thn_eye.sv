@@ -70,6 +70,7 @@ module thn_eye
   logic                       point_req;
   tag_t                       tag;
   logic                       en;
+  logic                       show;
   vref_t      [NUM_LANES-1:0] trial_vref;
   logic                       vref_set_req;
   vref_t      [NUM_LANES-1:0] best_vref;
@@ -118,6 +119,7 @@ module thn_eye
       .o_point_req    (point_req),
       .o_tag          (tag),
       .o_en           (en),
+      .o_show         (show),
       .o_trial_vref   (trial_vref),
       .o_vref_set_req (vref_set_req),
       .o_best_vref    (best_vref),
@@ -424,7 +426,7 @@ module thn_eye
   // through an OR, so each one is zero unless its own step runs.
   always_comb begin
     o_override = '0;
-    if (en) begin
+    if (show) begin
       o_override.en        = 1'b1;
       o_override.target    = write ? TGT_WR : TGT_RD;
       o_override.rank      = rank;
@@ -464,7 +466,7 @@ module thn_eye
   assign o_step_cause   = done ? cause : '0;
   assign o_step_pin     = done ? pin : '0;
   assign o_vref_set_req = vref_set_req;
-  assign o_busy         = !idle || point_req || en || done || commit || vref_set_req;
+  assign o_busy         = !idle || point_req || en || show || done || commit || vref_set_req;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_point.lane_pass, i_point.preamble};

@@ -32,6 +32,7 @@ module thn_eye_ctrl
     output logic                  o_point_req,
     output tag_t                  o_tag,
     output logic                  o_en,
+    output logic                  o_show,           // the pins hold trial codes of this step
     output vref_t [NUM_LANES-1:0] o_trial_vref,
     output logic                  o_vref_set_req,
     output vref_t [NUM_LANES-1:0] o_best_vref,
@@ -233,6 +234,9 @@ module thn_eye_ctrl
   logic             point_req_nxt;
   logic             en_r;
   logic             en_nxt;
+  logic             show_r;
+  logic             show_nxt;
+  logic             scan_end;
   logic             done_r;
   logic             done_nxt;
   logic             ok_r;
@@ -246,6 +250,7 @@ module thn_eye_ctrl
 
   assign lone_capture = state_r == EYE_SCAN_START && wait_r == wait_t'(LONE_LATENCY);
   assign passes_done  = remeasure_r || pass_r == last_pass_r;
+  assign scan_end     = result_ok && scan_k_r == scan_points;
   assign score_valid  = state_r == EYE_SCORE && wait_r == wait_t'(TREE_LATENCY + PIN_LATENCY);
 
   // COARSE PASS
@@ -289,21 +294,29 @@ module thn_eye_ctrl
       .i_score       (i_score)
   );
 
-  // POINT REQUEST DELAY
+  // POINT REQUEST AND TRIAL CODE DELAYS
   // A point request waits for its trial code, which the pins load
-  // PIN_LATENCY cycles after the request state. An abort drops it.
+  // PIN_LATENCY cycles after the request state. The override is enabled
+  // once the pins hold a trial code of this step, PIN_LATENCY + 1 cycles
+  // after the command that moves it, so a step never shows the codes an
+  // earlier step left in the pins. An abort drops both.
   logic [PIN_LATENCY-1:0] req_delay_r;
   logic                   req_hidden;
+  logic [PIN_LATENCY-1:0] show_delay_r;
+  logic                   code_move;
 
   assign req_hidden = point_req_r || req_delay_r[PIN_LATENCY-2:0] != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_delay_r <= '0;
+      req_delay_r  <= '0;
+      show_delay_r <= '0;
     end else if (i_step_abort) begin
-      req_delay_r <= '0;
+      req_delay_r  <= '0;
+      show_delay_r <= '0;
     end else begin
-      req_delay_r <= {req_delay_r[PIN_LATENCY-2:0], point_req_r};
+      req_delay_r  <= {req_delay_r[PIN_LATENCY-2:0], point_req_r};
+      show_delay_r <= {show_delay_r[PIN_LATENCY-2:0], code_move};
     end
   end
 
@@ -521,6 +534,12 @@ module thn_eye_ctrl
       end
     endcase
 
+    // A re-measure shows the live codes again after each scan's last point.
+    show_nxt = show_r || show_delay_r[PIN_LATENCY-1];
+    if (remeasure_r && scan_end && (state_r == EYE_LEFT_WAIT || state_r == EYE_RIGHT_WAIT)) begin
+      show_nxt = 1'b0;
+    end
+
     // An abort drops the override, a waiting Vref-set request and every
     // pending pulse at once. A request still in the delay gives its tag
     // back, so the tags on the port stay consecutive.
@@ -535,6 +554,9 @@ module thn_eye_ctrl
       ok_nxt        = 1'b0;
       commit_nxt    = 1'b0;
     end
+    if (!en_nxt) begin
+      show_nxt = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -548,6 +570,7 @@ module thn_eye_ctrl
       tag_r        <= '0;
       point_req_r  <= 1'b0;
       en_r         <= 1'b0;
+      show_r       <= 1'b0;
       done_r       <= 1'b0;
       ok_r         <= 1'b0;
       commit_r     <= 1'b0;
@@ -563,6 +586,7 @@ module thn_eye_ctrl
       tag_r        <= tag_nxt;
       point_req_r  <= point_req_nxt;
       en_r         <= en_nxt;
+      show_r       <= show_nxt;
       done_r       <= done_nxt;
       ok_r         <= ok_nxt;
       commit_r     <= commit_nxt;
@@ -596,6 +620,7 @@ module thn_eye_ctrl
     cmd_nxt.setup         = state_r == EYE_LEFT_SETUP || state_r == EYE_RIGHT_SETUP;
     cmd_nxt.setup_right   = state_r == EYE_RIGHT_SETUP;
     cmd_nxt.setup_first   = pass_r == '0;
+    cmd_nxt.setup_move    = scan_points != '0;
     cmd_nxt.setup_hold    = (pass_r & half_pass_r) != '0;
     cmd_nxt.setup_measure = pass_r == half_pass_r;
     cmd_nxt.pass_shift    = pass_shift_r;
@@ -605,7 +630,10 @@ module thn_eye_ctrl
     cmd_nxt.setup_top     = fine_top_r;
     cmd_nxt.left_result   = state_r == EYE_LEFT_WAIT && result_ok;
     cmd_nxt.right_result  = state_r == EYE_RIGHT_WAIT && result_ok;
+    cmd_nxt.result_last   = scan_end;
   end
+
+  assign code_move = cmd_nxt.code_load || (cmd_nxt.setup && cmd_nxt.setup_move);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -633,6 +661,7 @@ module thn_eye_ctrl
   assign o_point_req    = req_delay_r[PIN_LATENCY-1];
   assign o_tag          = tag_r;
   assign o_en           = en_r;
+  assign o_show         = show_r;
   assign o_vref_set_req = vset_r;
   assign o_span_right   = span_right_r;
   assign o_span_half    = span_half_r;

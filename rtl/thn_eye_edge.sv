@@ -62,7 +62,8 @@ module thn_eye_edge
 
   // SHARED CODE
   // A scan without a point on its side holds d_L, which passed in the
-  // coarse pass.
+  // coarse pass. The code stays on the last point of a scan, and a setup
+  // that no point follows leaves it where it is.
   code_t code_r;
   code_t code_nxt;
   logic  has_scan_r;
@@ -78,9 +79,11 @@ module thn_eye_edge
     if (i_cmd.code_load) begin
       code_nxt = i_cmd.code;
     end else if (i_cmd.setup) begin
-      code_nxt     = setup_code;
+      if (i_cmd.setup_move) begin
+        code_nxt = setup_code;
+      end
       has_scan_nxt = has_scan;
-    end else if (advance) begin
+    end else if (advance && !i_cmd.result_last) begin
       code_nxt = code_r + code_t'(1);
     end
   end

@@ -325,6 +325,7 @@ package thn_pkg;
     logic                         setup;
     logic                         setup_right;
     logic                         setup_first;    // setup of the first fine pass
+    logic                         setup_move;     // points follow, the setup moves the code
     logic                         setup_hold;     // pins stop summing, the lane choice is made
     logic                         setup_measure;  // first pass that measures the lane edges
     logic [2:0]                   pass_shift;     // edge weight of one pass, 2**pass_shift
@@ -334,6 +335,7 @@ package thn_pkg;
     code_t                        setup_top;
     logic                         left_result;
     logic                         right_result;
+    logic                         result_last;    // last point of a scan, the code stays
   } eye_cmd_t;
 
   // Targets of the trial override and of a commit

@@ -920,6 +920,17 @@ package eye_tb_pkg;
     int set_vref[NUM_LANES];
     int vref_sets;
 
+    // Codes the override showed since the last point request. Each must be
+    // the code of the point requested last or of the next one, and after
+    // the last point of a re-measure scan only the next one.
+    override_t shown[$];
+    override_t last_request;
+    bit have_request;
+    bit after_scan;
+    bit live_due;
+    int scan_points;  // points of one re-measure scan, 0 outside a re-measure
+    int shown_checks;
+
     // Live read state seen by a re-measure, per rank
     int live_code[MAX_RANKS][NUM_PINS];
     int live_left[MAX_RANKS][NUM_PINS];
@@ -932,6 +943,7 @@ package eye_tb_pkg;
       rng          = new(seed);
       model        = new();
       errors       = 0;
+      shown_checks = 0;
       cycle        = 0;
       last_tag     = 0;
       delay_min    = 1;
@@ -1021,6 +1033,36 @@ package eye_tb_pkg;
       end
     endfunction
 
+    function bit same_codes(override_t shown_value, override_t request);
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        if (request.lane_mask[pin/PINS_PER_LANE] && shown_value.code[pin] != request.code[pin]) begin
+          return 0;
+        end
+      end
+      return 1;
+    endfunction
+
+    // Checks the codes shown before a request, or before the step end when
+    // request is null.
+    function void check_shown(bit at_request, override_t request);
+      foreach (shown[index]) begin
+        bit as_next;
+        bit as_last;
+        shown_checks++;
+        as_next = at_request && same_codes(shown[index], request);
+        as_last = have_request && !after_scan && same_codes(shown[index], last_request);
+        if (!as_next && !as_last) begin
+          fail($sformatf(
+               "override showed codes of no point of the step (pin 0 code %0d)%s",
+               shown[index].code[0],
+               after_scan ? " after the last point of a re-measure scan" : ""
+               ));
+          break;
+        end
+      end
+      shown.delete();
+    endfunction
+
     // Runs once per cycle at the falling edge: checks outputs, then drives inputs.
     task automatic tick();
       @(negedge vif.clk);
@@ -1028,6 +1070,14 @@ package eye_tb_pkg;
       vif.point_valid   = 1'b0;
       vif.vref_set_done = 1'b0;
       if (!vif.rst_n) return;
+
+      if (live_due && vif.trial_override.en) begin
+        fail("override still enabled the cycle after the last point of a re-measure scan");
+      end
+      live_due = 0;
+      if (step_open && vif.trial_override.en && (shown.size() == 0 || shown[$] != vif.trial_override)) begin
+        shown.push_back(vif.trial_override);
+      end
 
       if (!write_step && (vif.vref_set_req !== 1'b0 || vif.trial_wvref !== '0)) begin
         fail("write-eye outputs active outside a write-eye step");
@@ -1080,11 +1130,15 @@ package eye_tb_pkg;
         end
         last_tag = int'(vif.point_tag);
         if (!per_bit) check_lane_codes(vif.trial_override);
-        snapshot    = vif.trial_override;
-        pending     = capture(vif.trial_override);
-        pending_tag = vif.point_tag;
-        in_flight   = 1;
-        respond_at  = cycle + longint'(rng.range(delay_min, delay_max));
+        check_shown(1, vif.trial_override);
+        last_request = vif.trial_override;
+        have_request = 1;
+        after_scan   = 0;
+        snapshot     = vif.trial_override;
+        pending      = capture(vif.trial_override);
+        pending_tag  = vif.point_tag;
+        in_flight    = 1;
+        respond_at   = cycle + longint'(rng.range(delay_min, delay_max));
       end else if (in_flight && !aborted && vif.trial_override !== snapshot) begin
         fail("override changed while its point is in flight");
       end
@@ -1094,10 +1148,16 @@ package eye_tb_pkg;
         vif.point       = result(pending, pending_tag);
         if (!aborted) points.push_back(pending);
         in_flight = 0;
+        if (!aborted && scan_points > 0 && points.size() % scan_points == 0) begin
+          check_shown(0, '0);
+          after_scan = 1;
+          live_due   = 1;
+        end
       end
 
       if (vif.step_done) begin
         if (!step_open) fail("step done outside a step");
+        check_shown(0, '0);
         step_open       = 0;
         done_seen       = 1;
         dut             = new();
@@ -1153,6 +1213,11 @@ package eye_tb_pkg;
       vif.step       = step;
       vif.step_start = 1'b1;
       points.delete();
+      shown.delete();
+      have_request = 0;
+      after_scan   = 0;
+      live_due     = 0;
+      scan_points  = (kind == int'(STEP_RD_EYE) && remeasure) ? 2 * (guard + 3) + 1 : 0;
       done_seen    = 0;
       aborted      = 0;
       hold_results = 0;
@@ -1180,6 +1245,7 @@ package eye_tb_pkg;
     endtask
 
     task automatic abort_now();
+      shown.delete();
       vif.step_abort = 1'b1;
       step_open      = 0;
       aborted        = 1;
@@ -2189,10 +2255,11 @@ package eye_tb_pkg;
       $display(
           "  %0d lone re-measures, %0d steps with two-region pins, %0d skipped lane rows, %0d center checks",
           lone_points, two_region_commits, skipped_lane_rows, center_checks);
-      $display("  %0d write-eye steps, %0d Vref-set runs, %0d re-measures", write_steps,
-               env.vref_sets, remeasures);
+      $display("  %0d write-eye steps, %0d Vref-set runs, %0d re-measures, %0d shown codes checked",
+               write_steps, env.vref_sets, remeasures, env.shown_checks);
       if (lone_points == 0 || two_region_commits == 0 || skipped_lane_rows == 0 ||
-          center_checks == 0 || write_steps == 0 || env.vref_sets == 0 || remeasures == 0) begin
+          center_checks == 0 || write_steps == 0 || env.vref_sets == 0 || remeasures == 0 ||
+          env.shown_checks == 0) begin
         env.fail("a required case was not exercised");
       end
       finish();
