@@ -18,7 +18,8 @@ module thn_eye_center
     output logic      [COUNT-1:0] o_fail
 );
 
-  // The edges arrive as signed sums over the fine passes, scaled by 2**SHIFT.
+  // The edges arrive as signed sums over the fine passes, scaled to 2**SHIFT
+  // passes whatever the pass count.
   localparam int SHIFT = FINE_PASSES_W;
   localparam int SUM_W = EDGE_SUM_W + 1;
   localparam int CENTER_W = SUM_W - SHIFT - 1;
@@ -35,8 +36,9 @@ module thn_eye_center
   // its full depth after the edges settle before it reads any output.
 
   // CENTER
-  // The left sum carries 2**SHIFT - 1 from the edge units, so the shift
-  // rounds the mean of the two edges to the nearest code, a half going down.
+  // The left sum carries 2**SHIFT less one pass weight from the edge units,
+  // so the shift rounds the mean of the two edges to the nearest code, a
+  // half going down.
   // The center runs from -1 to 1023 and stays signed until the margins are
   // taken. A center of -1 always has a negative left margin, so its
   // truncated code is never committed.
@@ -52,7 +54,8 @@ module thn_eye_center
   // MARGINS
   // Each margin is the distance from the code to the mean edge, rounded
   // down. Filling the low bits of the scaled code with ones takes out the
-  // rounding offset of the left sum. A margin below zero means the code lies
+  // rounding offset of the left sum, because the sums are whole multiples
+  // of one pass weight and the offset falls short of 2**SHIFT by exactly one. A margin below zero means the code lies
   // outside its window. The search only meets it in an empty
   // or a single-code window, or a re-measure when an edge crossed the live
   // code, and all fail.

@@ -113,7 +113,7 @@ module thn_eye_edge
   assign shift      = i_cmd.pass_shift;
   assign left_round = edge_sum_t'(2 ** FINE_PASSES_W) - (edge_sum_t'(1) <<< shift);
 
-  // With the limit on, a left scan only counts points at or below the live
+  // In a re-measure a left scan only counts points at or below the live
   // code and a right scan only points at or above it. The edges are signed
   // and one bit wider than a code, because a failure at code 1023 gives the
   // left edge 1024 and a failure at code 0 the right edge -1.

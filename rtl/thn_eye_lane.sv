@@ -217,16 +217,31 @@ module thn_eye_lane
         has_right_r == (i_best_last != '1))
   else $error("thn_eye_lane: fine pass set up before the coarse runs settled");
 
-  // A later measuring pass takes the edges of the pins chosen before it.
-  thn_eye_lane_choice_held :
+  // A later measuring pass reads the lane sums, so the choice trees must
+  // have settled on the held sums of the choosing passes by then.
+  localparam int CHOICE_LEVELS = $clog2(PINS_PER_LANE);
+
+  typedef logic [3:0] age_t;
+
+  order_t [PINS_PER_LANE-1:0] left_order_r;
+  order_t [PINS_PER_LANE-1:0] right_order_r;
+  age_t                       order_age_r;
+
+  always_ff @(posedge i_clk) begin
+    left_order_r  <= left_order;
+    right_order_r <= right_order;
+    if (!i_rst_n || left_order != left_order_r || right_order != right_order_r) begin
+      order_age_r <= '0;
+    end else if (order_age_r != '1) begin
+      order_age_r <= order_age_r + age_t'(1);
+    end
+  end
+
+  thn_eye_lane_choice_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmd.setup && !i_cmd.setup_measure && i_cmd.setup_hold |->
-        $stable(
-      left_pin
-  ) && $stable(
-      right_pin
-  ))
-  else $error("thn_eye_lane: lane edge chosen again during the measuring passes");
+    i_cmd.setup && i_cmd.setup_hold && !i_cmd.setup_measure |->
+        order_age_r > age_t'(CHOICE_LEVELS))
+  else $error("thn_eye_lane: lane edge measured before its pin choice settled");
 `endif
 
 endmodule
