@@ -60,7 +60,11 @@ header for software is `sw/thn_regs.h`.
 - Read and write eyes of all eight lanes and nine pins per lane in
   parallel: coarse-to-fine search over delay and Vref, widest window per
   pin, two-region flags, lone-failure re-measure, and center and margin
-  from the summed edges of four fine passes, rounded to the nearest code.
+  from the summed edges of 1 to 32 fine passes (32 by default) over spans
+  half a coarse step wider than the step on each side, rounded to the
+  nearest code. Without per-bit deskew the first half of the passes
+  chooses each lane's innermost pin per side and the second half measures
+  its edges.
 - Pattern generator (RDC, PRBS7/15/23/31, address, walking, fixed, DBI and
   data mask) and a pipelined per-pin compare with majority vote, 1,152 bits
   per cycle.
@@ -143,7 +147,8 @@ specification's.
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
 | Tests | 152 tests in the last full run (30 unit and 122 top-level on both builds): 145 passed, and the 7 that failed are on the known-issues list | every test passes | `make test` |
-| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 110,050 core cycles on the default build (both ranks), 55,208 on the minimal build | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
+| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 196,422 core cycles on the default build (both ranks), 98,406 on the minimal build, with the read eye at the reset value of 32 fine passes and the write eye at the one pass that the testbench programs. With the write profile's fine passes also set to 5 in a copy of the testbench that was not kept: 312,822 and 159,316 | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
+| Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.195, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.77 fine steps on the default build (9,205,632 checks), 1.80 on the minimal build (4,465,368 checks), no read data error. On three more seeds (11, 22, 33): default 1.89, 1.79, 1.78, minimal 2.30, 1.89, 1.90 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
 | Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.75%, 98.45%, 98.16%, 98.45% (556 oscillator rounds, 27 re-measures). Minimal build 97.14%, 99.12%, 98.60%, 99.12% (1,040 rounds at the recommended interval of 4,096 cycles, 32 re-measures). Lowest thn_seq figure on the three more seeds: 97.68% default, 97.09% minimal | at least 97% each | `top_track_drift`, `top_track_drift_min` |
@@ -336,12 +341,14 @@ an unparsed line, an open net, a violation or a negative slack.
 Each row was measured by `syn/report.py` on the layout of
 `make pnr THN_UNIT=<partition>`. The `thn_eye_pin` row was taken under
 the earlier single latency figure of 40 ps, on RTL whose `thn_eye_pin` has
-since changed (four fine passes, signed edges), and has not been rerun.
+since changed (signed edges, then the fine scan moved into `thn_eye_edge`),
+and has not been rerun.
 The other four were taken under the present constraints on the RTL before
 this round's tracking, eye and register changes, none of which touches
 `thn_apply_ovr`, `thn_gate` or `thn_lvl`. `thn_eye_ctrl` has changed
-since (the fine pass count) and was not laid out again. The four new
-layouts met hold at both corners with no hold buffer.
+since (the fine pass count, the wider spans and the lane choice) and was
+not laid out again. The four new layouts met hold at both corners with
+no hold buffer.
 
 ## Known issues
 
@@ -359,19 +366,6 @@ Targets missed (each after two attempts, with its best figure):
   63 with the lane's true center at 65, and the first periodic re-measure
   that could nudge it comes 250,000 cycles later. The default build holds
   the target on every seed run (worst 1.89).
-- Trained-center accuracy. `top_train_accuracy` and
-  `top_train_accuracy_min` hold the trained center to the error budget's
-  half step. With jitter 3 the worst trained center is 1.00 fine step from
-  the hidden center on the default build (mean 0.127 per pin) and 1.50 on
-  the minimal build (mean 0.305 per lane). Each voted edge of a fine pass
-  lies 0 to 3 codes inside the true edge, and when a coarse run ends
-  within 2 codes of the true edge by chance, every pass rescans the same
-  short span, so averaging the four passes does not remove it. A lane edge
-  is the innermost of its pins' edges, which pulls a side on which several
-  pins share the edge further in. In a trial outside this tree, fine scans
-  half a coarse step wider on each side with 32 passes brought both tests
-  under half a step (0.00 and 0.50) at 319,554 training cycles, which would
-  also lengthen every top-level test that trains.
 - The faster-ramp tests `top_track_remeasure`, `top_track_remeasure_min`
   and `top_track_ui_cross_min` miss (3.04, 3.68 and 3.46 fine steps), on
   ramps four to five times faster than the specification's. A code that
@@ -456,16 +450,16 @@ Other limits:
   it has not been proved for thn_eye, thn_lvl or thn_gate.
 - The whole block has not been synthesized on the present RTL. The nudge
   (`thn_drift_nudge`), the pipeline of further owed steps in
-  `thn_drift_osc`, the four-pass eye search with signed edges and the
-  register bridge without its restore synchronizer are timed only by
+  `thn_drift_osc`, the eye search with its programmable fine passes, span
+  limits and lane choice trees, and the register bridge without its
+  restore synchronizer are timed only by
   their design to one 16-bit add or compare per stage. The commit decode
   of `thn_drift` still reaches `thn_drift_queue` and `thn_drift_osc`
   without a register.
-- The specification does not say which codes a read pin shows between
-  the scan points of a re-measure. A top-level test saw stale trial codes
-  of an earlier training in the cycle before a rank's first scan point,
-  and one point past the left scan for six cycles between the scans,
-  while the block held the command bus.
+- The trial codes of a step start when its first point sets them, and a
+  re-measure shows the live codes outside its scans (see Timing of trial
+  codes and Re-measure in the specification). The unit testbench checks
+  both rules, and no top-level test has been run against them.
 - The testbench reference skips a left or right scan that no pin of the
   mask needs, where the design and the unit reference measure those
   points anyway. No top-level test compares point counts, so the
