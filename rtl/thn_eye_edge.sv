@@ -113,8 +113,10 @@ module thn_eye_edge
   assign shift      = i_cmd.pass_shift;
   assign left_round = edge_sum_t'(2 ** FINE_PASSES_W) - (edge_sum_t'(1) <<< shift);
 
-  // In a re-measure a left scan only counts points at or below the live
-  // code and a right scan only points at or above it. The edges are signed
+  // A left scan only counts points at or below d_R and a right scan only
+  // points at or above d_L, because a span can reach past the other end of
+  // a short run. In a re-measure the live code takes the place of both run
+  // ends. The edges are signed
   // and one bit wider than a code, because a failure at code 1023 gives the
   // left edge 1024 and a failure at code 0 the right edge -1.
   edge_t edge_above;
@@ -124,8 +126,8 @@ module thn_eye_edge
 
   assign edge_above   = edge_t'(code_r) + edge_t'(1);
   assign edge_below   = edge_t'(code_r) - edge_t'(1);
-  assign left_counts  = !i_cmd.remeasure || code_r <= i_live_code;
-  assign right_counts = !i_cmd.remeasure || code_r >= i_live_code;
+  assign left_counts  = code_r <= (i_cmd.remeasure ? i_live_code : i_run_right);
+  assign right_counts = code_r >= (i_cmd.remeasure ? i_live_code : i_run_left);
 
   // The sums of the choosing passes are kept from the cycle after the setup
   // of the lane's first measuring pass, which still adds the last edges.

@@ -573,7 +573,10 @@ package eye_tb_pkg;
             code[pin] = (low_index[pin] > 0) ? left_start[pin] + k : delay[low_index[pin]];
           end
           take($sformatf("pass %0d left scan %0d", pass, k), code, fine_vref, pass == 0 && k == 0);
-          foreach (code[pin]) if (low_index[pin] > 0 && !taken[pin]) left[pin] = code[pin] + 1;
+          foreach (code[pin]) begin
+            if (low_index[pin] > 0 && !taken[pin] && code[pin] <= delay[high_index[pin]])
+              left[pin] = code[pin] + 1;
+          end
         end
         for (int k = 0; k < fine_points; k++) begin
           foreach (code[pin]) begin
@@ -581,7 +584,8 @@ package eye_tb_pkg;
           end
           take($sformatf("pass %0d right scan %0d", pass, k), code, fine_vref);
           foreach (code[pin]) begin
-            if (high_index[pin] < count - 1 && !taken[pin] && !found[pin]) begin
+            if (high_index[pin] < count - 1 && !taken[pin] && !found[pin] &&
+                code[pin] >= delay[low_index[pin]]) begin
               right[pin] = code[pin] - 1;
               found[pin] = 1;
             end
@@ -1595,6 +1599,17 @@ package eye_tb_pkg;
       check_step("coarse_near_edge", prof, 'hFF, stated(36, 21, 21, 0, 40));
     endtask
 
+    // Only the coarse point 40 lies in the eye 37..46, so L = R and each
+    // span reaches past the other end of the run. The left scan counts no
+    // code above 40 and the right scan none below it, which keeps the
+    // failures at 36 out of the right edge: code 41, margins 4 and 5.
+    task automatic short_run();
+      eye_profile prof;
+      prof = new(0, 8, 16, 40, 0, 1, 0);
+      env.model.set_all(37, 46);
+      check_step("short_run", prof, 'hFF, stated(41, 4, 5, 0, 40));
+    endtask
+
     // One, four and 32 fine passes on a clean eye 22..95 (step 6, so w = 3
     // and 12 codes a span), then on random jittered eyes.
     task automatic pass_counts();
@@ -2202,6 +2217,7 @@ package eye_tb_pkg;
           "short_profiles": short_profiles();
           "profile_errors": profile_errors();
           "coarse_near_edge": coarse_near_edge();
+          "short_run": short_run();
           "pass_counts": pass_counts();
           "fine_passes_field": fine_passes_field();
           "lane_edge_bias": lane_edge_bias();
@@ -2237,6 +2253,7 @@ package eye_tb_pkg;
       short_profiles();
       profile_errors();
       coarse_near_edge();
+      short_run();
       pass_counts();
       fine_passes_field();
       other_kinds();
