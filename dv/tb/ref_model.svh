@@ -12,9 +12,18 @@ typedef struct {
   int settle;
   int vref_set_entry;
   int gate_offset;
+  int fine_passes;  // n of 2^n fine delay passes
 } profile_cfg_t;
 
-function automatic profile_cfg_t default_profile();
+localparam int FINE_PASSES_RESET = 5;  // PROFILE word 3 reset value, the recommended setting
+localparam int FINE_PASSES_SHORT = 2;
+
+// Fine passes of every profile a test programs, +FINE_PASSES=n. Tests that
+// are not about the accuracy of training run the short setting.
+int test_fine_passes = FINE_PASSES_SHORT;
+
+// Profile as the registers hold it after a core reset
+function automatic profile_cfg_t reset_profile();
   profile_cfg_t profile;
   profile.delay_start = 0;
   profile.delay_step = 8;
@@ -26,6 +35,14 @@ function automatic profile_cfg_t default_profile();
   profile.settle = 8;
   profile.vref_set_entry = 0;
   profile.gate_offset = 0;
+  profile.fine_passes = FINE_PASSES_RESET;
+  return profile;
+endfunction
+
+// Profile that tests program, the reset values with the test's fine passes
+function automatic profile_cfg_t default_profile();
+  profile_cfg_t profile = reset_profile();
+  profile.fine_passes = test_fine_passes;
   return profile;
 endfunction
 
@@ -47,14 +64,17 @@ function automatic logic [31:0] profile_word(profile_cfg_t profile, int word);
       value[15:8]  = 8'(profile.settle);
       value[22:16] = 7'(profile.vref_set_entry);
     end
-    3: value[9:0] = 10'(profile.gate_offset);
+    3: begin
+      value[9:0]   = 10'(profile.gate_offset);
+      value[18:16] = 3'(profile.fine_passes);
+    end
     default: value = '0;
   endcase
   return value;
 endfunction
 
 // RESULT OF ONE READ-EYE ENTRY
-localparam int FINE_PASSES = 4;  // fine delay passes of a read or write eye
+localparam int MAX_FINE_PASSES = 32;
 
 typedef struct {
   bit passed;                             // every rank committed
@@ -98,6 +118,13 @@ typedef struct {
   int points;
 } row_log_t;
 
+// Trial codes of one measurement point, of the lanes in the mask
+typedef struct {
+  int rank;
+  int code[NUM_PINS];
+  int vref[NUM_LANES];
+} point_log_t;
+
 // One measured row
 typedef struct {
   bit pass[NUM_PINS][MAX_COARSE_POINTS];
@@ -130,6 +157,8 @@ class ref_model;
 
   // current search
   int certain;  // edges moved in by this much, to find the points every burst passes
+  bit logging;  // points are listed while an eye step is predicted
+  point_log_t point_list[$];  // points of the last eye step, in order
   int rank;
   int bursts;
   bit lane_on[NUM_LANES];
@@ -171,6 +200,7 @@ class ref_model;
     if (profile.vref_step == 0 && profile.vref_count != 1) return 1'b0;
     if (profile.delay_start + (profile.delay_count - 1) * profile.delay_step > 1023) return 1'b0;
     if (profile.vref_start + (profile.vref_count - 1) * profile.vref_step > 127) return 1'b0;
+    if (profile.fine_passes < 0 || profile.fine_passes > 5) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -180,6 +210,13 @@ class ref_model;
   // in an addressed channel are compared at their live codes and count
   // errors too.
   function void point(int code[NUM_PINS], int vref[NUM_LANES], output bit pass[NUM_PINS]);
+    if (logging) begin
+      point_log_t entry;
+      entry.rank = rank;
+      entry.code = code;
+      entry.vref = vref;
+      point_list.push_back(entry);
+    end
     result.points++;
     if (rows[rank].size() != 0) rows[rank][$].points++;
     for (int pin = 0; pin < NUM_PINS; pin++) begin
@@ -305,8 +342,17 @@ class ref_model;
   endfunction
 
   // READ-EYE STEP
-  // Runs the search of the specification on the jitter-free eye.
+  // Runs the search of the specification on the jitter-free eye and lists
+  // its points.
   function eye_result_t read_eye(int rank_mask, int lane_mask, profile_cfg_t profile, int bursts);
+    eye_result_t outcome;
+    logging = 1'b1;
+    outcome = eye_step(rank_mask, lane_mask, profile, bursts);
+    logging = 1'b0;
+    return outcome;
+  endfunction
+
+  function eye_result_t eye_step(int rank_mask, int lane_mask, profile_cfg_t profile, int bursts);
     this.profile = profile;
     this.bursts  = (bursts == 0) ? 1 : bursts;
     foreach (lane_on[lane]) lane_on[lane] = lane_mask[lane];
@@ -315,6 +361,7 @@ class ref_model;
     result.error_pin = 0;
     result.failed_rank = -1;
     result.points = 0;
+    point_list.delete();
     foreach (result.error_count[pin]) result.error_count[pin] = 0;
     foreach (rows[r]) rows[r].delete();
     foreach (result.code[r, p]) begin
@@ -382,16 +429,16 @@ class ref_model;
     bit ignore[NUM_LANES];
     int last = profile.delay_count - 1;
     int step = profile.delay_step;
-    int left_fail[NUM_PINS];
-    int right_fail[NUM_PINS];
-    int sum_left[NUM_PINS];  // edges summed over the fine passes
+    int passes = 1 << profile.fine_passes;
+    int edge_left[NUM_PINS];
+    int edge_right[NUM_PINS];
+    int pass_left[MAX_FINE_PASSES][NUM_PINS];  // edges of each fine pass
+    int pass_right[MAX_FINE_PASSES][NUM_PINS];
+    int sum_left[NUM_PINS];  // SL and SR of each pin
     int sum_right[NUM_PINS];
     int fail_pin;
-    int scan_left[NUM_PINS];  // run positions the fine scans start from
+    int scan_left[NUM_PINS];  // run positions the fine scans are placed from
     int scan_right[NUM_PINS];
-    int code[NUM_PINS];
-    bit pass[NUM_PINS];
-    bit any_scan;
 
     rank = r;
     foreach (best_score[lane]) best_score[lane] = -1;
@@ -453,15 +500,13 @@ class ref_model;
       entry.points = 0;
       rows[rank].push_back(entry);
     end
-    // With per-lane deskew the lane scans as one, below the largest d_L and
-    // above the smallest d_R of its pins.
+    // With per-lane deskew the lane scans as one, from the largest d_L and
+    // the smallest d_R of its pins.
     foreach (vref[lane]) vref[lane] = lane_on[lane] ? best_vref[lane] : 0;
     for (int pin = 0; pin < NUM_PINS; pin++) begin
       int lane = pin / PINS_PER_LANE;
       scan_left[pin]  = best_row[lane].run_left[pin];
       scan_right[pin] = best_row[lane].run_right[pin];
-      sum_left[pin]   = 0;
-      sum_right[pin]  = 0;
     end
     if (!build.per_bit_deskew) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -477,73 +522,22 @@ class ref_model;
         end
       end
     end
-    for (int pass_index = 0; pass_index < FINE_PASSES; pass_index++) begin
-      for (int pin = 0; pin < NUM_PINS; pin++) begin
-        left_fail[pin]  = 0;
-        right_fail[pin] = step;
-      end
+    for (int pass_index = 0; pass_index < passes; pass_index++) begin
       if (step > 1) begin
-        // left scan, ending on d_L
-        any_scan = 1'b0;
-        for (int pin = 0; pin < NUM_PINS; pin++) begin
-          if (lane_on[pin/PINS_PER_LANE] && scan_left[pin] > 0) any_scan = 1'b1;
-        end
-        if (any_scan) begin
-          for (int k = 1; k <= step; k++) begin
-            for (int pin = 0; pin < NUM_PINS; pin++) begin
-              code[pin] = (scan_left[pin] > 0) ? delay_at(scan_left[pin]) - step + k :
-                  delay_at(max_int(scan_left[pin], 0));
-            end
-            point(code, vref, pass);
-            for (int pin = 0; pin < NUM_PINS; pin++) begin
-              if (scan_left[pin] > 0 && !pass[pin]) left_fail[pin] = k;
-            end
-          end
-        end
-
-        // right scan, starting on d_R
-        any_scan = 1'b0;
-        for (int pin = 0; pin < NUM_PINS; pin++) begin
-          if (lane_on[pin/PINS_PER_LANE] && scan_right[pin] < last) any_scan = 1'b1;
-        end
-        if (any_scan) begin
-          for (int k = 0; k < step; k++) begin
-            for (int pin = 0; pin < NUM_PINS; pin++) begin
-              code[pin] = (scan_right[pin] < last) ? delay_at(scan_right[pin]) + k :
-                  delay_at(max_int(scan_left[pin], 0));
-            end
-            point(code, vref, pass);
-            for (int pin = 0; pin < NUM_PINS; pin++) begin
-              if (scan_right[pin] < last && !pass[pin] && right_fail[pin] == step)
-                right_fail[pin] = k;
-            end
-          end
+        fine_scan(scan_left, scan_right, vref, 1'b0, edge_left);
+        fine_scan(scan_left, scan_right, vref, 1'b1, edge_right);
+      end else begin
+        foreach (edge_left[pin]) begin
+          edge_left[pin]  = delay_at(scan_left[pin]);
+          edge_right[pin] = delay_at(scan_right[pin]);
         end
       end
-
-      // edges of this pass, the lane's narrowest without per-bit deskew
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        int lane_left = -1;
-        int lane_right = 4096;
-        int pass_left[PINS_PER_LANE];
-        int pass_right[PINS_PER_LANE];
-        if (!lane_on[lane]) continue;
-        for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
-          int index = lane * PINS_PER_LANE + pin;
-          pass_left[pin] = (scan_left[index] == 0) ? delay_at(0) :
-              delay_at(scan_left[index]) - step + 1 + left_fail[index];
-          pass_right[pin] = (scan_right[index] == last) ? delay_at(last) :
-              delay_at(scan_right[index]) + right_fail[index] - 1;
-          lane_left = max_int(lane_left, pass_left[pin]);
-          lane_right = min_int(lane_right, pass_right[pin]);
-        end
-        for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
-          int index = lane * PINS_PER_LANE + pin;
-          sum_left[index] += build.per_bit_deskew ? pass_left[pin] : lane_left;
-          sum_right[index] += build.per_bit_deskew ? pass_right[pin] : lane_right;
-        end
+      foreach (edge_left[pin]) begin
+        pass_left[pass_index][pin]  = edge_left[pin];
+        pass_right[pass_index][pin] = edge_right[pin];
       end
     end
+    sum_edges(passes, pass_left, pass_right, sum_left, sum_right);
 
     // codes and margins from the summed edges
     fail_pin = -1;
@@ -551,9 +545,9 @@ class ref_model;
       if (!lane_on[lane]) continue;
       for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
         int index = lane * PINS_PER_LANE + pin;
-        int code_here = floor_div(sum_left[index] + sum_right[index] + 3, 2 * FINE_PASSES);
-        int left_margin = floor_div(FINE_PASSES * code_here - sum_left[index], FINE_PASSES);
-        int right_margin = floor_div(sum_right[index] - FINE_PASSES * code_here, FINE_PASSES);
+        int code_here = floor_div(sum_left[index] + sum_right[index] + passes - 1, 2 * passes);
+        int left_margin = floor_div(passes * code_here - sum_left[index], passes);
+        int right_margin = floor_div(sum_right[index] - passes * code_here, passes);
         bit lane_empty = !build.per_bit_deskew && scan_left[index] > scan_right[index];
         result.code[r][index] = code_here;
         result.left[r][index] = code_here - left_margin;
@@ -575,6 +569,131 @@ class ref_model;
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // One fine scan of every pin, left or right of its run, in ascending
+  // code order. Returns the edge of the pass on that side for every pin.
+  // The left scan counts only codes at or below d_R and the right scan
+  // only codes at or above d_L, of the lane without per-bit deskew.
+  function void fine_scan(int scan_left[NUM_PINS], int scan_right[NUM_PINS], int vref[NUM_LANES],
+                          bit right_side, output int found[NUM_PINS]);
+    int step = profile.delay_step;
+    int span = step + 2 * (step / 2);
+    int last = profile.delay_count - 1;
+    int first[NUM_PINS];
+    int fail[NUM_PINS];  // highest failing code on the left, lowest on the right
+    bit scans[NUM_PINS];
+    bit failed[NUM_PINS];
+    int code[NUM_PINS];
+    bit pass[NUM_PINS];
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      scans[pin]  = right_side ? scan_right[pin] < last : scan_left[pin] > 0;
+      first[pin]  = fine_span_start(right_side, scan_left[pin], scan_right[pin]);
+      failed[pin] = 1'b0;
+      fail[pin]   = 0;
+    end
+    for (int k = 0; k < span; k++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++)
+      code[pin] = scans[pin] ? first[pin] + k : delay_at(max_int(scan_left[pin], 0));
+      point(code, vref, pass);
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        int lowest = delay_at(scan_left[pin]);
+        int highest = delay_at(scan_right[pin]);
+        bit counted = right_side ? code[pin] >= lowest : code[pin] <= highest;
+        if (!scans[pin] || !counted || pass[pin] || (right_side && failed[pin])) continue;
+        failed[pin] = 1'b1;
+        fail[pin]   = first[pin] + k;
+      end
+    end
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      if (!scans[pin]) found[pin] = right_side ? delay_at(last) : delay_at(0);
+      else if (!failed[pin]) found[pin] = right_side ? first[pin] + span - 1 : first[pin];
+      else found[pin] = right_side ? fail[pin] - 1 : fail[pin] + 1;
+    end
+  endfunction
+
+  // First code of a fine span, moved whole into the code range
+  function int fine_span_start(bit right_side, int run_left, int run_right);
+    int step = profile.delay_step;
+    int half = step / 2;
+    int span = step + 2 * half;
+    int start = right_side ? delay_at(run_right) - half : delay_at(run_left) - step - half + 1;
+    return clamp_int(start, 0, 1024 - span);
+  endfunction
+
+  // SL and SR of every pin. Without per-bit deskew the first half of the
+  // passes chooses the innermost pin of each side of a lane, and the second
+  // half measures its edge.
+  function void sum_edges(int passes, int pass_left[MAX_FINE_PASSES][NUM_PINS],
+                          int pass_right[MAX_FINE_PASSES][NUM_PINS], output int sum_left[NUM_PINS],
+                          output int sum_right[NUM_PINS]);
+    int choose = (passes > 1) ? passes / 2 : 1;
+    int measure_from = (passes > 1) ? passes / 2 : 0;
+    int scale = (passes > 1) ? 2 : 1;
+    for (int pin = 0; pin < NUM_PINS; pin++) begin
+      sum_left[pin]  = 0;
+      sum_right[pin] = 0;
+      for (int pass_index = 0; pass_index < passes; pass_index++) begin
+        sum_left[pin] += pass_left[pass_index][pin];
+        sum_right[pin] += pass_right[pass_index][pin];
+      end
+    end
+    if (build.per_bit_deskew) return;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int first = lane * PINS_PER_LANE;
+      int left_pin = first;
+      int right_pin = first;
+      int best_left = 0;
+      int best_right = 0;
+      int lane_left = 0;
+      int lane_right = 0;
+      for (int pin = first; pin < first + PINS_PER_LANE; pin++) begin
+        int chosen_left = 0;
+        int chosen_right = 0;
+        for (int pass_index = 0; pass_index < choose; pass_index++) begin
+          chosen_left += pass_left[pass_index][pin];
+          chosen_right += pass_right[pass_index][pin];
+        end
+        if (pin == first || chosen_left > best_left) begin
+          best_left = chosen_left;
+          left_pin  = pin;
+        end
+        if (pin == first || chosen_right < best_right) begin
+          best_right = chosen_right;
+          right_pin  = pin;
+        end
+      end
+      for (int pass_index = measure_from; pass_index < passes; pass_index++) begin
+        lane_left += pass_left[pass_index][left_pin];
+        lane_right += pass_right[pass_index][right_pin];
+      end
+      for (int pin = first; pin < first + PINS_PER_LANE; pin++) begin
+        sum_left[pin]  = scale * lane_left;
+        sum_right[pin] = scale * lane_right;
+      end
+    end
+  endfunction
+
+  // Scan points of a re-measure of rank r from the written windows and the
+  // live codes the reference holds. Without per-bit deskew every pin of a
+  // lane takes the values of the lane's pin 0.
+  function void remeasure_points(int r, int lane_mask, ref point_log_t list[$]);
+    int h = nudge_guard + 3;
+    point_log_t entry;
+    entry.rank = r;
+    entry.vref = live_vref[r];
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k <= 2 * h; k++) begin
+        for (int p = 0; p < NUM_PINS; p++) begin
+          int q = build.per_bit_deskew ? p : (p / PINS_PER_LANE) * PINS_PER_LANE;
+          int window_edge = (side == 0) ? live_code[r][q] - win_left[r][q] :
+              live_code[r][q] + win_right[r][q];
+          entry.code[p] = lane_mask[p/PINS_PER_LANE] ?
+              clamp_int(window_edge - h, 0, 1023 - 2 * h) + k : live_code[r][p];
+        end
+        list.push_back(entry);
+      end
+    end
   endfunction
 
   // WRITE-EYE STEP
@@ -775,9 +894,12 @@ class ref_model;
     return (lane_left + lane_right) / 2;
   endfunction
 
+  // A fine span reaches half a coarse step into the eye past the run's end.
+  // In a narrower window a counted point near the other edge can fail.
   function bit window_certain(int left, int right);
     bit coarse_inside = 1'b0;
     if (right < left || (right - left) / 2 < profile.min_margin) return 1'b0;
+    if (right - left < profile.delay_step + profile.delay_step / 2 - 1) return 1'b0;
     for (int position = 0; position < profile.delay_count; position++)
     if (delay_at(position) >= left && delay_at(position) <= right) coarse_inside = 1'b1;
     return coarse_inside;

@@ -56,10 +56,11 @@ class tb_env;
     sb   = new(vif, build);
     sb.ref_ = ref_;
     ctrl = new(vif, build, phy, dram);
-    foreach (profiles[p]) profiles[p] = default_profile();
+    foreach (profiles[p]) profiles[p] = reset_profile();
     rdc_pattern = 16'h5A3C;
     rdc_invert  = '0;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 3_000_000;
+    void'($value$plusargs("FINE_PASSES=%d", test_fine_passes));
     vif.rst_n = 1'b0;
     vif.aon_rst_n = 1'b0;
     vif.scan_mode = 1'b0;
@@ -223,7 +224,7 @@ class tb_env;
     // RDC_CFG and the profiles are back at their reset values
     rdc_pattern = 16'h5A3C;
     rdc_invert  = '0;
-    foreach (profiles[p]) profiles[p] = default_profile();
+    foreach (profiles[p]) profiles[p] = reset_profile();
     foreach (phy.write_trained[r, lane]) phy.write_trained[r][lane] = 1'b0;
     repeat (cycles) @(negedge vif.clk);
     vif.rst_n = 1'b1;
@@ -253,8 +254,17 @@ class tb_env;
 
   task init_block();
     apb.write_ok(REG_INTR_ENABLE, 32'h1F);
+    program_fine_passes(test_fine_passes);
     table_.clear();
     table_.load(apb, 1'b0);
+  endtask
+
+  // Fine passes of every profile, the other fields unchanged
+  task program_fine_passes(int passes);
+    foreach (profiles[index]) begin
+      profiles[index].fine_passes = passes;
+      apb.write_ok(12'(REG_PROFILE0 + 16 * index + 12), profile_word(profiles[index], 3));
+    end
   endtask
 
   // FRAME PLAN
@@ -407,13 +417,14 @@ class tb_env;
       reads.max_count = bursts;
     end else begin
       int row_count = profile.vref_count + 2 * profile.vref_step + 1;
+      int fine_span = profile.delay_step + 2 * (profile.delay_step / 2);
       for (int row = 0; row < row_count; row++) begin
         row_log_t one;
         foreach (one.vref[lane]) one.vref[lane] = -1;
         one.points = 2 * max_int(profile.delay_count, profile.delay_step) + 2;
         // the last row stands for the fine delay passes
         if (row == row_count - 1)
-          one.points = max_int(one.points, 2 * FINE_PASSES * profile.delay_step + 2);
+          one.points = max_int(one.points, 2 * (1 << profile.fine_passes) * fine_span + 2);
         rows.push_back(one);
       end
       writes.min_count = 0;

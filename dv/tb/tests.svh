@@ -59,7 +59,7 @@ class tb_tests;
       add_reg(12'(REG_PROFILE0 + 16 * p), 32'h1008_0000, 32'h3F3F_03FF, 1);
       add_reg(12'(REG_PROFILE0 + 16 * p + 4), 32'h0010_0420, 32'h003F_0F7F, 1);
       add_reg(12'(REG_PROFILE0 + 16 * p + 8), 32'h0000_0808, 32'h007F_FF7F, 1);
-      add_reg(12'(REG_PROFILE0 + 16 * p + 12), 32'h0, 32'h3FF, 1);  // gate offset
+      add_reg(12'(REG_PROFILE0 + 16 * p + 12), 32'h0005_0000, 32'h0007_03FF, 1);
     end
     add_reg(REG_INTR_ENABLE, 32'h0, 32'h1F, 0);
     add_reg(REG_RES_SEL, 32'h0, 32'h17F, 0);
@@ -125,8 +125,12 @@ class tb_tests;
     env.apb.write(REG_RES_SEL, 32'd72, error);
     tb_log::check(error, "RES_SEL pin 72 not refused");
     env.apb.write_ok(12'(REG_PROFILE0 + 12), 32'hFFFF_FFFF);
-    env.apb.read_expect(12'(REG_PROFILE0 + 12), 32'h3FF, "PROFILE word 3, gate offset only");
-    env.apb.write_ok(12'(REG_PROFILE0 + 12), 32'h0);
+    env.apb.read_expect(12'(REG_PROFILE0 + 12), 32'h0007_03FF,
+                        "PROFILE word 3, gate offset and fine passes only");
+
+    // the loop above left every profile at its reset value
+    foreach (env.profiles[index]) env.profiles[index] = reset_profile();
+    env.program_fine_passes(test_fine_passes);
     env.apb.write_ok(REG_INTR_ENABLE, 32'h1F);
     env.apb.write_ok(REG_INTR_TEST, 32'h1F);
     env.apb.read_expect(REG_INTR_STATE, 32'h1F, "INTR_TEST");

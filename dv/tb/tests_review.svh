@@ -297,6 +297,7 @@ class review_tests extends extra_tests;
         end
       end
     end
+    check_recommended_passes("the trained-center accuracy");
     $display(
         "TRAIN CENTER ERROR worst %0.2f mean %0.3f FINE STEPS (rank %0d %s %0d), %0d of %0d %ss outside %0.2f, %0d training(s)",
         real'(worst) / DRIFT_FRAC, real'(total) / DRIFT_FRAC / max_int(samples, 1), worst_rank,

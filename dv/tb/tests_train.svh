@@ -95,6 +95,21 @@ class tb_train_tests extends tb_tests;
     env.phy.write_check = 1'b1;
   endtask
 
+  // The training targets are specified at the recommended fine passes
+  function void check_recommended_passes(string what);
+    int read_passes = env.profiles[PROFILE_RD_EYE].fine_passes;
+    int write_passes = env.profiles[PROFILE_WR_EYE].fine_passes;
+    $display("FINE PASSES read eye %0d, write eye %0d", 1 << read_passes, 1 << write_passes);
+    tb_log::check(read_passes == FINE_PASSES_RESET && write_passes == FINE_PASSES_RESET, $sformatf(
+                  "%s ran with fine passes %0d and %0d, its target is specified at %0d (+FINE_PASSES=%0d)",
+                  what,
+                  read_passes,
+                  write_passes,
+                  FINE_PASSES_RESET,
+                  FINE_PASSES_RESET
+                  ));
+  endfunction
+
   // The Vref-set entry of the write profile follows the flow in the table
   task set_vref_entry(int entry);
     profile_cfg_t profile = env.profiles[PROFILE_WR_EYE];
@@ -665,6 +680,7 @@ class tb_train_tests extends tb_tests;
     setup_training(1);
     train_all(all_ranks, all_lanes, cycles);
     $display("TRAINING CYCLES %0d", cycles);
+    check_recommended_passes("training of one set point");
     tb_log::check(cycles > 0 && cycles <= 1_500_000, $sformatf(
                   "training took %0d cycles, the limit is 1500000", cycles));
     live_traffic(40000);
