@@ -161,10 +161,25 @@ cover it. A test marked "planned" does not exist yet.
        ``top_gate``, ``top_rd_lat``, ``top_level_errors`` (a latency profile
        past code 63, an overflowing gate offset, a lane without a WCK edge
        and a channel without a CA window)
+   * - eye_points
+     - The trial codes at the code ports at every point of a read eye on
+       all lanes, a write eye on a random lane subset, read eyes whose
+       lanes need no left scan (eyes that hang off the first coarse delay)
+       or no right scan (off the last), and the periodic re-measure after
+       a jitter-free training. Each point's codes are taken at its first
+       frame and must stay through its other frames, and the list must
+       equal the reference's list of points, with the trial read Vref of
+       a read eye. Lanes outside the mask, ranks not yet reached, the
+       other kind of code and, in a write eye, the read Vref keep their
+       live values. The read eyes run 1, 2 and 4 fine passes and the
+       write eye 2, and a fine passes field of 6 (read eye) or 7 (write
+       eye) must stop the step with PROFILE before any point.
+     - ``top_eye_points``
    * - train_target
      - One set point from reset: CA training, WCK leveling, gate, read
        latency, read eye and write eye in one sequence on both ranks and
-       all lanes with the default profiles and jitter. Every code is
+       all lanes with the default profiles, the recommended 32 fine
+       passes and jitter. Every code is
        checked against the reference model, the frames against the table,
        and the core cycles from START to SEQ_DONE against 1,500,000. Then
        random controller reads and writes, and a read of every written
@@ -207,10 +222,12 @@ cover it. A test marked "planned" does not exist yet.
        ``top_track_remeasure``, ``top_track_retrain``, ``top_retrain_jump``,
        ``top_track_jitter_hold``, ``drift_unit``, ``drift_unit_lane``
    * - training_accuracy
-     - Jitter of 3 fine steps and the eyes of the tracking test, several
-       trainings in a row. The worst trained center (per pin, per lane in
-       the minimal build) must lie within the error budget's
-       trained-center term of the hidden true center.
+     - Jitter of 3 fine steps and the eyes of the tracking test, 3
+       trainings in a row (8 in the minimal build) with the recommended
+       32 fine passes. The worst trained center (per pin, per lane in the
+       minimal build) must lie within the error budget's trained-center
+       term of half a fine step from the hidden true center. The worst and
+       mean distances are reported.
      - ``top_train_accuracy``
    * - nudge
      - In-band tracking off. After training, the skews of one lane move by
@@ -295,6 +312,25 @@ cover it. A test marked "planned" does not exist yet.
      - A set-point switch in the middle of every training step kind.
      - ``top_abort_switch`` for the read eye, ``top_switch_steps`` for CA
        training, WCK leveling, gate, read latency and the write eye
+
+Fine passes
+-----------
+
+The number of fine delay passes dominates the time of a read or write
+eye, so every top-level test except the targets programs n = 2 (4 passes)
+into the fine passes field of all four profiles when it initializes the
+block. The tests of a target run with the recommended n = 5 (32 passes),
+set with ``+FINE_PASSES=5`` in ``dv/tests.list``. The training tests
+among them fail when they find another setting, and the tracking test
+relies on its row:
+
+- ``top_train_all`` and ``top_train_all_min`` (cycles of one set point),
+- ``top_train_accuracy`` and ``top_train_accuracy_min`` (trained center),
+- ``top_track_drift`` and ``top_track_drift_min`` (tracking accuracy).
+
+A test that trains after a core reset without initializing the block
+again runs the reset value, which is also n = 5. ``top_eye_points`` sets
+n = 0, 1 and 2 itself.
 
 Covergroups
 -----------
