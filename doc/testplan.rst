@@ -169,9 +169,12 @@ cover it. A test marked "planned" does not exist yet.
        a jitter-free training. Each point's codes are taken at its first
        frame and must stay through its other frames, and the list must
        equal the reference's list of points, with the trial read Vref of
-       a read eye. Lanes outside the mask, ranks not yet reached, the
-       other kind of code and, in a write eye, the read Vref keep their
-       live values. The read eyes run 1, 2 and 4 fine passes and the
+       a read eye. In every cycle in which the block holds the bus, a
+       searched pin must show the code of the point just measured or of
+       the next one, or its live code before a rank's first point and,
+       in a re-measure, between the two scans. Lanes outside the mask,
+       ranks not yet reached, the other kind of code and, in a write eye,
+       the read Vref keep their live values. The read eyes run 1, 2 and 4 fine passes and the
        write eye 2, and a fine passes field of 6 (read eye) or 7 (write
        eye) must stop the step with PROFILE before any point.
      - ``top_eye_points``

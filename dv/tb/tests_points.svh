@@ -9,7 +9,11 @@ class points_tests extends review_tests;
   int points_lanes;
   int frames_in_point;
   code_set_t points_before;  // live codes when the watch began
+  point_log_t points_listed[$];  // a re-measure's points, else the reference's of the step
+  int scan_points;  // points of one scan of a re-measure, 0 in an eye step
   int unsigned point_errors;
+  int unsigned between_errors;
+  int unsigned between_cycles;
 
   function new(tb_env env);
     super.new(env);
@@ -28,7 +32,8 @@ class points_tests extends review_tests;
   endtask
 
   // WATCH
-  task watch_points(int entry, bit write, int lane_mask);
+  task watch_points(int entry, bit write, int lane_mask, int scan = 0);
+    scan_points = scan;
     points_entry = entry;
     points_write = write;
     points_lanes = lane_mask;
@@ -40,6 +45,7 @@ class points_tests extends review_tests;
       while (points_watching) begin
         env.wait_cycles(1);
         sample_point();
+        if (env.vif.trn_req && env.vif.trn_gnt) check_between();
       end
     join_none
   endtask
@@ -101,6 +107,59 @@ class points_tests extends review_tests;
                     ));
         return;
       end
+    end
+  endfunction
+
+  function int listed_count();
+    return (points_entry >= 0) ? points_listed.size() : env.ref_.point_list.size();
+  endfunction
+
+  function point_log_t listed(int index);
+    return (points_entry >= 0) ? points_listed[index] : env.ref_.point_list[index];
+  endfunction
+
+  // In every cycle a searched pin shows the code of the point just
+  // measured or of the next one. Before the first point of a rank, and in
+  // a re-measure also between its two scans, it may show its live code
+  // instead of the point just measured.
+  function void check_between();
+    int next = seen.size();
+    point_log_t coming;
+    point_log_t last_point;
+    bit same_rank;
+    bit live_allowed;
+    int r;
+    if (next >= listed_count()) return;
+    coming = listed(next);
+    r = coming.rank;
+    same_rank = next > 0 && listed(next - 1).rank == r;
+    if (same_rank) last_point = listed(next - 1);
+    live_allowed = !same_rank || (scan_points > 0 && next % scan_points == 0);
+    between_cycles++;
+    for (int p = 0; p < NUM_PINS; p++) begin
+      int code;
+      int live;
+      if (!points_lanes[p/PINS_PER_LANE]) continue;
+      code = points_write ? env.vif.wr_code[r][p] : env.vif.rd_code[r][p];
+      live = points_write ? points_before.wr_code[r][p] : points_before.rd_code[r][p];
+      if (code == coming.code[p] || (live_allowed && code == live)
+          || (same_rank && code == last_point.code[p]))
+        continue;
+      between_errors++;
+      if (between_errors <= 8)
+        tb_log::error($sformatf(
+                      "cycle %0d: rank %0d pin %0d shows %0d before point %0d, which sets %0d (last point %0d, live %0d)",
+                      env.cycle,
+                      r,
+                      p,
+                      code,
+                      next,
+                      coming.code[p],
+                      same_rank ? last_point.code[p] : -1,
+                      live
+                      ));
+      else tb_log::errors++;
+      return;
     end
   endfunction
 
@@ -264,19 +323,20 @@ class points_tests extends review_tests;
   // drifting, so the written windows and live codes place every scan
   task remeasure_points();
     eye_result_t expected;
-    point_log_t listed[$];
+    point_log_t scans[$];
     default_eyes(0);
     build_tracking_table();
     train_read_eye(expected);
     if (!expected.passed) return;
     program_tracking(1'b0, 1'b1, 1'b0);
-    for (int r = 0; r < build.num_ranks; r++) env.ref_.remeasure_points(r, all_lanes, listed);
+    for (int r = 0; r < build.num_ranks; r++) env.ref_.remeasure_points(r, all_lanes, scans);
     while (env.vif.trn_req || env.vif.trn_gnt) env.wait_cycles(1);
-    watch_points(flows.remeasure_eye, 1'b0, all_lanes);
+    points_listed = scans;
+    watch_points(flows.remeasure_eye, 1'b0, all_lanes, 2 * (guard + 3) + 1);
     program_nudge(20_000, 1);
     wait_remeasures(1, 100_000, "points of a re-measure");
     stop_points();
-    compare_points(listed, "re-measure");
+    compare_points(scans, "re-measure");
   endtask
 
   // TEST
@@ -303,5 +363,10 @@ class points_tests extends review_tests;
     remeasure_points();
     tb_log::check(point_errors == 0, $sformatf(
                   "%0d codes wrong outside the listed points", point_errors));
+    tb_log::check(
+        between_cycles > 0 && between_errors == 0, $sformatf(
+        "%0d of %0d cycles between points showed another code", between_errors, between_cycles));
+    $display("POINTS between points: %0d cycles checked, %0d wrong", between_cycles,
+             between_errors);
   endtask
 endclass
