@@ -5,6 +5,9 @@ package eye_tb_pkg;
   localparam int CODE_TOP = 1023;
   localparam int VREF_TOP = 127;
   localparam int WIN_TOP = 127;
+  // A step that never ends fails the run at this many cycles, well before
+  // the runner's wall-clock limit, so a hang counts as a failure.
+  localparam int STEP_LIMIT = 1_000_000;
 
   // RANDOM NUMBERS
   // A private xorshift generator keeps every run reproducible from its seed,
@@ -1295,7 +1298,7 @@ package eye_tb_pkg;
       rank = env.rng.range(0, MAX_RANKS - 1);
       slot = env.rng.range(0, NUM_PROFILES - 1);
       env.start(prof, slot, rank, lane_mask, write ? int'(STEP_WR_EYE) : int'(STEP_RD_EYE));
-      env.wait_done(4_000_000);
+      env.wait_done(STEP_LIMIT);
       if (!env.done_seen) return;
       if (env.set_pending) env.fail({name, ": Vref-set run without a point after it"});
 
@@ -2144,13 +2147,23 @@ package eye_tb_pkg;
         eye_profile prof;
         int         answered;
         int         linger;
+        int         waited;
         prof = random_profile();
         if (prof.is_bad()) continue;
         random_model(prof, 0);
         answered = env.rng.range(0, 40);
         env.start(prof, 1, 0, random_mask(),
                   (index % 2 == 1) ? int'(STEP_WR_EYE) : int'(STEP_RD_EYE), index % 4 == 2);
-        while (!env.done_seen && env.points.size() < answered) env.tick();
+        waited = 0;
+        while (!env.done_seen && env.points.size() < answered && waited < STEP_LIMIT) begin
+          env.tick();
+          waited++;
+        end
+        if (waited == STEP_LIMIT) begin
+          env.fail($sformatf("no point %0d and no step done within %0d cycles", answered, STEP_LIMIT
+                   ));
+          return;
+        end
         linger = env.rng.range(0, 12);
         while (!env.done_seen && linger > 0) begin
           env.tick();
