@@ -23,6 +23,15 @@ typedef struct {
   lane_data_t data;
 } phy_feedback_t;
 
+// One calibration read of a lane as the block sampled it, kept for the
+// reference's re-measure
+typedef struct {
+  int rank;
+  int lane;
+  int code[PINS_PER_LANE];
+  bit pass[PINS_PER_LANE];
+} lane_sample_t;
+
 // Kinds of timing, for the one place that gives an effective center
 typedef enum int {
   TIMING_RD,
@@ -85,6 +94,8 @@ class phy_model;
   int drop_next_reads;  // beats swallowed, for timeout cases
   int mrr_skew_low;  // MRR answers leave this many cycles off the lane latency, drawn per beat
   int mrr_skew_high;
+  bit keep_samples;
+  lane_sample_t samples[$];
 
   // STATISTICS
   int unsigned bursts_sampled;
@@ -492,6 +503,7 @@ class phy_model;
         };
         if (beat.data == beat.expected) beat.data = ~beat.expected;
       end
+      if (keep_samples && !live && reply.kind == DRAM_RDC) keep_sample(rank, lane, beat);
       bursts_sampled++;
       if (drop_next_reads > 0 && !live) begin
         if (side == 1) drop_next_reads--;
@@ -505,6 +517,21 @@ class phy_model;
       if (live) live_outstanding++;
       queue[lane].push_back(beat);
     end
+  endfunction
+
+  // A pin passes a burst when none of its UI differs from the pattern
+  function void keep_sample(int rank, int lane, phy_beat_t beat);
+    lane_sample_t sample;
+    sample.rank = rank;
+    sample.lane = lane;
+    for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+      sample.code[pin] = vif.rd_code[rank][lane*PINS_PER_LANE+pin];
+      sample.pass[pin] = 1'b1;
+      for (int ui = 0; ui < UI_PER_CYCLE; ui++)
+      if (beat.data[ui*PINS_PER_LANE+pin] !== beat.expected[ui*PINS_PER_LANE+pin])
+        sample.pass[pin] = 1'b0;
+    end
+    samples.push_back(sample);
   endfunction
 
   static function longint max_longint(longint a, longint b);

@@ -956,7 +956,9 @@ class ref_model;
     end
     foreach (win_left[r, p]) write_window(r, p, 0, 0, 1'b0);
     foreach (nudge_debt[r, p]) nudge_clear(r, p);
-    remeasure_running = 1'b0;
+    hold_reset();
+    codes_hidden = 1'b0;
+    remeasure_end_scans();
   endfunction
 
   // The reference no longer knows an oscillator, nor the nudge of its codes
@@ -1019,7 +1021,7 @@ class ref_model;
     foreach (osc_known[r, l]) osc_forget(r, l);
     foreach (osc_cut[r, c]) osc_cut[r][c] = 1'b1;
     foreach (nudge_debt[r, p]) nudge_clear(r, p);
-    remeasure_running = 1'b0;
+    remeasure_end_scans();
   endfunction
 
   // A restore brings the baselines back as they were, without counts or
@@ -1038,8 +1040,9 @@ class ref_model;
   // windows and re-measures are placed around are no longer known.
   function void steps_hidden();
     osc_unknown();
+    codes_hidden = 1'b1;
     foreach (win_exact[r, p]) win_exact[r][p] = 1'b0;
-    remeasure_running = 1'b0;
+    remeasure_end_scans();
   endfunction
 
   // Low power acknowledged cancels a round. A request that is up but not
@@ -1163,6 +1166,10 @@ class ref_model;
       if (drop == DROP_NO) continue;
       if (drop == DROP_UNKNOWN || grant < osc_pending[r][l]) begin
         osc_windows_unknown++;
+        tb_log::info($sformatf(
+                     "reference loses the oscillator of rank %0d lane %0d: window of cycle %0d, step asked in %0d, %s",
+                     r, l, grant, osc_asked[r][l],
+                     (drop == DROP_UNKNOWN) ? "drop of an inexact window unknown" : "maybe not yet pending"));
         osc_lose(r, l);
         return "";
       end
@@ -1172,12 +1179,24 @@ class ref_model;
       osc_moved[r][l][k] = 1'b1;
       osc_steps_handed++;
       nudge_add(r, first + k, osc_flight[r][l]);
+      if (nudge_held[r][first+k]) held_handovers.push_back(grant);
     end
     if (!dropped) return "";
     osc_asked[r][l]   = grant + 1;
     osc_pending[r][l] = grant + STEP_SLACK;
     osc_step_done(r, l);
     return "";
+  endfunction
+
+  // How much of the tracking the reference predicted and how much it lost
+  function void report_following();
+    int known = 0;
+    foreach (osc_known[r, l]) if (r < build.num_ranks && osc_known[r][l]) known++;
+    $display("FOLLOW oscillator steps checked %0d, nudge steps checked %0d, re-measures predicted %0d, hold events %0d (exact %0b)",
+             osc_steps_checked, nudge_steps_checked, remeasures_predicted, hold_events, hold_exact);
+    $display("FOLLOW lost: oscillators still known %0d of %0d, windows left unknown %0d (oscillator) and %0d (nudge), nudge codes lost %0d, re-measured codes without a known debt %0d",
+             known, build.num_ranks * NUM_LANES, osc_windows_unknown, nudge_windows_unknown,
+             nudge_codes_lost, nudge_debts_unknown);
   endfunction
 
   // Steps in flight that the known oscillators still owe
@@ -1250,6 +1269,12 @@ class ref_model;
   int remeasure_flow = -1;  // first entry of the re-measure sub-sequence
   int remeasure_lanes = (1 << NUM_LANES) - 1;
   bit remeasure_running;
+  string remeasure_why;
+  bit codes_hidden;  // a window may have stepped codes out of sight
+  localparam int MAX_SCAN = 2 * (63 + 3) + 1;
+  bit vote_known[NUM_LANES];
+  int vote_code[NUM_LANES][2][PINS_PER_LANE][MAX_SCAN];
+  bit vote_pass[NUM_LANES][2][PINS_PER_LANE][MAX_SCAN];
   bit remeasure_rank[MAX_RANKS];  // ranks whose scans were seen
   int remeasure_eye[MAX_RANKS][NUM_PINS];  // eye centers when the scans began
   int win_left[MAX_RANKS][NUM_PINS];
@@ -1272,6 +1297,19 @@ class ref_model;
   int unsigned nudge_codes_lost;  // codes whose nudge became unknown
   int unsigned nudge_debts_unknown;  // codes a re-measure wrote without a known debt
 
+  // held codes and the HOLD_INFO they leave
+  bit nudge_held[MAX_RANKS][NUM_PINS];
+  bit hold_known[MAX_RANKS][NUM_PINS];
+  longint held_handovers[$];  // windows that handed a DQO step of a held code to the nudge
+  int unsigned hold_events;  // saturating at 255 like the register
+  int hold_rank;
+  int hold_lane;
+  bit hold_exact;  // every hold decision was made on a known code
+  longint hold_began;  // start of the re-measure whose commit raised the last event
+  longint hold_cycle;  // release of the bus after it
+  longint remeasure_began;
+  int unsigned nudge_codes_held;  // commits that found a code without room
+
   function void write_window(int r, int p, int left, int right, bit exact);
     win_left[r][p]  = left;
     win_right[r][p] = right;
@@ -1284,11 +1322,24 @@ class ref_model;
     nudge_out[r][p]   = 0;
     nudge_free[r][p]  = 1'b0;
     nudge_exact[r][p] = 1'b1;
+    nudge_held[r][p]  = 1'b0;
+    hold_known[r][p]  = 1'b1;
   endfunction
 
-  // A DQO step handed over or a dropped detached step
+  // A DQO step handed over adds nothing to a held code
   function void nudge_add(int r, int p, int direction);
-    if (nudge_exact[r][p]) nudge_debt[r][p] = clamp_int(nudge_debt[r][p] + direction, -31, 31);
+    if (nudge_exact[r][p] && !nudge_held[r][p])
+      nudge_debt[r][p] = clamp_int(nudge_debt[r][p] + direction, -31, 31);
+  endfunction
+
+  function void hold_reset();
+    hold_events = 0;
+    hold_rank = 0;
+    hold_lane = 0;
+    hold_exact = 1'b1;
+    hold_began = -1;
+    hold_cycle = -1;
+    held_handovers.delete();
   endfunction
 
   // A nudge step of one of the oscillator's 18 codes is outstanding
@@ -1338,10 +1389,14 @@ class ref_model;
     return clamp_int(debt, -31, 31);
   endfunction
 
-  // The re-measure sub-sequence has begun
+  // The re-measure sub-sequence has begun. The PHY model keeps the
+  // calibration reads it samples from here on.
   function void remeasure_begin();
-    if (!osc_configured || !dqo_tracked) return;
+    if (!osc_configured) return;
     remeasure_running = 1'b1;
+    phy.samples.delete();
+    phy.keep_samples = 1'b1;
+    remeasure_began = now;
     foreach (remeasure_rank[r]) remeasure_rank[r] = 1'b0;
     foreach (remeasure_eye[r, p]) remeasure_eye[r][p] = phy.center_of(TIMING_RD, r, p);
   endfunction
@@ -1352,7 +1407,7 @@ class ref_model;
     string why = "";
     bit failed = 1'b0;
     if (!remeasure_running) return "";
-    remeasure_running = 1'b0;
+    remeasure_why = "";
     for (int r = 0; r < build.num_ranks; r++) begin
       if (!remeasure_rank[r]) continue;
       if (failed)
@@ -1360,8 +1415,44 @@ class ref_model;
             "rank %0d was re-measured after a lower rank lost a side in the reference", r);
       else failed = !remeasure_commit(r);
     end
+    remeasure_end_scans();
     nudge_ask();
-    return why;
+    return (why != "") ? why : remeasure_why;
+  endfunction
+
+  function void remeasure_end_scans();
+    remeasure_running = 1'b0;
+    phy.keep_samples = 1'b0;
+    phy.samples.delete();
+  endfunction
+
+  // Voted points of the two scans of every lane of one rank, from the
+  // calibration reads the PHY model sampled: 2H + 1 points per scan, each of
+  // an equal number of bursts at one code per pin. A lane whose reads do not
+  // split that way has no votes.
+  function void remeasure_tally(int r, int h);
+    int index[NUM_LANES][$];
+    foreach (phy.samples[i]) if (phy.samples[i].rank == r) index[phy.samples[i].lane].push_back(i);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int points = 2 * (2 * h + 1);
+      int bursts = index[lane].size() / points;
+      vote_known[lane] = !codes_hidden && bursts > 0 && index[lane].size() == bursts * points
+                         && 2 * h + 1 <= MAX_SCAN;
+      for (int point = 0; point < points && vote_known[lane]; point++) begin
+        int side = point / (2 * h + 1);
+        int k = point % (2 * h + 1);
+        for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
+          int passes = 0;
+          vote_code[lane][side][pin][k] = phy.samples[index[lane][point*bursts]].code[pin];
+          for (int b = 0; b < bursts; b++) begin
+            lane_sample_t sample = phy.samples[index[lane][point*bursts+b]];
+            if (sample.code[pin] != vote_code[lane][side][pin][k]) vote_known[lane] = 1'b0;
+            if (sample.pass[pin]) passes++;
+          end
+          vote_pass[lane][side][pin][k] = 2 * passes > bursts;
+        end
+      end
+    end
   endfunction
 
   // A point of the scans passes, for the lane as a whole without per-bit deskew
@@ -1370,6 +1461,13 @@ class ref_model;
     if (build.per_bit_deskew) return phy.nominal_pass(r, p, code, live_vref[r][lane]);
     for (int q = lane * PINS_PER_LANE; q < (lane + 1) * PINS_PER_LANE; q++)
     if (!phy.nominal_pass(r, q, code, live_vref[r][lane])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A voted point, for the lane as a whole without per-bit deskew
+  function bit lane_vote(int lane, int side, int p, int k);
+    if (build.per_bit_deskew) return vote_pass[lane][side][p%PINS_PER_LANE][k];
+    for (int pin = 0; pin < PINS_PER_LANE; pin++) if (!vote_pass[lane][side][pin][k]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1384,73 +1482,125 @@ class ref_model;
   endfunction
 
   // Re-measure of one rank as the Scans, Edges and Commit rules give it,
-  // then the nudge debt of every code it wrote. Returns 0 when a pin of the
-  // mask certainly lost a side, so nothing is written.
+  // then the nudge debt and hold of every code it wrote. A lane's points are
+  // the voted reads the PHY model sampled, or without them the jitter-free
+  // eye. Returns 0 when a pin of the mask certainly lost a side, so nothing
+  // is written.
   function bit remeasure_commit(int r);
     int h = nudge_guard + 3;
+    int held_lane = -1;
     int left[NUM_PINS];
     int right[NUM_PINS];
     bit lost[NUM_PINS];
     bit exact = 1'b1;
     bit any_lost = 1'b0;
+    remeasure_tally(r, h);
     for (int p = 0; p < NUM_PINS; p++) begin
       int lane = p / PINS_PER_LANE;
       int q = build.per_bit_deskew ? p : lane * PINS_PER_LANE;
       int c = live_code[r][q];
-      int start;
+      int code[2][MAX_SCAN];
+      bit pass[2][MAX_SCAN];
       int fail;
-      bit pass;
       bit counted;
       lost[p] = 1'b0;
       if (!remeasure_lanes[lane]) continue;
-      if (!win_exact[r][q] || !remeasure_exact(r, lane)) exact = 1'b0;
+      if (!vote_known[lane] && (!win_exact[r][q] || !remeasure_exact(r, lane))) exact = 1'b0;
+
+      // points of both scans, checked against the spans placed from the
+      // followed window
+      for (int side = 0; side < 2; side++) begin
+        int start = (side == 0) ? c - win_left[r][q] - h : c + win_right[r][q] - h;
+        start = clamp_int(start, 0, 1023 - 2 * h);
+        for (int k = 0; k <= 2 * h; k++) begin
+          code[side][k] = start + k;
+          if (!vote_known[lane]) begin
+            pass[side][k] = remeasure_pass(r, p, start + k);
+            continue;
+          end
+          pass[side][k] = lane_vote(lane, side, p, k);
+          code[side][k] = vote_code[lane][side][p%PINS_PER_LANE][k];
+          if (win_exact[r][q] && code[side][k] != start + k) begin
+            remeasure_why = $sformatf(
+                "re-measure of rank %0d pin %0d scanned code %0d at point %0d of the %s scan, expected %0d (code %0d, written distances %0d and %0d)",
+                r, p, code[side][k], k, side ? "right" : "left", start + k, c, win_left[r][q],
+                win_right[r][q]);
+            exact = 1'b0;
+          end
+        end
+      end
 
       // left scan, points at or below the code
-      start = clamp_int(c - win_left[r][q] - h, 0, 1023 - 2 * h);
       fail = -1;
-      for (int k = 0; k <= 2 * h && start + k <= c; k++) begin
-        pass = remeasure_pass(r, p, start + k);
-        if (!pass) fail = start + k;
-        lost[p] = !pass;
+      for (int k = 0; k <= 2 * h && code[0][k] <= c; k++) begin
+        if (!pass[0][k]) fail = code[0][k];
+        lost[p] = !pass[0][k];
       end
-      left[p] = (fail >= 0) ? fail + 1 : start;
+      left[p] = (fail >= 0) ? fail + 1 : code[0][0];
 
       // right scan, points at or above the code
-      start = clamp_int(c + win_right[r][q] - h, 0, 1023 - 2 * h);
       fail = -1;
       counted = 1'b0;
       for (int k = 0; k <= 2 * h; k++) begin
-        if (start + k < c) continue;
-        pass = remeasure_pass(r, p, start + k);
-        if (!counted && !pass) lost[p] = 1'b1;
+        if (code[1][k] < c) continue;
+        if (!counted && !pass[1][k]) lost[p] = 1'b1;
         counted = 1'b1;
-        if (!pass && fail < 0) fail = start + k;
+        if (!pass[1][k] && fail < 0) fail = code[1][k];
       end
-      right[p] = (fail >= 0) ? fail - 1 : start + 2 * h;
+      right[p] = (fail >= 0) ? fail - 1 : code[1][2*h];
       if (lost[p]) any_lost = 1'b1;
     end
     if (any_lost && exact) return 1'b0;
     if (exact) remeasures_predicted++;
 
-    // new windows and debts, or neither known when the outcome was not exact
+    // New windows, debts and holds, or none known when the outcome was not
+    // exact. With in-band tracking the distances alone decide a hold.
     for (int p = 0; p < NUM_PINS; p++) begin
       int c = live_code[r][p];
       int e;
       int owed;
+      int debt = 0;
       bit capped;
+      bit known = hold_known[r][p];
       if (!remeasure_lanes[p/PINS_PER_LANE]) continue;
       write_window(r, p, clamp_int(c - left[p], 0, 127), clamp_int(right[p] - c, 0, 127), exact);
       nudge_exact[r][p] = exact && osc_known[r][2*(p/OSC_CODES)+1];
-      if (!nudge_exact[r][p]) begin
-        nudge_debts_unknown++;
+      hold_known[r][p]  = dqo_tracked ? nudge_exact[r][p] : exact;
+      if (!hold_known[r][p]) begin
+        if (dqo_tracked) nudge_debts_unknown++;
+        hold_exact = 1'b0;
         continue;
       end
-      e = (win_right[r][p] - win_left[r][p]) / 2;
-      owed = owed_oscillator_steps(r, p, capped);
-      nudge_free[r][p] = nudge_out[r][p] != 0;
-      nudge_debt[r][p] = capped ? 0 : nudge_debt_of(e - owed);
-      if (capped) nudge_debts_capped++;
-      if (nudge_debt[r][p] != 0) nudge_debts_set++;
+      if (dqo_tracked) begin
+        e = (win_right[r][p] - win_left[r][p]) / 2;
+        owed = owed_oscillator_steps(r, p, capped);
+        nudge_free[r][p] = nudge_out[r][p] != 0;
+        debt = capped ? 0 : nudge_debt_of(e - owed);
+        if (capped) nudge_debts_capped++;
+      end
+
+      // both distances inside the guard band, so no step has room
+      if (win_left[r][p] <= nudge_guard && win_right[r][p] <= nudge_guard
+          && (debt != 0 || !dqo_tracked)) begin
+        nudge_codes_held++;
+        if (!known) hold_exact = 1'b0;
+        if (!nudge_held[r][p] && held_lane < 0) held_lane = p / PINS_PER_LANE;
+        nudge_held[r][p] = 1'b1;
+        debt = 0;
+      end else begin
+        nudge_held[r][p] = 1'b0;
+      end
+      nudge_debt[r][p] = debt;
+      if (debt != 0) nudge_debts_set++;
+    end
+
+    // one retrain event for the codes this commit newly holds
+    if (held_lane >= 0) begin
+      if (hold_events < 255) hold_events++;
+      hold_rank  = r;
+      hold_lane  = held_lane;
+      hold_began = remeasure_began;
+      hold_cycle = now;
     end
     return 1'b1;
   endfunction
@@ -1497,8 +1647,7 @@ class ref_model;
 
   // After an update window whose steps were followed. An outstanding step
   // that the window left alone was not yet pending, or was dropped. A
-  // dropped step ends the debt, unless it was detached, which gives its
-  // direction back to the debt. Returns an error message.
+  // dropped step ends the debt, detached or not. Returns an error message.
   function string window_end(longint grant);
     string why = "";
     if (!osc_configured || !dqo_tracked) return "";
@@ -1530,14 +1679,10 @@ class ref_model;
           continue;
         end
         nudge_steps_dropped++;
-        nudge_out[r][p] = 0;
-        if (nudge_free[r][p]) begin
-          nudge_detached_dropped++;
-          nudge_add(r, p, direction);
-        end else begin
-          nudge_debt[r][p] = 0;
-        end
-        nudge_free[r][p] = 1'b0;
+        if (nudge_free[r][p]) nudge_detached_dropped++;
+        nudge_out[r][p]   = 0;
+        nudge_free[r][p]  = 1'b0;
+        nudge_debt[r][p]  = 0;
       end
     end
     nudge_ask();

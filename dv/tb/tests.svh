@@ -1213,6 +1213,7 @@ task automatic run_test(tb_env env, string name);
       else tb_log::error($sformatf("unknown test %s", name));
     end
   endcase
+  if (env.ref_.osc_configured) env.ref_.report_following();
   env.wait_cycles(20);
   env.finish();
 endtask
