@@ -19,6 +19,9 @@ class review_tests extends extra_tests;
   int rd_down[MAX_RANKS][NUM_PINS];
   int rd_jumps;
   int wr_moves;
+  int unsigned retrain_rises;
+  longint retrain_rise;  // first rise
+  longint remeasure_starts[$];
 
   function new(tb_env env);
     super.new(env);
@@ -55,14 +58,6 @@ class review_tests extends extra_tests;
     while (env.cycle < limit && !env.vif.phyupd_req) env.wait_cycles(1);
     tb_log::check(env.vif.phyupd_req, $sformatf("%s raised no PHY-update request", what));
   endtask
-
-  // The reference follows the oscillators and predicts the nudge debt of
-  // every re-measure from here on. Windows are granted clear of a bus
-  // borrow, whose trial codes would hide their steps from it.
-  function void follow_nudge();
-    env.ref_.follow_oscillators(1'b0, osc_threshold);
-    env.ctrl.phyupd_outside_borrow = 1'b1;
-  endfunction
 
   function void report_nudge(bit steps_due);
     $display("NUDGE re-measures predicted %0d, debts %0d, nudge steps checked %0d, oscillator steps checked %0d",
@@ -161,10 +156,21 @@ class review_tests extends extra_tests;
     end
     rd_jumps = 0;
     wr_moves = 0;
+    retrain_rises = 0;
+    retrain_rise = -1;
+    remeasure_starts.delete();
     watching = 1'b1;
     fork
       while (watching) begin
+        bit retrain = env.vif.intr[INTR_RETRAIN];
+        int unsigned remeasures = env.monitor.plans_started[flows.remeasure];
         env.wait_cycles(1);
+        if (env.vif.intr[INTR_RETRAIN] && !retrain) begin
+          if (retrain_rises == 0) retrain_rise = env.cycle;
+          retrain_rises++;
+        end
+        if (env.monitor.plans_started[flows.remeasure] != remeasures)
+          remeasure_starts.push_back(env.cycle);
         if (env.vif.wr_code != watch_wr) begin
           for (int r = 0; r < build.num_ranks; r++)
           for (int p = 0; p < NUM_PINS; p++)
@@ -323,7 +329,6 @@ class review_tests extends extra_tests;
     train_read_eye(expected);
     if (!expected.passed) return;
     check_centered(0, first, first + PINS_PER_LANE - 1, "after training");
-    follow_nudge();
     program_tracking(1'b0, 1'b1, 1'b0);
     program_nudge(nudge_interval, nudge_distance);
     env.ctrl.traffic_percent = 30;
@@ -406,7 +411,6 @@ class review_tests extends extra_tests;
     train_read_eye(expected);
     if (!expected.passed) return;
     check_centered(0, first, last, "after training");
-    follow_nudge();
     program_tracking(1'b0, 1'b1, 1'b0);
     program_nudge(nudge_interval, nudge_distance);
     env.ctrl.traffic_percent = 30;
@@ -660,7 +664,6 @@ class review_tests extends extra_tests;
     switch_to(0);
     void'(compare_codes(set_zero, "after the switch back to set point 0"));
 
-    follow_nudge();
     program_tracking(1'b0, 1'b1, 1'b0);
     program_nudge(nudge_interval, nudge_distance);
     env.ctrl.traffic_percent = 30;
@@ -716,12 +719,16 @@ class review_tests extends extra_tests;
   // 6. T6: A READ CODE HELD AT ITS GUARD BAND
   // One pin of a channel, its whole lane without per-bit deskew, has an eye
   // so narrow that both its margins lie inside the guard band. The
-  // channel's read delay moves one fine step later, twice, so the DQO
-  // oscillator owes a step up each time. The stuck code drops its part of
-  // each step twice and gets it as nudge debt, and the other codes of the
-  // channel must follow both steps. The periodic re-measure is off. With a
-  // nudge distance of 2 the stuck code owes nothing once the eye is 2 steps
-  // away, so the re-measures its dropped steps ask for must then stop.
+  // channel's read delay moves one fine step later, three times, so the DQO
+  // oscillator owes a step up each time. The other codes of the channel
+  // must follow all three, and the stuck code drops its part of each. Once
+  // the eye is 2 steps away a re-measure gives it a debt of 1 with no room
+  // above, so the code is held: one retrain event, and HOLD_INFO names it.
+  // From then on only the periodic timer and the hand-over of the third
+  // step (dropped twice) ask for a re-measure, and those re-measures find
+  // the code held already and raise no second event.
+  localparam logic [11:0] HOLD_INFO_ADDRESS = 12'h128;
+
   task test_track_guard_stuck();
     eye_result_t expected;
     pin_codes_t start;
@@ -734,8 +741,9 @@ class review_tests extends extra_tests;
     int stuck_last = stuck_first + PINS_PER_LANE - 1;
     int stuck_margin = 0;
     int free_margin = 1023;
-    int unsigned remeasures;
-    int unsigned dropped;
+    longint limit;
+    logic [31:0] hold_info;
+    logic [31:0] expected_info;
     if (build.per_bit_deskew) begin
       stuck_first += rand_range(0, PINS_PER_LANE - 1);
       stuck_last = stuck_first;
@@ -754,66 +762,121 @@ class review_tests extends extra_tests;
     if (!expected.passed) return;
     check_centered(0, first, last, "after training");
 
-    // guard band 2 above the stuck margins, so the eye can move 2 steps
+    // guard band 3 above the stuck margins, so the eye can move 3 steps
     for (int p = first; p <= last; p++) begin
       int inner = min_int(env.ref_.win_left[0][p], env.ref_.win_right[0][p]);
       int outer = max_int(env.ref_.win_left[0][p], env.ref_.win_right[0][p]);
       if (p >= stuck_first && p <= stuck_last) stuck_margin = max_int(stuck_margin, outer);
       else free_margin = min_int(free_margin, inner);
     end
-    guard = stuck_margin + 2;
+    guard = stuck_margin + 3;
     if (free_margin <= guard + 4) begin
       tb_log::error($sformatf(
                     "trained margins %0d of the free codes leave no room above a guard band of %0d",
                     free_margin, guard));
       return;
     end
-    follow_nudge();
     // A dropped step asks for a re-measure at once. A fast grant would show
     // its trial codes within the cycles of the window, where the scoreboard
     // cannot tell them from the window's steps.
     env.ctrl.grant_delay_min = 8;
     program_tracking(1'b0, 1'b1, 1'b0);
-    program_nudge(0, 2);
+    program_nudge(nudge_interval, 1);
     env.ctrl.traffic_percent = 30;
     wait_osc_rounds(1);
+    env.apb.write_ok(REG_INTR_STATE, 32'h1F);
     tb_log::info($sformatf(
-                 "rank 0 channel %0d: pins %0d to %0d held at a guard band of %0d, the others have %0d",
+                 "rank 0 channel %0d: pins %0d to %0d inside a guard band of %0d, the others have %0d",
                  channel, stuck_first, stuck_last, guard, free_margin));
 
     start = env.vif.rd_code;
     foreach (steps[r, p]) steps[r][p] = 0;
-    for (int p = first; p <= last; p++) if (p < stuck_first || p > stuck_last) steps[0][p] = 2;
+    for (int p = first; p <= last; p++) if (p < stuck_first || p > stuck_last) steps[0][p] = 3;
     start_watch();
-    for (int shift = 1; shift <= 2; shift++) begin
+    for (int shift = 1; shift <= 3; shift++) begin
       int unsigned handed = env.ref_.osc_steps_handed;
       for (int p = first; p <= last; p++) env.drift.rd_offset[0][p] = shift * DRIFT_FRAC;
       env.drift.recompute();
       wait_osc_rounds(2);
       wait_step_handed(2 * channel + 1, handed + stuck_last - stuck_first + 1,
                        $sformatf("delay step %0d", shift));
+      if (shift != 2) continue;
+
+      // the hold, at the latest after a nudge step dropped at the band
+      limit = env.cycle + 3 * nudge_interval;
+      while (env.cycle < limit && env.ref_.hold_events == 0) env.wait_cycles(16);
+      while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+      env.wait_cycles(40);
+      tb_log::check(env.ref_.hold_exact && env.ref_.hold_events == 1 && env.ref_.hold_rank == 0
+                    && env.ref_.hold_lane == lane, $sformatf(
+                    "the reference holds rank %0d lane %0d with %0d event(s) (exact %0b), expected rank 0 lane %0d once",
+                    env.ref_.hold_rank, env.ref_.hold_lane, env.ref_.hold_events,
+                    env.ref_.hold_exact, lane));
+      tb_log::check(retrain_rises == 1 && retrain_rise >= env.ref_.hold_began
+                    && retrain_rise <= env.ref_.hold_cycle + 32, $sformatf(
+                    "RETRAIN rose %0d time(s), first in cycle %0d, the holding re-measure ran from cycle %0d to %0d",
+                    retrain_rises, retrain_rise, env.ref_.hold_began, env.ref_.hold_cycle));
+      expected_info = {8'b0, 8'd1, 7'b0, 1'b0, 5'b0, 3'(lane)};
+      env.apb.read_ok(HOLD_INFO_ADDRESS, hold_info);
+      tb_log::check(hold_info == expected_info, $sformatf(
+                    "HOLD_INFO 0x%08h after the hold, expected 0x%08h", hold_info, expected_info));
+      env.apb.write_ok(REG_INTR_STATE, 32'(1 << INTR_RETRAIN));
     end
+
+    // periodic re-measures with the code held and its third step dropped
+    wait_remeasures(2, 3 * nudge_interval, "with the code held");
+    env.wait_cycles(2 * (upd_age + 400));
     while (env.vif.trn_req || env.vif.trn_gnt) env.wait_cycles(1);
     env.wait_cycles(4);
     stop_watch();
     report_handshakes("read code held at its guard band");
     check_moves(start, steps, "channel with a code held at its guard band");
     report_nudge(1'b0);
-    tb_log::check(env.ref_.nudge_steps_dropped > 0, "the reference predicted no dropped nudge step");
+    check_remeasure_gaps(env.ref_.hold_began, nudge_interval);
+    for (int p = stuck_first; p <= stuck_last; p++)
+      tb_log::check(env.ref_.nudge_held[0][p], $sformatf(
+                    "the reference no longer holds rank 0 pin %0d after the third step", p));
+    tb_log::check(env.ref_.hold_events == 1 && retrain_rises == 1, $sformatf(
+                  "%0d hold event(s) predicted and RETRAIN rose %0d time(s) in all, expected one each",
+                  env.ref_.hold_events, retrain_rises));
+    env.apb.read_ok(HOLD_INFO_ADDRESS, hold_info);
+    tb_log::check(hold_info == expected_info, $sformatf(
+                  "HOLD_INFO 0x%08h at the end, expected 0x%08h", hold_info, expected_info));
+    tb_log::check(!env.vif.intr[INTR_SEQ_ERROR], "a step error while the code was held");
     tb_log::check(env.sb.live_beats_bad == 0, "live reads failed around the held code");
-
-    // A dropped nudge step leaves no debt until the re-measure it asks for,
-    // and that one finds the held code 2 steps from the center, which owes
-    // nothing. Later re-measures mean the dropped steps keep asking.
-    env.wait_cycles(2 * (upd_age + 400));
-    remeasures = env.monitor.plans_started[flows.remeasure];
-    dropped = env.ref_.nudge_steps_dropped;
-    env.wait_cycles(10 * (upd_age + 400));
-    tb_log::check(env.monitor.plans_started[flows.remeasure] - remeasures <= 1, $sformatf(
-                  "%0d re-measures in %0d cycles with the held code 2 steps from its center (the reference dropped %0d nudge steps meanwhile)",
-                  env.monitor.plans_started[flows.remeasure] - remeasures, 10 * (upd_age + 400),
-                  env.ref_.nudge_steps_dropped - dropped));
   endtask
+
+  // From the given cycle on, a re-measure starts one periodic interval or
+  // more after the one before it, or once after each window that handed a
+  // DQO step of a held code to the nudge
+  function void check_remeasure_gaps(longint from, int interval);
+    longint handovers[$] = env.ref_.held_handovers;
+    longint last = -1;
+    int counted = 0;
+    int explained = 0;
+    foreach (remeasure_starts[i]) begin
+      longint begun = remeasure_starts[i];
+      bit handed = 1'b0;
+      if (begun < from) continue;
+      counted++;
+      foreach (handovers[j]) if (handovers[j] > last && handovers[j] < begun) handed = 1'b1;
+      while (handovers.size() != 0 && handovers[0] < begun) void'(handovers.pop_front());
+      if (last >= 0 && begun - last < interval) begin
+        if (handed) explained++;
+        else
+          tb_log::error($sformatf(
+                        "re-measures started in cycles %0d and %0d with a code held, the periodic interval is %0d and no held code was handed to the nudge between them",
+                        last, begun, interval));
+      end
+      last = begun;
+    end
+    tb_log::info($sformatf(
+                 "%0d re-measure(s) from the hold on, %0d of them after a hand-over of the held code",
+                 counted, explained));
+    tb_log::check(counted >= 3, $sformatf(
+                  "%0d re-measure(s) seen from the hold on, expected the holding one and two more",
+                  counted));
+  endfunction
 
   // Waits until the reference has handed the given number of DQO codes to
   // the nudge in all and the oscillator's step is done

@@ -346,7 +346,10 @@ class track_tests extends tb_train_tests;
     env.monitor.full_sequence[flows.train_start] = 1'b1;
   endtask
 
-  // Tracking registers. The enables are written last.
+  // Tracking registers. The enables are written last. The reference follows
+  // the oscillators and the nudge with the settings from here on, and PHY
+  // updates are granted clear of a bus borrow, whose trial codes would hide
+  // the steps of a window from it.
   task program_tracking(bit inband, bit oscillator, bit retrain);
     env.apb.write_ok(REG_SUBSEQ, {
                      1'b0,
@@ -365,6 +368,8 @@ class track_tests extends tb_train_tests;
         REG_TRACK_CFG, {
         8'(el_hysteresis), 8'(el_threshold), 2'b0, 6'(guard), 5'b0, retrain, oscillator, inband});
     env.ref_.nudge_guard = guard;
+    env.ref_.follow_oscillators(inband, osc_threshold);
+    env.ctrl.phyupd_outside_borrow = !env.ctrl.phyupd_in_borrow;
   endtask
 
   // Periodic re-measure interval and nudge distance
@@ -1078,8 +1083,11 @@ class track_tests extends tb_train_tests;
     env.ctrl.traffic_percent = 50;
     wait_osc_rounds(1);
 
-    // arm with no update or borrow in progress
+    // Arm with no update or borrow in progress. Every window now opens
+    // while the bus is held, where trial codes can hide its steps, so the
+    // reference stops following the oscillators at the first one.
     env.ctrl.phyupd_in_borrow = 1'b1;
+    env.ctrl.phyupd_outside_borrow = 1'b0;
     env.ctrl.phyupd_delay_min = 0;
     env.ctrl.phyupd_delay_max = 24;
     limit = env.cycle + 20_000;
