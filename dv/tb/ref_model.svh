@@ -928,6 +928,7 @@ class ref_model;
   int osc_count[MAX_RANKS][NUM_LANES];
   int osc_flight[MAX_RANKS][NUM_LANES];  // step in flight, +1 up, -1 down, 0 none
   bit osc_moved[MAX_RANKS][NUM_LANES][OSC_CODES];
+  longint osc_moved_cycle[MAX_RANKS][NUM_LANES][OSC_CODES];
   int osc_drops[MAX_RANKS][NUM_LANES][OSC_CODES];  // windows that dropped the code
   longint osc_asked[MAX_RANKS][NUM_LANES];  // no window before it sees the step
   longint osc_pending[MAX_RANKS][NUM_LANES];  // every window from it sees the step
@@ -941,6 +942,7 @@ class ref_model;
   int unsigned osc_counts_taken;
   int unsigned osc_steps_handed;  // DQO codes dropped twice and handed to the nudge
   int unsigned osc_windows_unknown;  // windows that may or may not have dropped a step
+  int unsigned drops_unchecked;  // steps seen dropped where the window was not known
   longint now;
   bit training_due;  // a predicted search step, whose reads are not a re-measure
 
@@ -1150,29 +1152,43 @@ class ref_model;
   function string osc_window(int r, int l, longint grant);
     int first = (l / 2) * OSC_CODES;
     bit dropped = 1'b0;
+    bit pending = grant >= osc_pending[r][l];
     if (osc_flight[r][l] == 0 || grant < osc_asked[r][l]) return "";
+
+    // Every code of a step becomes pending in the same cycle. A code of it
+    // that this window moved shows the step was pending, and a code with
+    // room that it left alone shows it was not.
+    for (int k = 0; k < OSC_CODES && !pending; k++)
+    if (osc_moved[r][l][k] && osc_moved_cycle[r][l][k] > grant) pending = 1'b1;
+    for (int k = 0; k < OSC_CODES && !pending; k++)
+    if (!osc_moved[r][l][k] && step_drop(r, first + k, osc_flight[r][l]) == DROP_NO) return "";
+
     for (int k = 0; k < OSC_CODES; k++) begin
       step_drop_t drop;
       if (osc_moved[r][l][k]) continue;
       drop = step_drop(r, first + k, osc_flight[r][l]);
-      if (drop == DROP_NO && grant >= osc_pending[r][l]) begin
+      if (drop == DROP_NO && pending) begin
         string why = $sformatf(
-            "read code rank %0d pin %0d kept its oscillator step %0d through the window of cycle %0d (count %0d, baseline %0d)",
-            r, first + k, osc_flight[r][l], grant, osc_count[r][l], osc_base[r][l]);
+            "read code rank %0d pin %0d kept its oscillator step %0d through the window of cycle %0d (count %0d, baseline %0d, step asked in cycle %0d, distances %0d and %0d written %s, %0d steps since)",
+            r, first + k, osc_flight[r][l], grant, osc_count[r][l], osc_base[r][l],
+            osc_asked[r][l], win_left[r][first+k], win_right[r][first+k],
+            win_exact[r][first+k] ? "exactly" : "within the jitter", win_steps[r][first+k]);
         osc_lose(r, l);
         return why;
       end
       // neither moved nor dropped, so not yet pending
       if (drop == DROP_NO) continue;
-      if (drop == DROP_UNKNOWN || grant < osc_pending[r][l]) begin
+      if (!pending) begin
         osc_windows_unknown++;
         tb_log::info($sformatf(
-                     "reference loses the oscillator of rank %0d lane %0d: window of cycle %0d, step asked in %0d, %s",
-                     r, l, grant, osc_asked[r][l],
-                     (drop == DROP_UNKNOWN) ? "drop of an inexact window unknown" : "maybe not yet pending"));
+                     "reference loses the oscillator of rank %0d lane %0d: window of cycle %0d, step asked in cycle %0d may not have been pending",
+                     r, l, grant, osc_asked[r][l]));
         osc_lose(r, l);
         return "";
       end
+      // A pending step that the window left alone near the edge of a
+      // window the reference could not measure was dropped, unchecked.
+      if (drop == DROP_UNKNOWN) drops_unchecked++;
       osc_drops[r][l][k]++;
       dropped = 1'b1;
       if (osc_drops[r][l][k] < 2) continue;
@@ -1194,6 +1210,7 @@ class ref_model;
     foreach (osc_known[r, l]) if (r < build.num_ranks && osc_known[r][l]) known++;
     $display("FOLLOW oscillator steps checked %0d, nudge steps checked %0d, re-measures predicted %0d, hold events %0d (exact %0b)",
              osc_steps_checked, nudge_steps_checked, remeasures_predicted, hold_events, hold_exact);
+    $display("FOLLOW drops seen but not checked against an unknown window %0d", drops_unchecked);
     $display("FOLLOW lost: oscillators still known %0d of %0d, windows left unknown %0d (oscillator) and %0d (nudge), nudge codes lost %0d, re-measured codes without a known debt %0d",
              known, build.num_ranks * NUM_LANES, osc_windows_unknown, nudge_windows_unknown,
              nudge_codes_lost, nudge_debts_unknown);
@@ -1254,6 +1271,7 @@ class ref_model;
                        write ? "write" : "read", r, pin);
     end
     osc_moved[r][l][k] = 1'b1;
+    osc_moved_cycle[r][l][k] = now;
     osc_step_done(r, l);
     return "";
   endfunction
@@ -1636,12 +1654,14 @@ class ref_model;
 
   // Whether a window drops a step of a read code at the code range or the
   // guard band. A window the reference did not measure exactly decides only
-  // far from the band.
+  // far from the band, and not at all when the block trained the lane at
+  // another read Vref than the reference.
   function step_drop_t step_drop(int r, int p, int direction);
     int code = live_code[r][p] + direction;
     int room = (direction > 0) ? win_right[r][p] - win_steps[r][p] : win_left[r][p] + win_steps[r][p];
     if (code < 0 || code > 1023) return DROP_YES;
     if (win_exact[r][p]) return (room <= nudge_guard) ? DROP_YES : DROP_NO;
+    if (phy.vif.rd_vref[r][p/PINS_PER_LANE] != live_vref[r][p/PINS_PER_LANE]) return DROP_UNKNOWN;
     return (room > nudge_guard + phy.jitter + 2) ? DROP_NO : DROP_UNKNOWN;
   endfunction
 
@@ -1673,11 +1693,12 @@ class ref_model;
           continue;
         end
         if (drop == DROP_NO) continue;
-        if (drop == DROP_UNKNOWN || grant < nudge_pending[r][p]) begin
+        if (grant < nudge_pending[r][p]) begin
           nudge_windows_unknown++;
           osc_lose(r, 2 * (p / OSC_CODES) + 1);
           continue;
         end
+        if (drop == DROP_UNKNOWN) drops_unchecked++;
         nudge_steps_dropped++;
         if (nudge_free[r][p]) nudge_detached_dropped++;
         nudge_out[r][p]   = 0;
