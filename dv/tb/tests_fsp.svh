@@ -535,10 +535,13 @@ class fsp_tests extends track_tests;
     tb_log::check(value[3:0] == CAUSE_ABORT_FW, $sformatf("ERR_INFO 0x%08h after the abort", value
                   ));
 
-    expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
+    // The reference commits when it is asked for the outcome, so it is
+    // asked only once the block has committed. Until then it follows the
+    // DQO steps still owed from before the abort.
     env.apb.write_ok(REG_INTR_STATE, 32'h1F);
     env.control(32'h4);
     env.wait_sequence_end(done, failed);
+    expected = env.ref_.read_eye(all_ranks, all_lanes, env.profiles[0], 3);
     check_retrain_outcome(expected, done, failed);
     if (expected.passed) begin
       env.check_eye_results(expected, all_ranks, all_lanes, 1'b0);
