@@ -43,6 +43,8 @@ class ctrl_model;
   bit force_lp;  // test request for one low-power period
   int force_wakeup;
   bit lp_hold_manual;  // the test drops i_lp_req itself
+  bit offer_in_phyupd;  // a forced offer may start inside a PHY-update window
+  bit lp_in_ctrlupd;  // a forced low-power request may start under a controller update
   longint switch_grant_cycle;
   bit switching;  // a granted switch whose acknowledge is still high
 
@@ -148,7 +150,8 @@ class ctrl_model;
         ctrlupd_acked   = 1'b0;
         ctrlupd_timer   = next_interval(ctrlupd_interval);
       end
-    end else if (!vif.phyupd_ack && !vif.lp_req && phy.live_outstanding == 0) begin
+    end else if ((!vif.phyupd_ack || (force_ctrlupd && offer_in_phyupd)) && !vif.lp_req
+                 && phy.live_outstanding == 0) begin
       if (force_ctrlupd) begin
         start_ctrlupd(force_fsp);
         force_ctrlupd = 1'b0;
@@ -170,8 +173,8 @@ class ctrl_model;
           lp_timer = next_interval(lp_interval);
         end else lp_hold--;
       end
-    end else if (force_lp && !vif.ctrlupd_req && !vif.phyupd_ack && phy.live_outstanding == 0
-                 && !vif.lp_ack) begin
+    end else if (force_lp && (!vif.ctrlupd_req || lp_in_ctrlupd) && !vif.phyupd_ack
+                 && phy.live_outstanding == 0 && !vif.lp_ack) begin
       vif.lp_req = 1'b1;
       vif.lp_wakeup = 4'(force_wakeup);
       force_lp = 1'b0;

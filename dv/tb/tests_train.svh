@@ -97,14 +97,18 @@ class tb_train_tests extends tb_tests;
 
   // The Vref-set entry of the write profile follows the flow in the table
   task set_vref_entry(int entry);
-    profile_cfg_t profile = env.profiles[PROFILE_WR_EYE];
+    profile_cfg_t profile = env.profiles[profile_of[STEP_WR_EYE]];
     profile.vref_set_entry = entry;
-    env.program_profile(PROFILE_WR_EYE, profile);
+    env.program_profile(profile_of[STEP_WR_EYE], profile);
+  endtask
+
+  // A derived test may change the search entry of a flow before it is loaded
+  virtual task patch_step(int kind, int index);
   endtask
 
   // PREDICTION AND PLAN
-  function void predict(int kind, int rank_mask, int lane_mask, int index,
-                        output step_outcome_t outcome);
+  virtual function void predict(int kind, int rank_mask, int lane_mask, int index,
+                                output step_outcome_t outcome);
     profile_cfg_t profile = env.profiles[profile_of[kind]];
     outcome.kind  = kind;
     outcome.index = index;
@@ -420,6 +424,7 @@ class tb_train_tests extends tb_tests;
       vref_set_entry = env.table_.vref_set_flow(lane_mask);
       set_vref_entry(vref_set_entry);
     end
+    patch_step(kind, index);
     env.table_.load(env.apb);
     eye_index = index;
     predict(kind, rank_mask, lane_mask, index, outcome);
