@@ -295,6 +295,40 @@ cover it. A test marked "planned" does not exist yet.
      - A set-point switch in the middle of every training step kind.
      - ``top_abort_switch`` for the read eye, ``top_switch_steps`` for CA
        training, WCK leveling, gate, read latency and the write eye
+   * - step_configurations
+     - Every search kind with every pattern defined for it (the address
+       pattern in CA training, the other eight elsewhere), each profile
+       index, rank 0, rank 1 and both, and one, some or all lanes, in a
+       seeded random order with short profiles. Read steps with a PRBS,
+       walking or fixed pattern read an array word that holds the
+       pattern's first beat, with one burst per point where the pattern
+       changes from beat to beat. A leveling step expects an all-ones
+       beat, so with PRBS or a walking pattern it must fail with
+       NO_WINDOW on its first rank. Every other outcome and code comes
+       from the reference model and is checked at the ports and in the RES
+       registers. Last, a read eye wider than the whole sweep must put
+       both edges on the sweep ends.
+     - ``top_cover_steps``
+   * - handshake_collisions
+     - A window bound of 3 cycles sets CFG_ERROR and raises no PHY update
+       until the bound is legal again. A low-power request while a PHY
+       update waits is not acknowledged until the controller has granted
+       the update and it has ended. A controller update raised in an open
+       PHY-update window, for the live set point and as a switch, is
+       acknowledged only after ``i_phyupd_ack`` drops, and a low-power
+       request raised during that switch only after the switch.
+     - ``top_cover_handshakes``
+   * - oscillator_thresholds
+     - DQO counts set at chosen distances from the baselines the reference
+       follows, with the retrain threshold above, equal to and below the
+       step threshold: RETRAIN must be set exactly when a distance is more
+       than the retrain threshold, and the steps are checked by the
+       tracking monitor. Then the guard band is set to the median read
+       left distance before a DQO step down, and to the median write left
+       and right distances before DQI steps down and up. Every write code
+       must move exactly when its distance toward the step is above the
+       band, and RETRAIN must be set by the dropped write steps.
+     - ``top_cover_track``
 
 Covergroups
 -----------

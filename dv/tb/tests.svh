@@ -5,6 +5,7 @@ typedef class fsp_tests;
 typedef class extra_tests;
 typedef class review_tests;
 typedef class close_tests;
+typedef class cover_tests;
 
 // Register description for reset-value and lock checks
 typedef struct {
@@ -1210,6 +1211,7 @@ task automatic run_test(tb_env env, string name);
       else if (extra_tests::knows(name)) extra_tests::run(env, name);
       else if (review_tests::knows(name)) review_tests::run(env, name);
       else if (close_tests::knows(name)) close_tests::run(env, name);
+      else if (cover_tests::knows(name)) cover_tests::run(env, name);
       else tb_log::error($sformatf("unknown test %s", name));
     end
   endcase
