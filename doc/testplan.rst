@@ -307,8 +307,11 @@ cover it. A test marked "planned" does not exist yet.
        NO_WINDOW on its first rank. Every other outcome and code comes
        from the reference model and is checked at the ports and in the RES
        registers. Last, a read eye wider than the whole sweep must put
-       both edges on the sweep ends.
-     - ``top_cover_steps``
+       both edges on the sweep ends. Re-measure entries with the same eight
+       patterns, each profile index, each rank mask and one or some lanes
+       are started by the periodic timer, and the tracking monitor checks
+       their commits against the reference.
+     - ``top_cover_steps``, ``top_cover_track``
    * - handshake_collisions
      - A window bound of 3 cycles sets CFG_ERROR and raises no PHY update
        until the bound is legal again. A low-power request while a PHY

@@ -83,6 +83,13 @@ class cover_tests extends close_tests;
     end
   endfunction
 
+  task program_seeds();
+    foreach (seeds[lane]) begin
+      seeds[lane] = 31'($urandom);
+      env.apb.write_ok(12'(REG_PRBS_SEED0 + 4 * lane), {1'b0, seeds[lane]});
+    end
+  endtask
+
   static function logic [15:0] toggling_word();
     logic [15:0] word = 16'($urandom);
     while (word == 16'h0000 || word == 16'hFFFF) word = 16'($urandom);
@@ -220,10 +227,7 @@ class cover_tests extends close_tests;
     setup_training(0);
     env.phy.gate_check = 1'b0;
     env.phy.latency_check = 1'b0;
-    foreach (seeds[lane]) begin
-      seeds[lane] = 31'($urandom);
-      env.apb.write_ok(12'(REG_PRBS_SEED0 + 4 * lane), {1'b0, seeds[lane]});
-    end
+    program_seeds();
 
     // eyes near Vref 64, so one row of Vref finds them
     tb_log::check(env.ref_.draw_settled(0, 120, 22, 30, 62, 66, cover_profile(STEP_RD_EYE, 0),
@@ -724,6 +728,7 @@ class cover_tests extends close_tests;
     // the write eye left the DRAM's RDC pattern at 0xFFFF, and the
     // re-measures compare against RDC_CFG
     run_step(STEP_RD_EYE, all_ranks, all_lanes, outcome);
+    program_seeds();
     foreach (env.drift.rd_coef[r, p]) env.drift.rd_coef[r][p] = 0;
     foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
     build_tracking_table(1'b0);
