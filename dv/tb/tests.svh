@@ -6,6 +6,7 @@ typedef class extra_tests;
 typedef class review_tests;
 typedef class close_tests;
 typedef class points_tests;
+typedef class cover_tests;
 
 // Register description for reset-value and lock checks
 typedef struct {
@@ -1216,6 +1217,7 @@ task automatic run_test(tb_env env, string name);
       else if (review_tests::knows(name)) review_tests::run(env, name);
       else if (close_tests::knows(name)) close_tests::run(env, name);
       else if (points_tests::knows(name)) points_tests::run(env, name);
+      else if (cover_tests::knows(name)) cover_tests::run(env, name);
       else tb_log::error($sformatf("unknown test %s", name));
     end
   endcase
