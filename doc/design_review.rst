@@ -352,6 +352,91 @@ T10 came from the unit test of those fixes.
        the margins are rounded down.
      - ``eye_code_ends``, ``eye_lane_code_ends``
 
+Held codes and the wider eye search
+-----------------------------------
+
+The rule for a read code that cannot move, and the eye search with wider
+fine spans, more passes and lane edges chosen and measured on separate
+passes, were written into the specification first and read from it and the
+requirements alone by one reviewer, who worked the cases below through the
+text. The specification was changed before the RTL was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - The first text held a code when the step toward its center would be
+       dropped at the written distances. With a step down pending and two
+       owed (a = 7, b = 4, guard band 4) the debt was +1 and the code was
+       held and raised a retrain event, although the owed steps had room
+       and a later nudge step up would have had room too.
+     - medium
+     - A code is held only when both written distances are at or below
+       the guard band and its debt is not 0.
+     - ``drift_unit`` (held code cases)
+   * - H2
+     - A held code whose eye drifts dropped every oscillator step and,
+       being held, asked for no re-measure. With the periodic re-measure
+       off nothing measured it again, and the code fell out of its eye.
+     - medium
+     - A DQO step that a held code drops a second time, and so hands to
+       the nudge, asks for one re-measure, so the code is measured again
+       at most once per oscillator step.
+     - ``drift_unit`` (hand-over of a held code)
+   * - H3
+     - A step dropped for rank 0 while the same re-measure still measured
+       rank 1 asked for a re-measure that the running one swallowed. The
+       code was left neither held nor measured again.
+     - medium
+     - A request made in or after the cycle of the running re-measure's
+       first commit asks for one more re-measure after it ends.
+     - ``drift_unit`` (re-measure asked before and after the first
+       commit)
+   * - H4
+     - The text did not say what a detached step dropped in the five
+       cycles in which a new debt is formed does to that debt, so it could
+       be read as placing the full debt afterwards.
+     - medium
+     - Such a drop makes the new debt 0, as any dropped nudge step does.
+     - ``drift_unit`` (dropped detached step)
+   * - H5
+     - With in-band tracking enabled the hold did not apply, so a code in
+       a window narrower than twice the guard band dropped every filter
+       step and asked for a re-measure each time, without end.
+     - medium
+     - With in-band tracking enabled a re-measure commit that writes both
+       distances at or below the guard band holds the code, and a dropped
+       filter step of a held code asks for no re-measure.
+     - ``drift_unit`` (in-band hold)
+   * - E2
+     - With the wider spans a one-point coarse run let the right scan
+       reach the failing codes left of the eye, so the right edge came out
+       left of the run and the step failed with NO_WINDOW.
+     - low
+     - The left scan counts only codes at or below d_R and the right scan
+       only codes at or above d_L (the lane's values without per-bit
+       deskew).
+     - ``eye_short_run``, ``eye_lane_short_run``
+   * - E3
+     - With one pass the lane sums were doubled, which gave twice the code.
+     - medium
+     - With one pass the lane edges of that pass are the sums.
+     - ``top_eye_points``, ``top_eye_points_min`` (one pass)
+   * - E4
+     - The chosen pin's edge is measured without the pull of the choice
+       only where the pins share the edge. Where their true edges differ
+       by less than the jitter, the choice can fall on an outer pin.
+     - low
+     - The specification states the residual and recommends at least 8
+       passes without per-bit deskew. The recommended setting is 32.
+     - ``top_train_accuracy_min`` (32 passes)
+
 Handshake model
 ---------------
 
