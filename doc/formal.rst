@@ -12,8 +12,8 @@ also written as a concurrent assertion at the end of the unit, so that
 Verilator checks it in every simulation.
 
 ``make formal`` runs every proof below and fails when a property fails,
-when an induction does not close, or when a proof runs longer than 20
-minutes. A bounded proof checks every input sequence up to its depth from
+when an induction does not close, or when a proof runs longer than 40
+minutes (``PROOF_TIMEOUT`` in ``formal/Makefile``). A bounded proof checks every input sequence up to its depth from
 reset and no further.
 
 .. list-table::
