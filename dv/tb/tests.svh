@@ -1010,9 +1010,14 @@ class tb_tests;
     eye_result_t expected;
     bit error;
     logic [31:0] value;
+    longint first_cycles;
+    int first_points;
+    longint cut_limit;
     setup_block();
     default_eyes(1);
     run_read_eye(all_ranks, all_lanes, 3, expected);
+    first_cycles = env.end_cycle - env.start_cycle;
+    first_points = expected.points;
 
     // mid-traffic, with a table write in flight, early and late in its crossing
     env.ctrl.traffic_percent = 50;
@@ -1045,8 +1050,13 @@ class tb_tests;
     plan_read_eye(expected, 1'b1, flow_start);
     env.sb.relax_plan();
     env.start_sequence(flow_start);
-    env.wait_cycles(rand_range(3000, 20000));
-    tb_log::check(env.vif.trn_req, "sequence not running when the reset came");
+    // The cut falls in the first three quarters of this training, whose
+    // length is the first training's scaled by the reference point counts
+    cut_limit = first_cycles * expected.points / max_int(first_points, 1) * 3 / 4;
+    env.wait_cycles(rand_range(int'(cut_limit / 8), int'(cut_limit)));
+    tb_log::check(env.vif.trn_req, $sformatf(
+                  "sequence not running when the reset came (first training %0d cycles)",
+                  first_cycles));
     env.core_reset(30);
     env.wait_cycles(2);
     check_reset_ports("after a core reset in training");
