@@ -135,6 +135,25 @@ cover it. A test marked "planned" does not exist yet.
        APB access in the first cycle after each reset ends.
      - ``top_reset_core``, ``top_reset_apb``, ``top_reset_aon``,
        ``top_save_core_reset``, ``regs_unit``
+   * - reset_in_state
+     - Set points 0 and 1 trained with small profiles and saved. Then a
+       core, an APB and an always-on reset in turn, each inside one block
+       state: training, SAVE, set-point switch, oscillator read round,
+       re-measure, collapse save and restore. The test checks that the
+       reset fell in that state. The first APB access starts in the first
+       APB cycle after the reset ends and must complete, or be refused
+       without effect where a core reset or a restore allows it. Outputs
+       are checked quiet during a core reset. Afterwards the codes follow
+       the rule of the reset: reset values after a core reset (the whole
+       restored set in a restore), the result of the operation that went
+       on after an APB or always-on reset, all old or all new rows after
+       a cut SAVE. Every valid set point must then load its codes and
+       windows bit-exact, a cleared one must keep the live codes with
+       FSP_UNTRAINED, and the block trains and saves again.
+     - ``top_reset_state_training``, ``top_reset_state_save``,
+       ``top_reset_state_switch``, ``top_reset_state_round``,
+       ``top_reset_state_remeasure``, ``top_reset_state_collapse``,
+       ``top_reset_state_restore``
    * - patterns
      - Every pattern and DMI mode against an independent generator, for
        the write and the expected stream. Address frames with their burst

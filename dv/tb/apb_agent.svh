@@ -49,6 +49,25 @@ class apb_agent;
       in_use = 1'b0;
       return;
     end
+    transfer(item);
+  endtask
+
+  // A reset of the APB side whose release is followed at once by the setup
+  // phase of item, so the access starts in the first cycle out of reset
+  task reset_then_access(int cycles, inout apb_access_t item);
+    wait (!in_use);
+    in_use = 1'b1;
+    item.aborted = 1'b0;
+    item.wait_states = 0;
+    @(negedge vif.pclk);
+    vif.presetn = 1'b0;
+    repeat (cycles) @(negedge vif.pclk);
+    vif.presetn = 1'b1;
+    transfer(item);
+  endtask
+
+  // Setup phase from this falling edge, then the access phase
+  task transfer(inout apb_access_t item);
     item.start_time = $time;
     vif.psel = 1'b1;
     vif.penable = 1'b0;

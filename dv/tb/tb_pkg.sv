@@ -24,6 +24,7 @@ package tb_pkg;
   `include "tests_extra.svh"
   `include "tests_review.svh"
   `include "tests_stress.svh"
+  `include "tests_reset.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */

@@ -5,6 +5,7 @@ typedef class fsp_tests;
 typedef class extra_tests;
 typedef class review_tests;
 typedef class close_tests;
+typedef class reset_tests;
 
 // Register description for reset-value and lock checks
 typedef struct {
@@ -277,7 +278,7 @@ class tb_tests;
   endfunction
 
   // Default sweep: codes 0 to 120, Vref 32 to 92
-  function void default_eyes(int jitter);
+  virtual function void default_eyes(int jitter);
     settled_eyes(0, 120, 18, 26, 40, 84, jitter, env.profiles[0], all_ranks, all_lanes);
   endfunction
 
@@ -1220,6 +1221,7 @@ task automatic run_test(tb_env env, string name);
       else if (extra_tests::knows(name)) extra_tests::run(env, name);
       else if (review_tests::knows(name)) review_tests::run(env, name);
       else if (close_tests::knows(name)) close_tests::run(env, name);
+      else if (reset_tests::knows(name)) reset_tests::run(env, name);
       else tb_log::error($sformatf("unknown test %s", name));
     end
   endcase

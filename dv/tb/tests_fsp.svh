@@ -153,6 +153,22 @@ class fsp_tests extends track_tests;
   // with the always-on reset high while it is acknowledged
   task collapse(bit stop_clock, int reset_cycles, output bit acked);
     longint limit;
+    request_collapse();
+    if (stop_clock) begin
+      env.wait_cycles(rand_range(1, 6));
+      env.apb.stop_clock();
+    end
+    limit = env.cycle + 3000;
+    while (env.cycle < limit && !env.vif.lp_ack) env.wait_cycles(1);
+    acked = env.vif.lp_ack;
+    lp_ack_codes = snapshot();
+    tb_log::check(acked, "collapse-level low-power request not acknowledged");
+    env.wait_cycles(rand_range(5, 50));
+    collapse_reset(reset_cycles);
+  endtask
+
+  // A low-power request at the collapse depth, held until the test drops it
+  task request_collapse();
     logic [31:0] value;
     // A random low-power period of the controller may be running, and its
     // depth may be below the collapse threshold, so it ends first.
@@ -178,16 +194,10 @@ class fsp_tests extends track_tests;
                  env.vif.phyupd_ack,
                  env.vif.ctrlupd_req
                  ));
-    if (stop_clock) begin
-      env.wait_cycles(rand_range(1, 6));
-      env.apb.stop_clock();
-    end
-    limit = env.cycle + 3000;
-    while (env.cycle < limit && !env.vif.lp_ack) env.wait_cycles(1);
-    acked = env.vif.lp_ack;
-    lp_ack_codes = snapshot();
-    tb_log::check(acked, "collapse-level low-power request not acknowledged");
-    env.wait_cycles(rand_range(5, 50));
+  endtask
+
+  // The core reset of a collapse, with the always-on reset high
+  task collapse_reset(int reset_cycles);
     env.monitor.restoring = 1'b1;
     env.vif.rst_n = 1'b0;
     env.ref_.changed = 1'b0;
