@@ -50,18 +50,21 @@ class reset_tests extends extra_tests;
   endtask
 
   // SETUP
-  // Thirteen coarse delays and four Vref rows around eyes drawn inside them
+  // Fourteen coarse delays and five Vref rows around eyes drawn inside
+  // them. A best Vref lies at most 4 from a row, so a half width of 20
+  // keeps a lane window of the minimal build, whose pins sit up to 12
+  // apart, above the minimum margin of 8.
   function profile_cfg_t small_profile();
     profile_cfg_t profile = default_profile();
-    profile.delay_count = 13;
+    profile.delay_count = 14;
     profile.vref_start  = 40;
-    profile.vref_step   = 12;
-    profile.vref_count  = 4;
+    profile.vref_step   = 8;
+    profile.vref_count  = 5;
     return profile;
   endfunction
 
   virtual function void default_eyes(int jitter);
-    settled_eyes(0, 96, 16, 20, 48, 68, jitter, env.profiles[0], all_ranks, all_lanes);
+    settled_eyes(0, 104, 20, 24, 44, 68, jitter, env.profiles[0], all_ranks, all_lanes);
   endfunction
 
   // Four fine passes (PROFILE word 3 bits 18:16 = 2), as the reference
