@@ -470,10 +470,15 @@ Other limits:
   mask needs, where the design and the unit reference measure those
   points anyway. No top-level test compares point counts, so the
   difference is not checked.
-- `top_reset_core_min` failed on one extra seed (55450, outside CI)
-  because its random wait of up to 20,000 cycles outlasted the training,
-  so the core reset came after the sequence it was meant to cut. It is a
-  timing limit of the test.
+- An always-on reset that ends inside a collapse save leaves the
+  retention flag clear when `o_lp_ack` rises, on both builds
+  (`top_reset_state_collapse`), so the collapse that follows restores
+  nothing although the block acknowledged it. On the default build an
+  always-on reset that ends inside a SAVE of FSP 0 leaves FSP 0 invalid
+  (`top_reset_state_save`). The specification gives no outcome for an
+  always-on reset that meets a SAVE, a switch, a collapse save or a
+  restore, and the tests accept every whole outcome where the rules of
+  the reset and of the operation do not decide.
 - `top_smoke` has not been run on the whole-block netlist. The Verilator
   build of the `thn_gate` netlist (7,058 cells, cell models included) took
   242 s with two jobs. Scaled linearly to the 522,677 cells of the block,
