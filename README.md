@@ -470,15 +470,17 @@ Other limits:
   mask needs, where the design and the unit reference measure those
   points anyway. No top-level test compares point counts, so the
   difference is not checked.
-- An always-on reset that ends inside a collapse save leaves the
-  retention flag clear when `o_lp_ack` rises, on both builds
-  (`top_reset_state_collapse`), so the collapse that follows restores
-  nothing although the block acknowledged it. On the default build an
-  always-on reset that ends inside a SAVE of FSP 0 leaves FSP 0 invalid
-  (`top_reset_state_save`). The specification gives no outcome for an
-  always-on reset that meets a SAVE, a switch, a collapse save or a
-  restore, and the tests accept every whole outcome where the rules of
-  the reset and of the operation do not decide.
+- An always-on reset that ends while the set-point store still shows a
+  collapse save busy can leave the retention flag clear when `o_lp_ack`
+  rises (`top_reset_state_collapse`, both builds on their CI seeds), so
+  the collapse the block acknowledged restores nothing. On the default
+  build the same happens to the valid bit of a SAVE
+  (`top_reset_state_save`). The ports do not show when the save sets the
+  flag, so the reset may have come after it, which the rules allow. The
+  specification gives no outcome for an always-on reset that meets a
+  SAVE, a switch, a collapse save or a restore, and the tests accept
+  every whole outcome where the rules of the reset and of the operation
+  do not decide.
 - `top_smoke` has not been run on the whole-block netlist. The Verilator
   build of the `thn_gate` netlist (7,058 cells, cell models included) took
   242 s with two jobs. Scaled linearly to the 522,677 cells of the block,
