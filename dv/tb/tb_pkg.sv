@@ -26,6 +26,7 @@ package tb_pkg;
   `include "tests_stress.svh"
   `include "tests_points.svh"
   `include "tests_cover.svh"
+  `include "tests_reset.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */
