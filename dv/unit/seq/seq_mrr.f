@@ -1,0 +1,3 @@
+rtl/thn_pkg.sv
+rtl/thn_seq_mrr.sv
+dv/unit/seq/tb_seq_mrr.sv
