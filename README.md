@@ -451,27 +451,40 @@ Other limits:
   APB side has completed it with PSLVERR, and the core then takes an
   access twice. `regs_unit` runs one of its ratios with the APB clock
   faster than the core clock.
-- The sequencer relies on the search units never raising a point request
-  in the cycle in which they report the step done or ask for a Vref set.
-  Otherwise the point is taken as the walk leaves the search and its
-  frames follow the release of the bus. The proof assumes this rule, and
-  it has not been proved for thn_eye, thn_lvl or thn_gate.
+- The sequencer's proof assumes that a search unit never raises a point
+  request in the cycle in which it reports the step done or asks for a
+  Vref set. Each search unit now asserts the rule, and `make formal`
+  proves it for `thn_lvl` and `thn_gate` by induction. For `thn_eye` the
+  proof is bounded to 24 cycles and was run on the eye search before its
+  programmable fine passes, not on the present one.
 - The whole block has not been synthesized on the present RTL. The nudge
   (`thn_drift_nudge`), the pipeline of further owed steps in
   `thn_drift_osc`, the eye search with its programmable fine passes, span
   limits and lane choice trees, and the register bridge without its
   restore synchronizer are timed only by their design to one 16-bit add
   or compare per stage. The last stage of the nudge's debt pipeline holds
-  two adds, the saturation and the hold decision, which no synthesis has
-  timed. The commit decode of `thn_drift` now reaches `thn_drift_queue`
-  and `thn_drift_osc` from flops.
-- The trial codes of a step start when its first point sets them, and a
-  re-measure shows the live codes outside its scans (see Timing of trial
-  codes and Re-measure in the specification).
-- The testbench reference skips a left or right scan that no pin of the
-  mask needs, where the design and the unit reference measure those
-  points anyway. No top-level test compares point counts, so the
-  difference is not checked.
+  two adds, the saturation and the hold decision, the round-robin pick of
+  the step queue follows an AND and a 72-bit OR per group, and the eye
+  search has a 6-way shift in front of each 17-bit edge-sum add, a 3-way
+  span-start select and a 9-way lane-edge select in single stages. None
+  of these has been timed by a synthesis. The commit decode of
+  `thn_drift` now reaches `thn_drift_queue` and `thn_drift_osc` from
+  flops. Without per-bit deskew the eye search now keeps every pin's
+  edges and sums, about 6,600 more flops than before.
+- The lane choice of the eye search without per-bit deskew needs its
+  compare trees to settle before the next measuring pass. Every scan has
+  at least 4 points, which gives them the time, and a simulation
+  assertion checks it, but no proof does.
+- A code becomes held in the sixth cycle after its re-measure commit. A
+  step of that code dropped in the cycles before still asks for a
+  re-measure, and the hold's retrain event reaches RETRAIN two to three
+  cycles after the new debt is placed, which the specification does not
+  time.
+- A drain after an abort counts the read timeout from its own start, not
+  from the last read request, so an abort while a point waits for its
+  result can hold the drain for up to about twice the read timeout after
+  the last read. The specification allows once. The sequencer unit test
+  checks only the lower bound.
 - An always-on reset that ends while the set-point store still shows a
   collapse save busy can leave the retention flag clear when `o_lp_ack`
   rises (`top_reset_state_collapse`, both builds on their CI seeds), so
