@@ -455,8 +455,8 @@ Other limits:
   request in the cycle in which it reports the step done or asks for a
   Vref set. Each search unit now asserts the rule, and `make formal`
   proves it for `thn_lvl` and `thn_gate` by induction. For `thn_eye` the
-  proof is bounded to 24 cycles and was run on the eye search before its
-  programmable fine passes, not on the present one.
+  proof is bounded to 24 cycles (421 s alone on this machine), because its
+  induction does not close from the ports.
 - The whole block has not been synthesized on the present RTL. The nudge
   (`thn_drift_nudge`), the pipeline of further owed steps in
   `thn_drift_osc`, the eye search with its programmable fine passes, span
