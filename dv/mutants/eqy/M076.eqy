@@ -4,8 +4,8 @@
 # counts and loads the flag again. The proof takes one pin's edge scans
 # inside a view that shows the inner-fail flag only once a counted point of
 # the left scan has followed its setup. The flag, the pin's scan flag and
-# counting terms, the view's own flags and its shown output are left
-# unmatched. Both designs start from their reset
+# counting terms, the setup terms that synthesis shares with the view, the
+# view's own flags and its shown output are left unmatched. Both designs start from their reset
 # state, written back as init values by sim.
 [gold]
 read_slang -D SYNTHESIS gold/thn_pkg.sv gold/thn_eye_sum.sv gold/thn_eye_edge.sv thn_eye_edge_fail_view.sv --top thn_eye_edge_fail_view
@@ -37,6 +37,8 @@ gold-nomatch u_edge.i_run_right
 gold-nomatch u_edge.i_has_left
 gold-nomatch u_edge.i_has_right
 gold-nomatch u_edge.o_code
+gold-nomatch u_edge.g_pin.*.u_left_sum.i_setup
+gold-nomatch u_edge.g_pin.*.u_right_sum.i_setup
 
 [collect *]
 join *
