@@ -361,32 +361,21 @@ test bug that survives fails `make mutants` unless it is proved
 equivalent or is one of the two waived rows.
 
 Targets missed (each after two attempts, with its best figure):
-- Tracking accuracy with margin on the minimal build. On the CI seed
-  `top_track_drift_min` keeps every applied read center within 1.80 fine
-  steps of the true center, but one of three further seeds gave 2.30
-  (seeds 11, 22 and 33: 2.30, 1.89 and 1.90), against 2. The error of that
-  run stands right after training: the lane code of rank 0 lane 1 sat at
-  63 with the lane's true center at 65, and the first periodic re-measure
-  that could nudge it comes 250,000 cycles later. The default build holds
-  the target on every seed run (worst 1.89).
 - The faster-ramp tests `top_track_remeasure`, `top_track_remeasure_min`
-  and `top_track_ui_cross_min` miss (3.04, 3.68 and 3.46 fine steps), on
+  and `top_track_ui_cross_min` miss (3.04, 3.76 and 3.46 fine steps), on
   ramps four to five times faster than the specification's. A code that
   the loop has left behind gets one step per window at most, and none
   during a re-measure. `top_track_ui_cross` passes (1.89).
 
 Design faults found by tests:
-- A read code whose window is narrower than twice its guard band looped
-  through re-measures, because a dropped nudge step that a re-measure had
-  detached gave its direction back to the debt. A dropped step now ends
-  its debt, and a code that no nudge step can move is held with a
-  retrain event (see Nudge in the specification). `top_track_guard_stuck`
-  and `top_track_guard_stuck_min` still fail, because their reference
-  model predates that change: it expects the stuck code's nudge step and
-  holds the DQO oscillator back behind it, so it reports the oscillator's
-  next step on the other codes as unexpected. In those runs the
-  re-measures stopped (6 while the delay steps were tracked, and the
-  test's check of at most one later re-measure passed).
+- `top_cover_handshakes_min` (listed): after the controller-update and
+  PHY-update collisions of the test, the block started a sub-sequence and
+  issued a training frame while `o_ctrlupd_ack` was high, and the
+  assertion `thn_top_no_frame_in_ctrlupd` failed. The test passed on the
+  RTL before the held-code, registered-decode and MRR-capture changes, and
+  the cause has not been traced. The sub-sequence request of `thn_drift`
+  waits for no sequence, bus, low-power request or switch, but not for a
+  controller-update acknowledge of the live set point.
 
 Design limits:
 - An abort wakes a sleeping sequencer for one cycle but does not clear a
