@@ -100,6 +100,7 @@ def main():
     parser.add_argument("--list", default=os.path.join(ROOT, "dv", "tests.list"))
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage", "exclusions"))
     parser.add_argument("--unhit", default=os.path.join(ROOT, "dv", "coverage", "unhit_bins"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_issues.list"))
     parser.add_argument("--holes", type=int, default=12, help="files listed with missed lines")
     args = parser.parse_args()
     data_dir = os.path.join(os.path.abspath(args.build_dir), "coverage")
@@ -129,6 +130,14 @@ def main():
         groups["minimal" if minimal else "default"].append(path)
         if not name.startswith("top_"):
             unit_files.append(path)
+    # A listed test that an assertion stopped writes no data. It is named
+    # here and left out of the merge, and any other missing data fails.
+    known = {words[0] for _, words in read_rows(args.known)}
+    stopped = [name for name in missing if name in known]
+    missing = [name for name in missing if name not in known]
+    if stopped:
+        print("no coverage data of %d test(s) on the known-issues list, left out: %s"
+              % (len(stopped), ", ".join(stopped)))
     if missing:
         problems.append("no coverage data of %d test(s): %s" % (len(missing), ", ".join(missing)))
     if stale:

@@ -239,7 +239,10 @@ class close_tests extends extra_tests;
       bit old_live = env.vif.rd_code[r] == trial_before.rd_code[r];
       bit new_live = env.vif.rd_code[r] == trial_after.rd_code[r];
       bit live = stepped ? new_live : granted ? old_live || new_live : old_live;
-      bit scanning = trial_point[r] >= 0 && trial_point[r] < 4 * trial_h + 1;
+      // A re-measure shows the live codes between its left and right scans
+      // (Re-measure, Trial codes), so only the points inside a scan count.
+      bit scanning = trial_point[r] >= 0 && trial_point[r] < 4 * trial_h + 1
+          && trial_point[r] != 2 * trial_h;
       int point = shown_point(r, max_int(trial_point[r], 0));
       if (point >= 0 && !(live && !scanning)) begin
         if (point != trial_point[r]) trial_points_seen[r]++;
