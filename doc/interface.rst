@@ -1172,7 +1172,9 @@ Scans
    where S_R = c + b - H. A start below 0 is raised to 0 and a start above
    1023 - 2H is lowered to it, so a span is moved whole into the code
    range. A rank therefore takes 4H + 2 points (30 with the reset guard
-   band of 4).
+   band of 4). Each scan takes c when it sets its first point, so a step
+   applied in a PHY-update window during a scan moves only the scans that
+   start after the step.
 
 Trial codes
    A re-measure drives trial codes only during its scans. Each scan's

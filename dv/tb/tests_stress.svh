@@ -182,6 +182,7 @@ class close_tests extends extra_tests;
   bit trial_watching;
   int trial_point[MAX_RANKS];  // last scan point shown, -1 before the first
   int trial_points_seen[MAX_RANKS];
+  int trial_scan_base[MAX_RANKS][2];  // 1 after the step, 0 before, -1 not yet seen
   bit trial_window_in_scan;
   int trial_window_point;
   int unsigned trial_cycles;
@@ -196,17 +197,26 @@ class close_tests extends extra_tests;
   endfunction
 
   // First scan point at or after from that every read code of the rank
-  // shows, with the scans placed around the live codes before or after the
-  // window, or -1
-  function int shown_point(int r, int from);
+  // shows, or -1. Each scan is placed around the live codes at its start
+  // (Re-measure, Scans), so a scan that starts after the window's step sits
+  // around the stepped codes. The base of a scan is fixed by its first point
+  // seen and returned in base.
+  function int shown_point(int r, int from, output int base);
+    int span = 2 * trial_h + 1;
     for (int point = from; point <= 4 * trial_h + 1; point++) begin
-      for (int after = 0; after < 2; after++) begin
+      int scan = point < span ? 0 : 1;
+      for (int after = 1; after >= 0; after--) begin
         bit all = 1'b1;
+        if (trial_scan_base[r][scan] >= 0 && trial_scan_base[r][scan] != after) continue;
+        if (after && trial_ack_cycle < 0) continue;
         for (int p = 0; p < NUM_PINS && all; p++) begin
-          int base = after ? trial_after.rd_code[r][p] : trial_before.rd_code[r][p];
-          all = int'(env.vif.rd_code[r][p]) == scan_code(r, p, base, point);
+          int code = after ? trial_after.rd_code[r][p] : trial_before.rd_code[r][p];
+          all = int'(env.vif.rd_code[r][p]) == scan_code(r, p, code, point);
         end
-        if (all) return point;
+        if (all) begin
+          base = after;
+          return point;
+        end
       end
     end
     return -1;
@@ -243,10 +253,12 @@ class close_tests extends extra_tests;
       // (Re-measure, Trial codes), so only the points inside a scan count.
       bit scanning = trial_point[r] >= 0 && trial_point[r] < 4 * trial_h + 1
           && trial_point[r] != 2 * trial_h;
-      int point = shown_point(r, max_int(trial_point[r], 0));
+      int base;
+      int point = shown_point(r, max_int(trial_point[r], 0), base);
       if (point >= 0 && !(live && !scanning)) begin
         if (point != trial_point[r]) trial_points_seen[r]++;
         trial_point[r] = point;
+        trial_scan_base[r][point < 2 * trial_h + 1 ? 0 : 1] = base;
       end else if (live && scanning) begin
         trial_error($sformatf(
                     "cycle %0d: rank %0d read codes show the live codes in the middle of the scans, after point %0d of %0d",
@@ -328,6 +340,7 @@ class close_tests extends extra_tests;
     foreach (trial_point[r]) begin
       trial_point[r] = -1;
       trial_points_seen[r] = 0;
+      trial_scan_base[r] = '{-1, -1};
     end
     trial_watching = 1'b1;
     fork
