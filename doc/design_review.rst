@@ -441,7 +441,8 @@ Handshake model
 ---------------
 
 The Murphi models of the controller handshakes found further cases before
-the arbitration was written. They are kept here in the same form.
+the arbitration was written. They are kept here in the same form. HM-5
+was found later by a top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -484,3 +485,13 @@ the arbitration was written. They are kept here in the same form.
      - After a core reset no low-power request is acknowledged until
        ``i_lp_req`` has been seen low.
      - ``pm_unit``, handshake model
+   * - HM-5
+     - A re-measure request and a set-point switch were taken in the same
+       cycle. The switch saw no sequence running and raised no abort, so
+       the re-measure borrowed the bus and issued frames while the switch
+       acknowledge was high and the swap moved the codes.
+     - high
+     - A sequence or sub-sequence that begins in the cycle of the switch
+       grant, or later under the switch acknowledge, is aborted with
+       ABORT_FSP before its first frame.
+     - ``apply_unit``, ``apply_unit_min``, ``top_cover_handshakes_min``

@@ -2332,6 +2332,11 @@ Requests that meet
    * - set-point switch while the bus request waits for its grant
      - acknowledged at once, the sequence is aborted (ABORT_FSP) and drops
        its request when the grant arrives, without a frame
+   * - sequence, retrain or sub-sequence that begins in the cycle in which
+       a set-point switch is granted, or later while the switch
+       acknowledge is high
+     - aborted (ABORT_FSP) as if the switch had found it waiting for its
+       grant, and it issues no frame
    * - low-power request during training, a switch or a PHY update
      - it waits until all have ended
    * - START during a low-power acknowledge

@@ -136,14 +136,17 @@ cover it. A test marked "planned" does not exist yet.
    * - handshake_collisions
      - A controller update against a raised PHY-update request (both
        orders), a controller update during an open window, a switch during
-       training, a low-power request against training and updates, and a
-       low-power request that drops during its collapse save. A
+       training, a sequence that begins in the cycle of a switch grant or
+       under its acknowledge, a low-power request against training and
+       updates, and a low-power request that drops during its collapse
+       save. A
        PHY-update grant held back until an oscillator round or re-measure
        that started after the request has the bus. Its window must step
        the codes that no trial value covers in the second cycle after the
        grant, and the ports must show the stepped codes after the release.
      - ``apply_unit``, ``pm_unit``, ``top_phyupd_ctrlupd_collision``,
-       ``top_phyupd_during_borrow``, handshake model
+       ``top_phyupd_during_borrow``, ``top_cover_handshakes_min``,
+       handshake model
    * - regwen
      - Set a configuration that gives clear activity, lock it, then try to
        change configuration and the table. Writes are refused with PSLVERR

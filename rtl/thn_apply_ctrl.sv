@@ -100,6 +100,7 @@ module thn_apply_ctrl
   logic               ctrl_blocked;
   logic               same_fsp;
   logic               switch_req;
+  logic               switch_ack;
 
   // GRANT EVENTS
   // The PHY-update grant is registered before it reaches the codes, so the
@@ -191,8 +192,11 @@ module thn_apply_ctrl
       || pu_state_r == PU_DONE || i_bus_held || i_lp_active || i_hold
       || (switch_hold_r && i_seq_busy);
 
-  // Abort level of a switch, held until the sequencer has gone idle
-  assign abort_nxt = i_seq_busy && (abort_r || switch_req);
+  // Abort level of a switch, held until the sequencer has gone idle. A
+  // sequence that begins in the cycle of the switch grant, or later under its
+  // acknowledge, is aborted too, so it issues no frame while the swap runs.
+  assign switch_ack = ctrlupd_ack_r && switch_r;
+  assign abort_nxt = i_seq_busy && (abort_r || switch_req || switch_ack);
   assign switch_hold_nxt = i_seq_busy && (switch_hold_r || (switch_req && i_bus_held));
 
   always_comb begin
@@ -303,6 +307,10 @@ module thn_apply_ctrl
   thn_ctrl_abort_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r && i_seq_busy |=> abort_r)
   else $error("thn_apply_ctrl: o_switch_abort dropped while the sequence still runs");
+
+  thn_ctrl_no_bus_in_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) switch_ack && i_bus_held |-> abort_r)
+  else $error("thn_apply_ctrl: training holds the bus under a switch acknowledge without an abort");
 
   thn_ctrl_switch_after_sequence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

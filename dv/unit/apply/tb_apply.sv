@@ -286,6 +286,7 @@ module tb_apply;
       bit window = pu == 2 || (cu == 1 && !switching);
       bit discard = cu == 1 && switching;
       bit switch_req = cu == 0 && in.ctrlupd_req && in.ctrlupd_fsp != in.live_fsp;
+      bit switch_ack = ack && switching;
       bit do_commit = in.commit && in.bus_owned;
       bit trk_step = 0;
       bit drop_rd = 0;
@@ -489,8 +490,9 @@ module tb_apply;
         default: if (!in.phyupd_ack) pu = 0;
       endcase
 
-      // Switch abort, a level until the sequencer is idle
-      abort = in.seq_busy && (abort || switch_req);
+      // Switch abort, a level until the sequencer is idle. A sequence that
+      // begins under the switch acknowledge is aborted too.
+      abort = in.seq_busy && (abort || switch_req || switch_ack);
       switch_hold = in.seq_busy && (switch_hold || (switch_req && in.bus_held));
     endfunction
 
@@ -1452,7 +1454,10 @@ module tb_apply;
     wait_idle();
     cfg.guard = 6'd1;
     records.push_back(random_commit(NUM_RANKS - 1, TGT_WR, 300, 3));
+    // A random row reload after the commit would replace the checked Vref.
+    reload_random = 1'b0;
     train_commits(records);
+    reload_random = 1'b1;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (records[0].lane_mask[l] && wr_vref[NUM_RANKS-1][l] != records[0].vref[l])
         fail("DRAM write Vref not committed");
@@ -1582,6 +1587,43 @@ module tb_apply;
     for (int i = 0; i < 10 && switches == sw; i++) @(negedge clk);
     if (switches - sw != 1) fail("switch not acknowledged after the sequence ended");
     wait_idle();
+  endtask
+
+  // A sequence that begins in the cycle of the switch grant shows busy from
+  // the first acknowledge cycle. One that begins later under the acknowledge
+  // shows busy while the swap runs. Both are aborted before any grant.
+  task automatic case_sequence_under_switch();
+    int delays[] = '{0, 3};
+    int target;
+    $display("case: sequence that begins under a switch acknowledge");
+    foreach (delays[i]) begin
+      quiet();
+      wait_idle();
+      target = int'(live_fsp);
+      for (int f = 1; f < NUM_FSP && target == int'(live_fsp); f++)
+        if (fsp_valid[(int'(live_fsp) + f) % NUM_FSP]) target = (int'(live_fsp) + f) % NUM_FSP;
+      if (target == int'(live_fsp)) fail("no trained set point to switch to");
+      ctrl_kick = 1'b1;
+      ctrl_kick_fsp = target;
+      for (int c = 0; c < 20 && !ctrlupd_ack; c++) @(negedge clk);
+      if (!ctrlupd_ack) fail("switch not acknowledged");
+      wait_cycles(delays[i]);
+      if (!ctrlupd_ack) fail("switch acknowledge ended before the sequence began");
+      seq_busy = 1'b1;
+      for (int c = 0; c < 6; c++) begin
+        wait_cycles(1);
+        if (!switch_abort)
+          fail($sformatf(
+               "sequence %0d cycles into the switch acknowledge not aborted", delays[i]));
+        if (c == 3) bus_held = 1'b1;
+      end
+      bus_held = 1'b0;
+      seq_busy = 1'b0;
+      wait_cycles(2);
+      if (switch_abort) fail("o_switch_abort still high after the sequence ended");
+      wait_idle();
+      if (int'(live_fsp) != target) fail("switch did not complete");
+    end
   endtask
 
   // The new codes show while the request (or acknowledge) is still high. The
@@ -1807,6 +1849,7 @@ module tb_apply;
     case_ctrl_during_bus_request();
     case_switch_before_grant();
     case_switch_held_until_idle();
+    case_sequence_under_switch();
     case_codes_in_window();
     case_same_code_twice();
     case_saturation_and_guard();

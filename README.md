@@ -381,14 +381,6 @@ Design faults found by tests:
 - `top_reset_state_remeasure` (listed): a set-point switch that aborted a
   re-measure, after an always-on reset during tracking, released the
   command bus with every channel still in read training mode. Not traced.
-- `top_cover_handshakes_min` (listed): after the controller-update and
-  PHY-update collisions of the test, the block started a sub-sequence and
-  issued a training frame while `o_ctrlupd_ack` was high, and the
-  assertion `thn_top_no_frame_in_ctrlupd` failed. The test passed on the
-  RTL before the held-code, registered-decode and MRR-capture changes, and
-  the cause has not been traced. The sub-sequence request of `thn_drift`
-  waits for no sequence, bus, low-power request or switch, but not for a
-  controller-update acknowledge of the live set point.
 
 Design limits:
 - An abort wakes a sleeping sequencer for one cycle but does not clear a
