@@ -2,6 +2,7 @@
 
 class cover_tests extends close_tests;
   int step_pattern;
+  int ca_pattern = PAT_ADDRESS;  // pattern field of CA-training steps
   logic [30:0] seeds[NUM_LANES];
   logic [15:0] fixed_pattern;
   logic [8:0] fixed_invert;
@@ -11,13 +12,14 @@ class cover_tests extends close_tests;
   endfunction
 
   static function bit knows(string name);
-    return name inside {"cover_steps", "cover_handshakes", "cover_track"};
+    return name inside {"cover_steps", "cover_ca_patterns", "cover_handshakes", "cover_track"};
   endfunction
 
   static task run(tb_env env, string name);
     cover_tests tests = new(env);
     case (name)
       "cover_steps": tests.test_cover_steps();
+      "cover_ca_patterns": tests.test_cover_ca_patterns();
       "cover_handshakes": tests.test_cover_handshakes();
       "cover_track": tests.test_cover_track();
       default: tb_log::error($sformatf("unknown test %s", name));
@@ -98,7 +100,10 @@ class cover_tests extends close_tests;
 
   // STEP HOOKS
   virtual task patch_step(int kind, int index);
-    if (kind == STEP_CA_TRAIN) return;
+    if (kind == STEP_CA_TRAIN) begin
+      env.table_.entries[index].pattern = 4'(ca_pattern);
+      return;
+    end
     env.table_.entries[index].pattern = 4'(step_pattern);
     if (kind inside {STEP_GATE, STEP_RD_LAT, STEP_RD_EYE}) begin
       env.table_.entries[index].frame = (step_pattern == PAT_RDC) ? lp5x_rdc() : lp5x_rd(0, 0);
@@ -294,6 +299,65 @@ class cover_tests extends close_tests;
     end
     $display("COVER STEPS %0d of %0d passed", passed, plan.size());
     full_sweep_eye();
+  endtask
+
+  // CA TRAINING WITH EVERY PATTERN FIELD
+  // A CA-training step sends the address pattern whatever its pattern
+  // field, so every value trains the codes of the reference model, which
+  // ignores the field, without a step error. Each value runs on newly drawn
+  // CA timing, so stale codes cannot pass, and an address-pattern step on
+  // the same timing must then give exactly the same codes.
+  task test_cover_ca_patterns();
+    int values[$] = '{
+        PAT_RDC, PAT_PRBS7, PAT_PRBS15, PAT_PRBS23, PAT_PRBS31, PAT_WALK1, PAT_WALK0, PAT_FIXED
+    };
+    int codes[MAX_RANKS][NUM_CHANNELS];
+    step_outcome_t outcome;
+    int matched = 0;
+
+    setup_training(0);
+    program_seeds();
+    env.program_rdc(toggling_word(), 9'($urandom));
+    env.apb.write_ok(REG_FIXED_CFG, {7'b0, 9'($urandom), toggling_word()});
+    for (int value = PAT_ADDRESS + 1; value < 16; value++) values.push_back(value);
+    values.shuffle();
+
+    foreach (values[n]) begin
+      int lane_mask = n[0] ? lane_choice(1) : all_lanes;
+      int bad = 0;
+      env.phy.randomize_timing(24, 480, 40, 440, 24, 400, 6, 44);
+      bursts = rand_range(1, 4);
+
+      // the pattern under test
+      tb_log::info($sformatf("CA training with pattern field %0d, lanes %b, bursts %0d",
+                             values[n], lane_mask, bursts));
+      ca_pattern = values[n];
+      run_step(STEP_CA_TRAIN, all_ranks, lane_mask, outcome);
+      tb_log::check(outcome.passed, $sformatf(
+                    "the reference expected CA training with pattern field %0d to pass", values[n]));
+      foreach (codes[r, c]) codes[r][c] = env.vif.ca_code[r][c];
+
+      // the same timing with the address pattern
+      ca_pattern = PAT_ADDRESS;
+      run_step(STEP_CA_TRAIN, all_ranks, lane_mask, outcome);
+      for (int r = 0; r < build.num_ranks; r++) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (env.vif.ca_code[r][c] == codes[r][c]) continue;
+          bad++;
+          tb_log::error($sformatf(
+                        "pattern field %0d: rank %0d channel %0d CA code %0d, address pattern %0d",
+                        values[n],
+                        r,
+                        c,
+                        codes[r][c],
+                        env.vif.ca_code[r][c]
+                        ));
+        end
+      end
+      if (bad == 0) matched++;
+    end
+    $display("CA PATTERNS %0d of %0d pattern fields trained the address-pattern codes", matched,
+             values.size());
   endtask
 
   // An eye wider than the whole sweep: every pin passes from d_0 to
