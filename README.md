@@ -148,7 +148,7 @@ specification's.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests | 152 tests in the last full run (30 unit and 122 top-level on both builds): 145 passed, and the 7 that failed are on the known-issues list. The 20 reset tests on seeds 11, 22, 33 and 44: 65 of 80 runs passed, 12 failed on the known-issues list, and `top_reset_state_remeasure_min` failed on seeds 22, 33 and 44 with the bus released in read training, as its listed default-build twin does | every test passes | `make test`; the reset seeds with `make test TESTS=<every top_reset_* test> SEED=n` |
+| Tests | 152 tests in the last full run (30 unit and 122 top-level on both builds): 145 passed, and the 7 that failed are on the known-issues list. The 20 reset tests on seeds 11, 22, 33, 44 and 55: 81 of 100 runs passed, 15 failed on the known-issues list, and `top_reset_state_remeasure_min` failed on seeds 22, 33, 44 and 55 with the bus released in read training, as its listed default-build twin does | every test passes | `make test`; the reset seeds with `make test TESTS=<every top_reset_* test> SEED=n` |
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 196,422 core cycles on the default build (both ranks), 98,406 on the minimal build, with the read eye at the reset value of 32 fine passes and the write eye at the one pass that the testbench programs. With the write profile's fine passes also set to 5 in a copy of the testbench that was not kept: 312,822 and 159,316 | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.195, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
