@@ -436,6 +436,15 @@ text. The specification was changed before the RTL was built.
      - The specification states the residual and recommends at least 8
        passes without per-bit deskew. The recommended setting is 32.
      - ``top_train_accuracy_min`` (32 passes)
+   * - E5
+     - The lane's margins were taken from the chosen pins' edges of the
+       measuring passes. When the choice fell on an outer pin, the stored
+       window could reach past another pin's edge, and a tracking step the
+       guard band allowed could take the code out of that pin's eye.
+     - high
+     - The margins are taken from the innermost of the lane edge and the
+       chosen pin's edge over the choosing passes. The code is unchanged.
+     - ``eye_lane_window_inside``, ``eye_lane_unit``
 
 Handshake model
 ---------------

@@ -1056,13 +1056,22 @@ Lane edges without per-bit deskew
    * With P = 1 the one pass both chooses and measures, and SL and SR are
      its lane edges.
 
-   The code and margins follow from SL and SR as above, and every pin of
-   the lane gets them. Where several pins share the innermost edge, the
-   chosen pin's edge is measured without the inward pull of the choice.
-   Where the pins' true edges differ by less than the jitter, the choice
-   can fall on a pin whose edge lies outside the innermost one, by up to
-   that difference, so fewer than 8 passes are not recommended without
-   per-bit deskew.
+   The code follows from SL and SR as above, and every pin of the lane
+   gets it. Where several pins share the innermost edge, the chosen pin's
+   edge is measured without the inward pull of the choice. Where the pins'
+   true edges differ by less than the jitter, the choice can fall on a pin
+   whose edge lies outside the innermost one, by up to that difference, so
+   fewer than 8 passes are not recommended without per-bit deskew.
+
+   The margins must not reach past any pin's edge, because tracking steps
+   can take the code up to the stored window (see Live codes and updates).
+   They are therefore taken as above from WL and WR in place of SL and SR.
+   With P above 1, let CL be the chosen left pin's sum of left edges over
+   the choosing passes and CR the chosen right pin's sum of right edges.
+   Then WL is the larger of SL and 2CL, and WR the smaller of SR and 2CR.
+   With P = 1, WL = SL and WR = SR. The window is then never wider than the
+   chosen pins' eyes over every pass, nor than any pin's eye over the
+   choosing passes. Every pin of the lane gets the margins.
 
 Commit
    When every pin of every lane in the mask has a margin of at least the

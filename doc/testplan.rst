@@ -79,13 +79,16 @@ cover it. A test marked "planned" does not exist yet.
        sides. Fine passes fields of 6 and 7 stop read-eye and write-eye
        steps with PROFILE before any point, and a re-measure ignores the
        field. In the minimal build, 30 trials of nine jittered pins that
-       share both lane edges against one jittered pin whose lane mates
-       have a wider eye: the shared mean edges must lie no more than half a
-       code further inside.
+       share the left lane edge against one jittered pin whose lane mates
+       have a wider eye: the shared mean code must lie no more than a
+       quarter code further right. In 40 trials of jittered pins whose
+       true edges differ by one code, at four passes, the window the
+       margins give must stay inside the innermost true edges.
      - ``eye_pass_counts``, ``eye_lane_pass_counts``,
        ``eye_coarse_near_edge``, ``eye_lane_coarse_near_edge``,
        ``eye_fine_passes_field``, ``eye_lane_fine_passes_field``,
-       ``eye_lane_edge_bias``, ``eye_unit``, ``eye_lane_unit``
+       ``eye_lane_edge_bias``, ``eye_lane_window_inside``, ``eye_unit``,
+       ``eye_lane_unit``
    * - trial_codes
      - In every unit step, each code the override shows must be that of
        the point requested last or of the next one, so no step shows codes

@@ -298,6 +298,8 @@ module thn_eye
   code_t [NUM_PINS-1:0] trial_code;
   edge_sum_t [WINDOWS-1:0] window_low;
   edge_sum_t [WINDOWS-1:0] window_high;
+  edge_sum_t [WINDOWS-1:0] margin_low;
+  edge_sum_t [WINDOWS-1:0] margin_high;
   logic [WINDOWS-1:0] window_empty;
   logic [WINDOWS-1:0] window_inner_fail;
   logic [WINDOWS-1:0] window_mask;
@@ -335,6 +337,8 @@ module thn_eye
       assign unused_edges = ^{unused_left_edge, unused_right_edge};
     end
 
+    assign margin_low   = window_low;
+    assign margin_high  = window_high;
     assign window_empty = '0;
     assign window_mask  = pin_mask;
   end else begin : g_lane_window
@@ -342,21 +346,23 @@ module thn_eye
 
     for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
       thn_eye_lane u_lane (
-          .i_clk       (i_clk),
-          .i_rst_n     (i_rst_n),
-          .i_best_left (best_left[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .i_best_right(best_right[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .i_best_first(best_first[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .i_best_last (best_last[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .i_cmd       (lane_cmd[lane]),
-          .i_span_start(span_start[lane]),
-          .i_live_code (window_live_code[lane]),
-          .i_pass      (pin_pass[lane*PINS_PER_LANE+:PINS_PER_LANE]),
-          .o_code      (lane_code[lane]),
-          .o_left_sum  (window_low[lane]),
-          .o_right_sum (window_high[lane]),
-          .o_empty     (window_empty[lane]),
-          .o_inner_fail(window_inner_fail[lane])
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_best_left    (best_left[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_best_right   (best_right[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_best_first   (best_first[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_best_last    (best_last[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .i_cmd          (lane_cmd[lane]),
+          .i_span_start   (span_start[lane]),
+          .i_live_code    (window_live_code[lane]),
+          .i_pass         (pin_pass[lane*PINS_PER_LANE+:PINS_PER_LANE]),
+          .o_code         (lane_code[lane]),
+          .o_left_sum     (window_low[lane]),
+          .o_right_sum    (window_high[lane]),
+          .o_win_left_sum (margin_low[lane]),
+          .o_win_right_sum(margin_high[lane]),
+          .o_empty        (window_empty[lane]),
+          .o_inner_fail   (window_inner_fail[lane])
       );
     end
 
@@ -388,6 +394,8 @@ module thn_eye
       .i_clk       (i_clk),
       .i_left      (window_low),
       .i_right     (window_high),
+      .i_win_left  (margin_low),
+      .i_win_right (margin_high),
       .i_empty     (window_lost),
       .i_mask      (window_mask),
       .i_fixed     (remeasure),

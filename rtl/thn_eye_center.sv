@@ -7,6 +7,8 @@ module thn_eye_center
     input  logic                  i_clk,
     input  edge_sum_t [COUNT-1:0] i_left,
     input  edge_sum_t [COUNT-1:0] i_right,
+    input  edge_sum_t [COUNT-1:0] i_win_left,    // window edges of the margins, one cycle later
+    input  edge_sum_t [COUNT-1:0] i_win_right,
     input  logic      [COUNT-1:0] i_empty,
     input  logic      [COUNT-1:0] i_mask,
     input  logic                  i_fixed,
@@ -52,13 +54,14 @@ module thn_eye_center
   end
 
   // MARGINS
-  // Each margin is the distance from the code to the mean edge, rounded
-  // down. Filling the low bits of the scaled code with ones takes out the
-  // rounding offset of the left sum, because the sums are whole multiples
-  // of one pass weight and the offset falls short of 2**SHIFT by exactly one. A margin below zero means the code lies
-  // outside its window. The search only meets it in an empty
-  // or a single-code window, or a re-measure when an edge crossed the live
-  // code, and all fail.
+  // Each margin is the distance from the code to the mean window edge,
+  // rounded down. Filling the low bits of the scaled code with ones takes out
+  // the rounding offset of the left sum, because the sums are whole multiples
+  // of one pass weight and the offset falls short of 2**SHIFT by exactly one.
+  // A margin below zero means the code lies outside its window. The search
+  // meets it in an empty or a single-code window, in a lane whose innermost
+  // edges of the choosing passes exclude the code, or in a re-measure when an
+  // edge crossed the live code, and all fail.
   function automatic margin_t clamp(steps_t value);
     if (value < 0) begin
       return '0;
@@ -66,6 +69,15 @@ module thn_eye_center
       return '1;
     end
     return margin_t'(value);
+  endfunction
+
+  // Distances from the code to the mean edges, scaled by 2**SHIFT
+  function automatic diff_t left_distance(center_t code, edge_sum_t edge_sum);
+    return diff_t'(signed'({code, {SHIFT{1'b1}}})) - diff_t'(edge_sum);
+  endfunction
+
+  function automatic diff_t right_distance(center_t code, edge_sum_t edge_sum);
+    return diff_t'(edge_sum) - diff_t'(signed'({code, {SHIFT{1'b0}}}));
   endfunction
 
   margin_t [COUNT-1:0] win_left_r;
@@ -78,10 +90,8 @@ module thn_eye_center
     diff_t scaled_left;
     diff_t scaled_right;
 
-    assign scaled_left = diff_t'(signed'({center_r[window], {SHIFT{1'b1}}})) -
-        diff_t'(i_left[window]);
-    assign scaled_right = diff_t'(i_right[window]) -
-        diff_t'(signed'({center_r[window], {SHIFT{1'b0}}}));
+    assign scaled_left = left_distance(center_r[window], i_win_left[window]);
+    assign scaled_right = right_distance(center_r[window], i_win_right[window]);
     assign diff_left[window] = steps_t'(scaled_left >>> SHIFT);
     assign diff_right[window] = steps_t'(scaled_right >>> SHIFT);
   end
@@ -113,16 +123,23 @@ module thn_eye_center
 
   // ASSERTIONS
   // A window whose mean edges lie at least two codes apart gets its code
-  // strictly inside them.
+  // strictly inside them. The margins may come from narrower window edges,
+  // so the check takes its own distances to the code sums.
 `ifndef SYNTHESIS
   for (genvar window = 0; window < COUNT; window++) begin : g_check
+    diff_t code_left;
+    diff_t code_right;
+
+    assign code_left  = left_distance(center_r[window], i_left[window]);
+    assign code_right = right_distance(center_r[window], i_right[window]);
+
     // verilog_format: off
     property center_within_window;
       @(posedge i_clk)
         !i_fixed && $stable(i_left[window]) && $stable(i_right[window]) &&
             sum_t'(i_left[window]) + sum_t'(2 ** SHIFT + 1) <= sum_t'(i_right[window])
         |=> !$stable(i_left[window]) || !$stable(i_right[window]) ||
-            (diff_left[window] >= 0 && diff_right[window] >= 0);
+            (code_left >= 0 && code_right >= 0);
     endproperty
     // verilog_format: on
 

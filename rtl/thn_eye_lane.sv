@@ -1,4 +1,4 @@
-// Shared trial code, pin edges and chosen lane edges of one lane without per-bit deskew.
+// Shared trial code, pin edges, lane edges and margin window of one lane without per-bit deskew.
 module thn_eye_lane
   import thn_pkg::*;
 (
@@ -19,6 +19,8 @@ module thn_eye_lane
     output code_t                         o_code,
     output edge_sum_t                     o_left_sum,
     output edge_sum_t                     o_right_sum,
+    output edge_sum_t                     o_win_left_sum,
+    output edge_sum_t                     o_win_right_sum,
     output logic                          o_empty,
     output logic                          o_inner_fail
 );
@@ -103,8 +105,8 @@ module thn_eye_lane
   // so the trees settle early in its first measuring pass and stay.
   order_t    [PINS_PER_LANE-1:0] left_order;
   order_t    [PINS_PER_LANE-1:0] right_order;
-  order_t                        unused_left_best;
-  order_t                        unused_right_best;
+  order_t                        left_best;
+  order_t                        right_best;
   lane_pin_t                     left_pin;
   lane_pin_t                     right_pin;
 
@@ -122,7 +124,7 @@ module thn_eye_lane
   ) u_choose_left (
       .i_clk   (i_clk),
       .i_values(left_order),
-      .o_value (unused_left_best),
+      .o_value (left_best),
       .o_index (left_pin)
   );
 
@@ -133,7 +135,7 @@ module thn_eye_lane
   ) u_choose_right (
       .i_clk   (i_clk),
       .i_values(right_order),
-      .o_value (unused_right_best),
+      .o_value (right_best),
       .o_index (right_pin)
   );
 
@@ -177,6 +179,37 @@ module thn_eye_lane
       .o_sum    (o_right_sum)
   );
 
+  // WINDOW SUMS
+  // The margins are taken from the innermost of the lane edge and the chosen
+  // pin's edge over the choosing passes, so the window never reaches past
+  // another pin's measured edge. The doubled choosing sums take the scale and
+  // the rounding offset of the lane sums. A single pass both chooses and
+  // measures, and its window is the lane's.
+  logic      single_pass;
+  edge_sum_t choose_left;
+  edge_sum_t choose_right;
+  edge_sum_t scaled_left_r;
+  edge_sum_t scaled_right_r;
+  edge_sum_t win_left_r;
+  edge_sum_t win_right_r;
+
+  assign single_pass  = lane_shift == i_cmd.pass_shift;
+  assign choose_left  = signed'({~left_best[EDGE_SUM_W-1], left_best[EDGE_SUM_W-2:0]});
+  assign choose_right = signed'({~right_best[EDGE_SUM_W-1], right_best[EDGE_SUM_W-2:0]});
+
+  always_ff @(posedge i_clk) begin
+    scaled_left_r  <= (choose_left <<< 1) - edge_sum_t'(2 ** FINE_PASSES_W);
+    scaled_right_r <= choose_right <<< 1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    win_left_r  <= (single_pass || o_left_sum > scaled_left_r) ? o_left_sum : scaled_left_r;
+    win_right_r <= (single_pass || o_right_sum < scaled_right_r) ? o_right_sum : scaled_right_r;
+  end
+
+  assign o_win_left_sum  = win_left_r;
+  assign o_win_right_sum = win_right_r;
+
   // A re-measure loses the lane's side when any pin's innermost point fails.
   logic inner_fail_r;
 
@@ -188,9 +221,7 @@ module thn_eye_lane
   assign o_inner_fail = inner_fail_r;
 
   logic unused_outputs;
-  assign unused_outputs = ^{
-    unused_run_left_pin, unused_run_right_pin, unused_left_best, unused_right_best
-  };
+  assign unused_outputs = ^{unused_run_left_pin, unused_run_right_pin};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -436,6 +436,8 @@ class ref_model;
     int pass_right[MAX_FINE_PASSES][NUM_PINS];
     int sum_left[NUM_PINS];  // SL and SR of each pin
     int sum_right[NUM_PINS];
+    int window_left[NUM_PINS];  // edge sums the margins are taken from
+    int window_right[NUM_PINS];
     int fail_pin;
     int scan_left[NUM_PINS];  // run positions the fine scans are placed from
     int scan_right[NUM_PINS];
@@ -537,7 +539,7 @@ class ref_model;
         pass_right[pass_index][pin] = edge_right[pin];
       end
     end
-    sum_edges(passes, pass_left, pass_right, sum_left, sum_right);
+    sum_edges(passes, pass_left, pass_right, sum_left, sum_right, window_left, window_right);
 
     // codes and margins from the summed edges
     fail_pin = -1;
@@ -546,8 +548,8 @@ class ref_model;
       for (int pin = 0; pin < PINS_PER_LANE; pin++) begin
         int index = lane * PINS_PER_LANE + pin;
         int code_here = floor_div(sum_left[index] + sum_right[index] + passes - 1, 2 * passes);
-        int left_margin = floor_div(passes * code_here - sum_left[index], passes);
-        int right_margin = floor_div(sum_right[index] - passes * code_here, passes);
+        int left_margin = floor_div(passes * code_here - window_left[index], passes);
+        int right_margin = floor_div(window_right[index] - passes * code_here, passes);
         bit lane_empty = !build.per_bit_deskew && scan_left[index] > scan_right[index];
         result.code[r][index] = code_here;
         result.left[r][index] = code_here - left_margin;
@@ -626,7 +628,8 @@ class ref_model;
   // half measures its edge.
   function void sum_edges(int passes, int pass_left[MAX_FINE_PASSES][NUM_PINS],
                           int pass_right[MAX_FINE_PASSES][NUM_PINS], output int sum_left[NUM_PINS],
-                          output int sum_right[NUM_PINS]);
+                          output int sum_right[NUM_PINS], output int window_left[NUM_PINS],
+                          output int window_right[NUM_PINS]);
     int choose = (passes > 1) ? passes / 2 : 1;
     int measure_from = (passes > 1) ? passes / 2 : 0;
     int scale = (passes > 1) ? 2 : 1;
@@ -637,6 +640,8 @@ class ref_model;
         sum_left[pin] += pass_left[pass_index][pin];
         sum_right[pin] += pass_right[pass_index][pin];
       end
+      window_left[pin]  = sum_left[pin];
+      window_right[pin] = sum_right[pin];
     end
     if (build.per_bit_deskew) return;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -670,6 +675,14 @@ class ref_model;
       for (int pin = first; pin < first + PINS_PER_LANE; pin++) begin
         sum_left[pin]  = scale * lane_left;
         sum_right[pin] = scale * lane_right;
+        window_left[pin] = sum_left[pin];
+        window_right[pin] = sum_right[pin];
+        // the margins take the innermost of the lane edge and the chosen
+        // pin's edge over the choosing passes
+        if (passes > 1) begin
+          window_left[pin]  = max_int(window_left[pin], scale * best_left);
+          window_right[pin] = min_int(window_right[pin], scale * best_right);
+        end
       end
     end
   endfunction

@@ -460,6 +460,8 @@ package eye_tb_pkg;
       int right[NUM_PINS];
       int left_sum[NUM_PINS];
       int right_sum[NUM_PINS];
+      int window_left[NUM_PINS];  // sums the margins are taken from
+      int window_right[NUM_PINS];
       int center[NUM_PINS];
       int fine_points;
       int passes;
@@ -619,6 +621,8 @@ package eye_tb_pkg;
           left_sum[pin] += pass_left[pass][pin];
           right_sum[pin] += pass_right[pass][pin];
         end
+        window_left[pin]  = left_sum[pin];
+        window_right[pin] = right_sum[pin];
       end
       if (!per_bit) begin
         int choose;
@@ -665,8 +669,14 @@ package eye_tb_pkg;
           chosen_left[lane]  = left_pin - base;
           chosen_right[lane] = right_pin - base;
           for (int pin = base; pin < base + PINS_PER_LANE; pin++) begin
-            left_sum[pin]  = lane_left;
+            left_sum[pin] = lane_left;
             right_sum[pin] = lane_right;
+            // Margins reach no further than the chosen pins' edges of the
+            // choosing passes.
+            window_left[pin] = lane_left;
+            window_right[pin] = lane_right;
+            if (passes > 1 && 2 * best_left > lane_left) window_left[pin] = 2 * best_left;
+            if (passes > 1 && 2 * best_right < lane_right) window_right[pin] = 2 * best_right;
           end
         end
       end
@@ -682,8 +692,8 @@ package eye_tb_pkg;
         int margin_left;
         int margin_right;
         center[pin] = floor_div(left_sum[pin] + right_sum[pin] + passes - 1, 2 * passes);
-        margin_left = floor_div(passes * center[pin] - left_sum[pin], passes);
-        margin_right = floor_div(right_sum[pin] - passes * center[pin], passes);
+        margin_left = floor_div(passes * center[pin] - window_left[pin], passes);
+        margin_right = floor_div(window_right[pin] - passes * center[pin], passes);
         result.code[pin] = center[pin];
         result.win_left[pin] = clip(margin_left, 0, WIN_TOP);
         result.win_right[pin] = clip(margin_right, 0, WIN_TOP);
@@ -1663,28 +1673,31 @@ package eye_tb_pkg;
       check_remeasure("remeasure_fine_passes_6", 0, 'hFF, 4, stated(150, 50, 50, 0, 64), prof);
     endtask
 
-    // Pins of a lane that share both edges, each with jitter, against one
-    // jittered pin whose lane mates have a wider clean eye. Over many
-    // trials the lane edges of the first must not lie further inside than
-    // those of the lone pin. The coarse points stay clear of the jitter, so
-    // both runs and spans are the same. Each edge is read back as the code
-    // less or plus its margin.
+    // Pins of a lane that share their left edge, each with jitter, against
+    // one jittered pin whose lane mates have a wider clean eye. Pin 0 alone
+    // holds the right edge in both. Over many trials the code, which
+    // follows the measured lane edges, must not lie further right with the
+    // shared edge than with the lone one. The coarse points stay clear of
+    // the jitter, so both runs and spans are the same. The margins are not
+    // read, because they reach only to the innermost edges of the choosing
+    // passes.
     task automatic lane_edge_bias();
       eye_profile prof;
-      real        sums   [2] [2];
+      real        sums   [2];
       int         samples[2];
       prof = new(0, 8, 24, 40, 0, 1, 0, 3);
       foreach (samples[shared]) samples[shared] = 0;
-      foreach (sums[shared, side]) sums[shared][side] = 0.0;
+      foreach (sums[shared]) sums[shared] = 0.0;
       for (int trial = 0; trial < 30; trial++) begin
         for (int shared = 0; shared < 2; shared++) begin
           for (int pin = 0; pin < NUM_PINS; pin++) begin
-            bit lone;
-            lone = shared == 0 && pin % PINS_PER_LANE != 0;
-            if (lone) begin
-              env.model.pins[pin] = new(50, 150);
+            if (pin % PINS_PER_LANE == 0) begin
+              env.model.pins[pin] = new(60, 140);
             end else begin
-              env.model.pins[pin]            = new(60, 140);
+              if (shared) env.model.pins[pin] = new(60, 150);
+              else env.model.pins[pin] = new(50, 150);
+            end
+            if (shared || pin % PINS_PER_LANE == 0) begin
               env.model.pins[pin].jitter     = 3;
               env.model.pins[pin].jitter_pct = 30;
             end
@@ -1693,10 +1706,7 @@ package eye_tb_pkg;
                      null);
           if (!env.done_seen || !env.dut.ok) continue;
           for (int lane = 0; lane < NUM_LANES; lane++) begin
-            int pin;
-            pin = lane * PINS_PER_LANE;
-            sums[shared][0] += env.dut.code[pin] - env.dut.win_left[pin];
-            sums[shared][1] += env.dut.code[pin] + env.dut.win_right[pin];
+            sums[shared] += env.dut.code[lane*PINS_PER_LANE];
             samples[shared]++;
           end
         end
@@ -1706,26 +1716,63 @@ package eye_tb_pkg;
         return;
       end
       begin
-        real lone_left;
-        real lone_right;
-        real shared_left;
-        real shared_right;
-        lone_left    = sums[0][0] / samples[0];
-        lone_right   = sums[0][1] / samples[0];
-        shared_left  = sums[1][0] / samples[1];
-        shared_right = sums[1][1] / samples[1];
-        $display("lane_edge_bias: mean edges %.3f..%.3f with one jittered pin, %.3f..%.3f shared",
-                 lone_left, lone_right, shared_left, shared_right);
-        if (shared_left - lone_left > 0.5 || lone_right - shared_right > 0.5) begin
+        real lone_code;
+        real shared_code;
+        lone_code   = sums[0] / samples[0];
+        shared_code = sums[1] / samples[1];
+        $display("lane_edge_bias: mean code %.3f with one jittered pin, %.3f shared", lone_code,
+                 shared_code);
+        if (shared_code - lone_code > 0.25) begin
           env.fail($sformatf(
-                   "lane_edge_bias: shared edges %.3f..%.3f pulled inside the lone pin's %.3f..%.3f",
-                   shared_left,
-                   shared_right,
-                   lone_left,
-                   lone_right
+                   "lane_edge_bias: shared left edge pulls the code to %.3f from the lone pin's %.3f",
+                   shared_code,
+                   lone_code
                    ));
         end
       end
+    endtask
+
+    // Pins of a lane whose true edges differ by one code, each with jitter,
+    // at four passes. The choice can fall on an outer pin, whose edges of
+    // the measuring passes may then lie outside the inner pins' eyes. A
+    // tracking step can take the code up to the window the margins give, so
+    // that window must stay inside the innermost true edges (61 to 139).
+    task automatic lane_window_inside();
+      eye_profile prof;
+      int         checked;
+      prof    = new(0, 8, 24, 40, 0, 1, 0, 2);
+      checked = 0;
+      for (int trial = 0; trial < 40; trial++) begin
+        for (int pin = 0; pin < NUM_PINS; pin++) begin
+          bit inner;
+          inner = pin % 2 == 1;
+          if (inner) env.model.pins[pin] = new(61, 139);
+          else env.model.pins[pin] = new(60, 140);
+          env.model.pins[pin].jitter = 3;
+          env.model.pins[pin].jitter_pct = 30;
+        end
+        check_step($sformatf("lane_window_inside_%0d", trial), prof, 'hFF, null);
+        if (!env.done_seen || !env.dut.ok) continue;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          int pin;
+          int low;
+          int high;
+          pin  = lane * PINS_PER_LANE;
+          low  = env.dut.code[pin] - env.dut.win_left[pin];
+          high = env.dut.code[pin] + env.dut.win_right[pin];
+          checked++;
+          if (low < 61 || high > 139) begin
+            env.fail($sformatf(
+                     "lane_window_inside_%0d: lane %0d window %0d..%0d reaches past the inner eye 61..139",
+                     trial,
+                     lane,
+                     low,
+                     high
+                     ));
+          end
+        end
+      end
+      if (checked < 100) env.fail("lane_window_inside: too few committed steps");
     endtask
 
     task automatic no_window();
@@ -2234,6 +2281,7 @@ package eye_tb_pkg;
           "pass_counts": pass_counts();
           "fine_passes_field": fine_passes_field();
           "lane_edge_bias": lane_edge_bias();
+          "lane_window_inside": lane_window_inside();
           "wr_lone_point": wr_lone_point();
           "wr_two_regions": wr_two_regions();
           "wr_eye": begin

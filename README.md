@@ -64,7 +64,8 @@ header for software is `sw/thn_regs.h`.
   half a coarse step wider than the step on each side, rounded to the
   nearest code. Without per-bit deskew the first half of the passes
   chooses each lane's innermost pin per side and the second half measures
-  its edges.
+  its edges, and the margins reach no further than the chosen pins' edges
+  of the choosing passes.
 - Pattern generator (RDC, PRBS7/15/23/31, address, walking, fixed, DBI and
   data mask) and a pipelined per-pin compare with majority vote, 1,152 bits
   per cycle.
@@ -472,7 +473,8 @@ Other limits:
   of these has been timed by a synthesis. The commit decode of
   `thn_drift` now reaches `thn_drift_queue` and `thn_drift_osc` from
   flops. Without per-bit deskew the eye search now keeps every pin's
-  edges and sums, about 6,600 more flops than before.
+  edges and sums, about 6,600 more flops than before, and the margin
+  window of each lane adds a 17-bit compare per side in one stage.
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
