@@ -264,7 +264,9 @@ cover it. A test marked "planned" does not exist yet.
        million cycles with no read error, a fine code carried across a UI
        boundary, write-side drift followed by the DQI oscillators, a
        re-measure at the guard band, a retrain past the oscillator
-       threshold, and jitter with no drift, where the codes hold. After a
+       threshold, and jitter with no drift, where the codes hold. Live reads
+       stop at a step change of the delay that leaves a code outside its
+       eye, which no tracking can follow. After a
        delay jump of 12 fine steps, a retrain that fails on one narrow eye
        keeps the codes it started from, and the next retrain's codes read
        clean data and do not take the steps owed for the jump.

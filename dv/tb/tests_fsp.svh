@@ -508,8 +508,7 @@ class fsp_tests extends track_tests;
     program_tracking(1'b0, 1'b1, 1'b1);
     env.ctrl.traffic_percent = 30;
     wait_osc_rounds(1);
-    foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = 12 * DRIFT_FRAC;
-    env.drift.recompute();
+    change_read_delay(12);
     limit = env.cycle + 4 * osc_interval;
 
     // The retrain saves the live set just before it raises its bus request,

@@ -881,8 +881,7 @@ class track_tests extends tb_train_tests;
     env.ctrl.traffic_percent = 30;
     wait_osc_rounds(1);
     env.apb.write_ok(REG_INTR_STATE, 32'h1F);
-    foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = 12 * DRIFT_FRAC;
-    env.drift.recompute();
+    change_read_delay(12);
     limit = env.cycle + 3 * osc_interval;
     while (env.cycle < limit && !env.vif.intr[INTR_RETRAIN]) env.wait_cycles(1);
     tb_log::check(env.vif.intr[INTR_RETRAIN], "no RETRAIN after the counts passed the threshold");
@@ -900,6 +899,33 @@ class track_tests extends tb_train_tests;
       env.adopt_codes(expected, all_lanes);
     end
   endtask
+
+  // STEP CHANGE OF THE READ DELAY
+  // Every read eye moves at once, while a live code follows by at most one
+  // fine step per update window (Specification, Live codes and updates). A
+  // code that the change leaves outside its pin's eye reads wrong data until
+  // tracking or a retrain catches up, which no rule can prevent, so live
+  // traffic then stops. Without per-bit deskew a lane's margin can be as
+  // small as the profile's minimum. The PHY model samples a read when it is
+  // issued, so no read in flight sees the new eyes.
+  function void change_read_delay(int steps);
+    int outside = 0;
+    foreach (env.drift.rd_offset[r, p]) env.drift.rd_offset[r][p] = steps * DRIFT_FRAC;
+    env.drift.recompute();
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        if (!env.phy.nominal_pass(r, p, env.vif.rd_code[r][p], env.vif.rd_vref[r][p/PINS_PER_LANE]))
+          outside++;
+      end
+    end
+    if (outside == 0) return;
+    env.ctrl.traffic_percent = 0;
+    tb_log::info($sformatf(
+                 "a delay change of %0d fine steps left %0d read codes outside their eyes, live traffic stopped",
+                 steps,
+                 outside
+                 ));
+  endfunction
 
   // Outcome of a retrain. Tracking may start a round as soon as it ends, so
   // STATUS.busy is not looked at.

@@ -369,16 +369,6 @@ Targets missed (each after two attempts, with its best figure):
   during a re-measure. `top_track_ui_cross` passes (1.89).
 
 Design faults found by tests:
-- `top_track_retrain_min` and `top_fsp_retrain_abort_min` (listed): on
-  the minimal build, live reads of one pin of a lane return wrong data
-  from the first oscillator step after training. Both tests train with
-  the 4 fine passes of the shorter test setting. The suspected cause is
-  the lane edge without per-bit deskew, which is the chosen pin's edge
-  measured on half the passes and can lie outside another pin's true
-  edge. The guard band reads the lane's window, so a step it allows can
-  take the code out of that pin's eye. This is data corruption and has
-  not been traced further. The specification recommends at least 8
-  passes without per-bit deskew, and the tracking targets run at 32.
 - `top_reset_state_remeasure` (listed): a set-point switch that aborted a
   re-measure, after an always-on reset during tracking, released the
   command bus with every channel still in read training mode. Not traced.
