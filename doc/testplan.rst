@@ -79,13 +79,16 @@ cover it. A test marked "planned" does not exist yet.
        sides. Fine passes fields of 6 and 7 stop read-eye and write-eye
        steps with PROFILE before any point, and a re-measure ignores the
        field. In the minimal build, 30 trials of nine jittered pins that
-       share both lane edges against one jittered pin whose lane mates
-       have a wider eye: the shared mean edges must lie no more than half a
-       code further inside.
+       share the left lane edge against one jittered pin whose lane mates
+       have a wider eye: the shared mean code must lie no more than a
+       quarter code further right. In 40 trials of jittered pins whose
+       true edges differ by one code, at four passes, the window the
+       margins give must stay inside the innermost true edges.
      - ``eye_pass_counts``, ``eye_lane_pass_counts``,
        ``eye_coarse_near_edge``, ``eye_lane_coarse_near_edge``,
        ``eye_fine_passes_field``, ``eye_lane_fine_passes_field``,
-       ``eye_lane_edge_bias``, ``eye_unit``, ``eye_lane_unit``
+       ``eye_lane_edge_bias``, ``eye_lane_window_inside``, ``eye_unit``,
+       ``eye_lane_unit``
    * - trial_codes
      - In every unit step, each code the override shows must be that of
        the point requested last or of the next one, so no step shows codes
@@ -264,7 +267,9 @@ cover it. A test marked "planned" does not exist yet.
        million cycles with no read error, a fine code carried across a UI
        boundary, write-side drift followed by the DQI oscillators, a
        re-measure at the guard band, a retrain past the oscillator
-       threshold, and jitter with no drift, where the codes hold. After a
+       threshold, and jitter with no drift, where the codes hold. Live reads
+       stop at a step change of the delay that leaves a code outside its
+       eye, which no tracking can follow. After a
        delay jump of 12 fine steps, a retrain that fails on one narrow eye
        keeps the codes it started from, and the next retrain's codes read
        clean data and do not take the steps owed for the jump.

@@ -64,7 +64,8 @@ header for software is `sw/thn_regs.h`.
   half a coarse step wider than the step on each side, rounded to the
   nearest code. Without per-bit deskew the first half of the passes
   chooses each lane's innermost pin per side and the second half measures
-  its edges.
+  its edges, and the margins reach no further than the chosen pins' edges
+  of the choosing passes.
 - Pattern generator (RDC, PRBS7/15/23/31, address, walking, fixed, DBI and
   data mask) and a pipelined per-pin compare with majority vote, 1,152 bits
   per cycle.
@@ -368,16 +369,6 @@ Targets missed (each after two attempts, with its best figure):
   during a re-measure. `top_track_ui_cross` passes (1.89).
 
 Design faults found by tests:
-- `top_track_retrain_min` and `top_fsp_retrain_abort_min` (listed): on
-  the minimal build, live reads of one pin of a lane return wrong data
-  from the first oscillator step after training. Both tests train with
-  the 4 fine passes of the shorter test setting. The suspected cause is
-  the lane edge without per-bit deskew, which is the chosen pin's edge
-  measured on half the passes and can lie outside another pin's true
-  edge. The guard band reads the lane's window, so a step it allows can
-  take the code out of that pin's eye. This is data corruption and has
-  not been traced further. The specification recommends at least 8
-  passes without per-bit deskew, and the tracking targets run at 32.
 - `top_reset_state_remeasure` (listed): a set-point switch that aborted a
   re-measure, after an always-on reset during tracking, released the
   command bus with every channel still in read training mode. Not traced.
@@ -464,7 +455,8 @@ Other limits:
   of these has been timed by a synthesis. The commit decode of
   `thn_drift` now reaches `thn_drift_queue` and `thn_drift_osc` from
   flops. Without per-bit deskew the eye search now keeps every pin's
-  edges and sums, about 6,600 more flops than before.
+  edges and sums, about 6,600 more flops than before, and the margin
+  window of each lane adds a 17-bit compare per side in one stage.
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
