@@ -484,3 +484,42 @@ the arbitration was written. They are kept here in the same form.
      - After a core reset no low-power request is acknowledged until
        ``i_lp_req`` has been seen low.
      - ``pm_unit``, handshake model
+
+Resets in every block state
+---------------------------
+
+The tests that reset each clock domain in each block state found the
+cases below in the built RTL. The specification gave no outcome for them,
+so the rule was written into it with the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A set-point switch that aborted the re-measure sub-sequence ended it
+       after the running re-measure, so the MRW that leaves read training
+       never ran and the controller got the bus back with every channel
+       still in read training. A failed re-measure did the same.
+     - high
+     - After an abort or a failed re-measure, the rest of the re-measure
+       sub-sequence runs up to its END with its read-eye entries passed
+       over, and only then is the bus released.
+     - ``seq_unit`` (re-measure abort, switch and failure, abort in the
+       first command), ``top_reset_state_remeasure``
+   * - R2
+     - An always-on reset inside a SAVE or a collapse save dropped the
+       commit, yet the save reported its end. The sequence ended with
+       SEQ_DONE and the set point invalid, and a collapse was acknowledged
+       with the retention flag clear, so it restored nothing.
+     - high
+     - A save that an always-on reset met writes its rows again once the
+       reset has ended and only then reports its end, so the valid bit or
+       the retention flag is set when it does.
+     - ``top_reset_state_save``, ``top_reset_state_collapse``,
+       ``top_reset_state_collapse_min``

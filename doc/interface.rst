@@ -859,8 +859,20 @@ Requested sub-sequences
    RD_EYE. A read-eye entry there runs as a re-measure (see Re-measure)
    with no dependency check, no exit sub-sequence and no reload, and the
    next entry follows its last rank. Any other kind ends the sub-sequence
-   at once with the step error ILLEGAL. A failed re-measure ends it with
-   its step error.
+   at once with the step error ILLEGAL.
+
+Stopping the re-measure sub-sequence
+   The re-measure sub-sequence puts the DRAM in read training mode and
+   has no exit sub-sequence, so a failed re-measure or an abort does not
+   end it at once. The re-measure stops as a search step would, then the
+   entries after it run up to the END of the sub-sequence, every read-eye
+   entry among them passed over, and only that END releases the bus. An
+   abort during a CMD, MRR or WAIT entry of the sub-sequence lets the
+   entry finish, and the sub-sequence goes on in the same way. The failure
+   or abort is recorded as usual. A step error found in the entries that run
+   after it (ILLEGAL or MRR_TIMEOUT) ends the sub-sequence at once. A
+   switch that aborts the sub-sequence is therefore acknowledged after
+   these entries have run.
 
 SAVE
    A SAVE entry waits until the live state is written, then the next
@@ -1202,8 +1214,9 @@ Commit
    codes, the read Vref and the two-region flags stay as they were, and no
    minimum margin applies. Otherwise nothing is written for the rank and
    the step fails with NO_WINDOW and the lowest pin that lost a side (the
-   lane's pin 0 without per-bit deskew). The failure ends the re-measure
-   sub-sequence. A rank re-measured before it keeps its new windows.
+   lane's pin 0 without per-bit deskew). The failure stops the re-measure
+   sub-sequence (see Stopping the re-measure sub-sequence). A rank
+   re-measured before it keeps its new windows.
 
 Example
    A pin whose eye now passes from 100 to 200 has live code 150 and a guard
@@ -1521,7 +1534,9 @@ Set-point switch
    ABORT_FSP: it stops issuing, drains in-flight reads, returns the code
    ports to the live codes, runs the step's exit sub-sequence with the old
    codes and the old DRAM write Vref, and releases the bus (its request
-   and then the grant have dropped). Only then does it raise
+   and then the grant have dropped). The re-measure sub-sequence runs its
+   remaining entries instead of an exit sub-sequence (see Stopping the
+   re-measure sub-sequence). Only then does it raise
    ``o_ctrlupd_ack``. A wait that is already counting when the switch
    arrives runs to its end first, so a switch during a WAIT entry or the
    wait after a frame is acknowledged up to 65,535 cycles later, plus
@@ -2082,7 +2097,13 @@ SAVE
    live FSP and sets its valid bit, then the next entry runs. It takes at
    most 4 * ``NUM_RANKS`` * 8 + 8 cycles. A core reset during a SAVE
    leaves that set point either with all of its old contents and its old
-   valid bit, or with all of the new contents and the valid bit set.
+   valid bit, or with all of the new contents and the valid bit set. An
+   always-on reset during a SAVE, up to the cycle in which the SAVE would
+   end, makes the store write every row again once the reset has ended,
+   into the set point that is live then. The SAVE therefore still ends
+   with the valid bit set, within twice its time after the end of the
+   reset. A switch that waits for such a SAVE is delayed by the same
+   time, beyond its 200-cycle limit.
 
 Switch
    In the grant of a controller update that names another FSP, the live
@@ -2112,9 +2133,11 @@ Collapse save
    live state of every rank and lane, the configuration registers from
    SEQ_CFG to PROFILE 3 word 3 as they read over APB, LOCK and the stored
    flag, and then sets the retention flag and raises ``o_lp_ack``. The
-   save takes about 45 cycles. When ``i_lp_req`` falls without a core
-   reset after the save, the retention flag is cleared, because the copy
-   is stale from then on.
+   save takes about 45 cycles. An always-on reset during the save starts
+   it again once the reset has ended, as for a SAVE, so ``o_lp_ack`` is
+   never raised for a collapse without the retention flag. When
+   ``i_lp_req`` falls without a core reset after the save, the retention
+   flag is cleared, because the copy is stale from then on.
 
 Restore
    A core reset that ends with the retention flag set is taken as the end
@@ -2214,11 +2237,12 @@ the last committed set, the step's exit sub-sequence runs, and the bus is
 released. When the step fails or is aborted, the live set point is
 reloaded (see Reload) before the exit sub-sequence. An abort during a
 CMD, MRR, WAIT or SAVE entry lets the current frame or save finish and
-runs no exit sub-sequence. The wait that follows the frame, or the wait
-of the WAIT entry, runs to its end before the bus is released, because it
-carries DRAM timing, and the sequencer clock stays closed meanwhile (see
-Sequencer sleep). An abort while an exit sub-sequence
-runs lets it finish. An abort when nothing runs is ignored.
+runs no exit sub-sequence (the re-measure sub-sequence runs on to its END
+instead, see Stopping the re-measure sub-sequence). The wait that follows
+the frame, or the wait of the WAIT entry, runs to its end before the bus
+is released, because it carries DRAM timing, and the sequencer clock stays
+closed meanwhile (see Sequencer sleep). An abort while an exit
+sub-sequence runs lets it finish. An abort when nothing runs is ignored.
 
 After an abort, STATUS.aborted is set. RESUME restarts the sequence at
 the entry after the last search entry that passed (its exit sub-sequence
@@ -2345,6 +2369,13 @@ Requests that meet
    * - core reset during a SAVE, a write-back or a collapse save
      - the set point keeps all old or all new contents, and a cut
        collapse save leaves the retention flag clear
+   * - always-on reset during a SAVE or a collapse save
+     - the store writes the rows again after the reset. The SAVE ends with
+       the valid bit set, and the collapse save sets the retention flag
+       before ``o_lp_ack`` rises.
+   * - abort or failed re-measure in the re-measure sub-sequence
+     - its remaining entries up to the END run without their read-eye
+       entries, then the bus is released
    * - START, RESUME or a retrain while a sequence or sub-sequence runs
      - ignored
    * - abort during a SAVE entry or the save before a retrain

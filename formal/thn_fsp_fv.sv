@@ -45,7 +45,8 @@ module thn_fsp_fv
 
   // Request to done of a switch. The worst case is a collapse save that
   // has just begun when the request rises, NUM_LIVE_ROWS + 9 cycles, then
-  // the write-back and the load, 2 * NUM_LIVE_ROWS + 6, and one spare.
+  // the write-back and the load, 2 * NUM_LIVE_ROWS + 6, and one spare. A
+  // save written again after an always-on reset starts the count again.
   localparam int SWAP_BOUND = 16 + 3 * NUM_LIVE_ROWS;
 
   // START IN RESET
@@ -137,7 +138,8 @@ module thn_fsp_fv
   assign rename     = u_fsp.rename && rst_n && aon_rst_n;
 
   // HISTORY
-  // Rows of the spare bank written since the operation began
+  // Rows of the spare bank written since the operation, or its pass
+  // written again after an always-on reset, began
   logic [NUM_LIVE_ROWS-1:0]             written;
   logic [      NUM_FSP-1:0][BANK_W-1:0] bank_q;
   logic [      NUM_FSP-1:0]             valid_q;
@@ -149,7 +151,7 @@ module thn_fsp_fv
   logic [              7:0]             swap_wait;
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n || !aon_rst_n || u_fsp.state_r == S_IDLE) begin
+    if (!rst_n || !aon_rst_n || u_fsp.state_r == S_IDLE || u_fsp.redo) begin
       written <= '0;
     end else if (ram_write && write_bank == u_fsp.spare_r && int'(write_row) < NUM_LIVE_ROWS) begin
       written[write_row] <= 1'b1;
@@ -165,7 +167,7 @@ module thn_fsp_fv
     swap_req_q <= i_swap_req;
     hold_q     <= hold;
 
-    if (!rst_n || !i_swap_req || swap_done) begin
+    if (!rst_n || !i_swap_req || swap_done || u_fsp.redo) begin
       swap_wait <= '0;
     end else if (swap_wait != '1) begin
       swap_wait <= swap_wait + 1'b1;

@@ -178,6 +178,7 @@ module thn_fsp
   logic                           set_ret;
   logic                           clear_ret;
   logic                           make_live;
+  logic                           redo;  // an always-on reset cut the save
 
   // SRAM
   thn_ram_sp #(
@@ -387,6 +388,18 @@ module thn_fsp
         end
       end
 
+      // A SAVE or collapse save that an always-on reset met writes its rows
+      // again, because its commit was dropped or cleared. Ending it would
+      // report a set point or a retention copy that is not there.
+      S_DONE: begin
+        state_nxt = S_IDLE;
+        if (redo) begin
+          cnt_nxt      = '0;
+          bank_sel_nxt = spare_r;
+          state_nxt    = (op_r == OP_RET_SAVE) ? S_RET_CLEAR : S_WRITE;
+        end
+      end
+
       S_DRAIN: begin
         if (!ctl1_r.valid && !ctl2_r.valid && !cfg_restore_r) begin
           state_nxt = S_DONE;
@@ -455,7 +468,7 @@ module thn_fsp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_aon_rst_n) begin
       aon_ok_r <= 1'b0;
-    end else if (state_r == S_IDLE) begin
+    end else if (state_r == S_IDLE || redo) begin
       aon_ok_r <= 1'b1;
     end
   end
@@ -538,10 +551,12 @@ module thn_fsp
   assign o_cfg_restore_data = image_restored.cfg;
   assign o_lock_restore = image_restored.lock;
 
-  assign o_save_done = state_r == S_DONE && op_r == OP_SAVE;
+  assign redo = state_r == S_DONE && (op_r == OP_SAVE || op_r == OP_RET_SAVE)
+             && (!aon_ok_r || !i_aon_rst_n);
+  assign o_save_done = state_r == S_DONE && op_r == OP_SAVE && !redo;
   assign o_reload_done = state_r == S_DONE && op_r == OP_RELOAD;
   assign o_swap_done = state_r == S_DONE && op_r == OP_SWAP;
-  assign o_ret_save_done = state_r == S_DONE && op_r == OP_RET_SAVE;
+  assign o_ret_save_done = state_r == S_DONE && op_r == OP_RET_SAVE && !redo;
   assign o_fsp_untrained = o_swap_done && !loaded_r;
 
   assign o_live_fsp = live_fsp_r;
@@ -620,7 +635,7 @@ module thn_fsp
   logic [              7:0] swap_wait_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_aon_rst_n || state_r == S_IDLE) begin
+    if (!i_rst_n || !i_aon_rst_n || state_r == S_IDLE || redo) begin
       spare_written_r <= '0;
     end else if (ram_ce && ram_we && ram_addr[RAM_ADDR_W-1-:BANK_W] == spare_r
                  && int'(ram_addr[OFFSET_W-1:0]) < NUM_LIVE_ROWS) begin
@@ -655,11 +670,12 @@ module thn_fsp
   else $error("thn_fsp: spare bank renamed before every row was written");
 
   // Switch bound, from the request to its done. A restore holds switches
-  // off and is not counted.
+  // off and is not counted, and a SAVE written again after an always-on
+  // reset starts the count again.
   localparam logic [7:0] SWAP_BOUND = 8'(16 + 3 * NUM_LIVE_ROWS);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_swap_req || o_swap_done || hold_r) begin
+    if (!i_rst_n || !i_swap_req || o_swap_done || hold_r || redo) begin
       swap_wait_r <= '0;
     end else if (swap_wait_r != '1) begin
       swap_wait_r <= swap_wait_r + 1'b1;

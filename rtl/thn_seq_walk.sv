@@ -133,6 +133,7 @@ module thn_seq_walk
 
   // WALK REGISTERS
   logic                          in_exit_r;  // running the exit sub-sequence of a search entry
+  logic                          close_r;  // a stopped sub-sequence runs on to its END
   logic                          vset_r;  // running the Vref-set entries of a write-eye step
   logic                          refetch_r;  // fetching the search entry again after a Vref-set run
   tbl_idx_t                      pc_r;
@@ -152,6 +153,7 @@ module thn_seq_walk
 
   seq_state_e                    state_nxt;
   logic                          in_exit_nxt;
+  logic                          close_nxt;
   logic                          vset_nxt;
   logic                          refetch_nxt;
   tbl_idx_t                      pc_nxt;
@@ -194,11 +196,21 @@ module thn_seq_walk
   logic                          stop_now;
   logic                          search_stop;
   logic                          write_step;
+  logic                          close_now;
+  logic                          run_on;
 
   // Frame spacing and WAIT entries are counted by the timer.
   assign wait_done = i_timer == '0;
   assign stray = i_stray_read && i_trn_req && i_trn_gnt;
-  assign stop_now = in_exit_r ? i_exit_fail : i_halt;
+  // An abort or a failed re-measure does not cut the re-measure sub-sequence
+  // short. Its later entries run without their re-measures and its END
+  // releases the bus, because they take the DRAM out of the read training
+  // mode that its first entries set, and no exit sub-sequence follows.
+  assign close_now = i_sub_mode && i_remeasure && !i_halt && !close_r && !i_mrr_timeout
+                  && (i_abort || (i_state == SEQ_SEARCH && (stray || i_point_timeout
+                  || (i_point_idle && i_step_done && !i_step_ok))));
+  assign run_on = in_exit_r || close_r || close_now;
+  assign stop_now = (in_exit_r || close_r) ? i_exit_fail : i_halt;
   assign search_stop = i_state == SEQ_SEARCH && (i_halt || stray);
   assign write_step = step_r.kind == STEP_WR_EYE;
 
@@ -218,6 +230,7 @@ module thn_seq_walk
   always_comb begin
     state_nxt         = i_state;
     in_exit_nxt       = in_exit_r;
+    close_nxt         = close_r || close_now;
     vset_nxt          = vset_r;
     refetch_nxt       = refetch_r;
     pc_nxt            = pc_r;
@@ -254,6 +267,7 @@ module thn_seq_walk
       SEQ_IDLE: begin
         if (i_begin) begin
           in_exit_nxt = 1'b0;
+          close_nxt   = 1'b0;
           vset_nxt    = 1'b0;
           refetch_nxt = 1'b0;
           pc_nxt      = i_begin_idx;
@@ -290,13 +304,15 @@ module thn_seq_walk
       end
 
       SEQ_DECODE: begin
-        if (i_halt && !in_exit_r) begin
+        if (i_halt && !run_on) begin
           leave = 1'b1;
         end else if (!decode_hold) begin
           case (step_kind_e'(i_entry.kind))
 
             STEP_CA_TRAIN, STEP_WCK_LVL, STEP_GATE, STEP_RD_LAT, STEP_RD_EYE, STEP_WR_EYE: begin
-              if (in_exit_r || vset_r || (i_sub_mode && !(i_remeasure && i_entry.kind == STEP_RD_EYE))
+              if (close_r && i_remeasure && i_entry.kind == STEP_RD_EYE) begin
+                entry_end = 1'b1;
+              end else if (in_exit_r || vset_r || (i_sub_mode && !(i_remeasure && i_entry.kind == STEP_RD_EYE))
                   || i_entry.lane_mask == '0 || entry_pattern_bad) begin
                 fsm_err   = 1'b1;
                 fsm_cause = CAUSE_ILLEGAL;
@@ -406,7 +422,7 @@ module thn_seq_walk
       // An abort or MRR timeout seen here stops the entry before its next
       // frame, because the next rank's frame can be due in the same cycle.
       SEQ_FRAME: begin
-        if (((i_halt || i_abort) && !in_exit_r) || i_exit_fail || i_mrr_timeout) begin
+        if (((i_halt || i_abort) && !run_on) || i_exit_fail || i_mrr_timeout) begin
           leave = 1'b1;
         end else if (i_trn_gnt && wait_done && !(i_entry.kind == STEP_MRR && i_mrr_full)) begin
           issue_cmd   = 1'b1;
@@ -536,6 +552,7 @@ module thn_seq_walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_exit_r       <= 1'b0;
+      close_r         <= 1'b0;
       vset_r          <= 1'b0;
       refetch_r       <= 1'b0;
       pc_r            <= '0;
@@ -557,6 +574,7 @@ module thn_seq_walk
       vref_done_r     <= 1'b0;
     end else begin
       in_exit_r       <= in_exit_nxt;
+      close_r         <= close_nxt;
       vset_r          <= vset_nxt;
       refetch_r       <= refetch_nxt;
       pc_r            <= pc_nxt;
@@ -585,7 +603,7 @@ module thn_seq_walk
   logic frame_stop;
   logic search_event;
 
-  assign frame_stop = ((i_halt || i_abort) && !in_exit_r) || i_exit_fail || i_mrr_timeout;
+  assign frame_stop = ((i_halt || i_abort) && !run_on) || i_exit_fail || i_mrr_timeout;
   assign search_event = i_halt || stray || i_point_timeout
                      || (i_point_idle && (i_step_done || (i_vref_set_req && !vref_done_r && write_step)));
 
@@ -593,7 +611,7 @@ module thn_seq_walk
     case (i_state)
       SEQ_GAP:    o_wait = prefetch_r == 2'd2 && !wait_done;
       SEQ_FRAME:  o_wait = !wait_done && !frame_stop;
-      SEQ_DECODE: o_wait = decode_hold && !(i_halt && !in_exit_r);
+      SEQ_DECODE: o_wait = decode_hold && !(i_halt && !run_on);
       SEQ_WAIT:   o_wait = !wait_done;
       SEQ_SEARCH: o_wait = i_point_wait && !search_event;
       SEQ_IDLE, SEQ_SAVE, SEQ_REQ, SEQ_RELEASE, SEQ_FETCH, SEQ_LOAD, SEQ_PREP, SEQ_DRAIN,
@@ -628,7 +646,7 @@ module thn_seq_walk
   assign o_err = fsm_err;
   assign o_cause = fsm_cause;
   assign o_pin = fsm_pin;
-  assign o_in_exit = in_exit_r;
+  assign o_in_exit = in_exit_r || close_r;
   assign o_exit_end = exit_end;
   assign o_search_entry = search_entry_r;
 

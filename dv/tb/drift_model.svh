@@ -319,9 +319,12 @@ class track_monitor;
     if (vif.trn_valid != '0 && !sb.plan_active) start_plan(cycle);
 
     // A switch aborts a sub-sequence after its current frame and runs no
-    // exit sub-sequence, so the rest of its plan may go unsent.
+    // exit sub-sequence, so the rest of its plan may go unsent. The
+    // re-measure sub-sequence still sends every frame of its other entries
+    // (Specification, Stopping the re-measure sub-sequence), and its plan
+    // already lets the reads stop anywhere.
     if (sb.plan_active && sb.plan_subsequence && vif.ctrlupd_req
-        && vif.ctrlupd_fsp != ctrl.live_fsp) begin
+        && vif.ctrlupd_fsp != ctrl.live_fsp && sb.plan[0].entry != ref_.remeasure_flow) begin
       sb.relax_plan();
       sb.plan_subsequence = 1'b0;
       tb_log::info($sformatf(

@@ -9,7 +9,6 @@ class reset_tests extends extra_tests;
   bit fsp_known[NUM_FSP];  // fsp_codes and fsp_windows hold the rows of the set point
   longint train_cycles;  // START to release of the last whole training
   bit retrained;  // the round trained and saved the live set point itself
-  block_state_e aon_release_state;  // block state when the always-on reset ended
 
   function new(tb_env env);
     super.new(env);
@@ -183,7 +182,6 @@ class reset_tests extends extra_tests;
       default: begin
         env.vif.aon_rst_n = 1'b0;
         env.wait_cycles(min_int(hold, 24));
-        aon_release_state = env.coverage.state;
         env.vif.aon_rst_n = 1'b1;
         env.apb.access(first);
       end
@@ -372,15 +370,14 @@ class reset_tests extends extra_tests;
         tb_log::check(done && !failed, "SAVE met by an always-on reset did not end with SEQ_DONE");
         env.apb.read_ok(REG_FSP_STATUS, value);
         forget_sets();
-        // a SAVE that ends after the reset sets its valid bit
-        tb_log::check(value[4] || aon_release_state != STATE_SAVE, $sformatf(
-                      "always-on reset ended inside a SAVE of set point 0: FSP_STATUS 0x%08h", value
-                      ));
-        if (value[4]) begin
-          fsp_known[0]   = 1'b1;
-          fsp_codes[0]   = new_set;
-          fsp_windows[0] = new_windows;
-        end
+        // The reset began inside the SAVE, which writes its rows again after
+        // the reset and sets the valid bit (Specification, Set points and
+        // retention, SAVE).
+        tb_log::check(value[4], $sformatf(
+                      "always-on reset inside a SAVE of set point 0: FSP_STATUS 0x%08h", value));
+        fsp_known[0]   = 1'b1;
+        fsp_codes[0]   = new_set;
+        fsp_windows[0] = new_windows;
         tb_log::info($sformatf("always-on reset in a SAVE: FSP_STATUS 0x%08h", value));
         check_fsp_status("SAVE after an always-on reset");
         build_tracking_table();
@@ -496,8 +493,9 @@ class reset_tests extends extra_tests;
 
   // COLLAPSE SAVE
   // A core reset leaves the retention flag clear and restores nothing.
-  // Otherwise the save completes, the retention flag is set at its end,
-  // and the collapse restores the live set bit-exact.
+  // Otherwise the save completes, written again after an always-on reset,
+  // the retention flag is set at its end, and the collapse restores the
+  // live set bit-exact.
   task reset_in_collapse_save(reset_domain_e domain);
     code_set_t prior = snapshot();
     window_set_t windows;
@@ -523,22 +521,13 @@ class reset_tests extends extra_tests;
     while (env.cycle < limit && !env.vif.lp_ack) env.wait_cycles(1);
     tb_log::check(env.vif.lp_ack, $sformatf(
                   "collapse save met by an %s reset never acknowledged", domain.name()));
-    // An always-on reset still low when the save sets the flag keeps it
-    // clear, and the low-power period then ends without a collapse. One
-    // that ended during the save leaves the flag to the save.
+    // The reset began inside the save, so the save is written again after
+    // it and the flag is set at the acknowledge (Specification, Set points
+    // and retention, Collapse save).
     if (domain == DOMAIN_AON) forget_sets();
     env.apb.read_ok(REG_FSP_STATUS, value);
-    if (!value[8]) begin
-      tb_log::check(domain == DOMAIN_AON && aon_release_state != STATE_COLLAPSE_SAVE, $sformatf(
-                    "collapse save met by an %s reset: FSP_STATUS 0x%08h at the acknowledge",
-                    domain.name(),
-                    value
-                    ));
-      env.vif.lp_req = 1'b0;
-      env.ctrl.lp_hold_manual = 1'b0;
-      env.wait_cycles(20);
-      return;
-    end
+    tb_log::info($sformatf("collapse save met by an %s reset: FSP_STATUS 0x%08h at the acknowledge",
+                           domain.name(), value));
     check_fsp_status($sformatf("collapse save after the %s reset", domain.name()), -1, 1);
     env.wait_cycles(rand_range(5, 50));
     collapse_reset(rand_range(14, 40));

@@ -587,6 +587,16 @@ module tb_fsp #(
     end
   endtask
 
+  // The restore ends and the low-power request drops, so the copy is used
+  task automatic end_restore(output int hold_cycles, input string where);
+    wait_hold(hold_cycles);
+    lp_req = 1'b0;
+    model.ret_flag = 0;
+    model.owned = model.ret_owned;
+    model.dirty = model.ret_dirty;
+    check_live(model.ret_snap, where);
+  endtask
+
   task automatic case_collapse(int rounds);
     $display("case: collapse save and bit-exact restore");
     for (int i = 0; i < rounds; i++) begin
@@ -607,12 +617,7 @@ module tb_fsp #(
         if (!hold) fail("hold dropped early in a restore");
         core_reset(2);
       end
-      wait_hold(hold_cycles);
-      lp_req = 1'b0;
-      model.ret_flag = 0;
-      model.owned = model.ret_owned;
-      model.dirty = model.ret_dirty;
-      check_live(model.ret_snap, "restored rows");
+      end_restore(hold_cycles, "restored rows");
       if (cfg_image !== model.ret_cfg) fail("restored configuration differs");
       if (lock !== model.ret_lock) fail("restored lock differs");
       if (hold_cycles < 2 * NUM_RANKS * NUM_LANES) fail("hold shorter than the restore");
@@ -687,6 +692,80 @@ module tb_fsp #(
     do_switch(0);
   endtask
 
+  // An always-on reset anywhere in a SAVE or a collapse save, up to its
+  // done. The save is written again after the reset, so it ends with the
+  // valid bit of FSP 0 or the retention flag set and the rows in place.
+  task automatic case_aon_reset_mid_save(int rounds);
+    $display("case: always-on reset in the middle of a SAVE or a collapse save");
+    for (int i = 0; i < rounds; i++) begin
+      bit    retention = 1'($urandom_range(0, 1));
+      bit    done = 1'b0;
+      snap_t snap;
+      int    wait_cycles;
+      randomize_live();
+      cfg_image = random_cfg();
+      lock = 1'($urandom_range(0, 1));
+      pulse_commit(1'b0);
+      snap   = snapshot();
+      lp_req = retention;
+      if (retention) ret_save_req = 1'b1;
+      else save_req = 1'b1;
+      repeat ($urandom_range(
+          1, 2 * NUM_RANKS * NUM_LANES + 8
+      )) begin
+        @(negedge clk);
+        done = retention ? ret_save_done : save_done;
+        if (done) break;
+      end
+      if (done) begin
+        save_req     = 1'b0;
+        ret_save_req = 1'b0;
+        if (retention) model.ret_save(snap, cfg_image, lock);
+        else model.save(snap);
+        @(negedge clk);
+      end
+      aon_rst_n = 1'b0;
+      repeat ($urandom_range(
+          1, 8
+      )) begin
+        @(negedge clk);
+        if (save_done || ret_save_done) fail("save done under an always-on reset");
+      end
+      aon_rst_n = 1'b1;
+      model.aon_reset();
+      if (!done) begin
+        wait_cycles = 0;
+        while (!(retention ? ret_save_done : save_done) && wait_cycles < 400) begin
+          @(negedge clk);
+          wait_cycles++;
+        end
+        if (wait_cycles >= 400) fail("save cut by an always-on reset never ended");
+        save_req     = 1'b0;
+        ret_save_req = 1'b0;
+        if (retention) model.ret_save(snap, cfg_image, lock);
+        else model.save(snap);
+      end
+      @(negedge clk);
+      check_status("always-on reset in a save");
+      if (retention && !done) begin
+        core_reset($urandom_range(1, 4));
+        end_restore(wait_cycles, "restored rows after an always-on reset in the save");
+        @(negedge clk);
+        check_status("restore after an always-on reset in the save");
+      end else if (retention) begin
+        lp_req = 1'b0;
+        @(negedge clk);
+        @(negedge clk);
+        model.ret_flag = 0;
+      end else if (!done) begin
+        randomize_live();
+        pulse_commit(1'b0);
+        do_reload();
+        check_live(snap, "rows of a SAVE cut by an always-on reset");
+      end
+    end
+  endtask
+
   task automatic case_random(int count);
     $display("case: random operations");
     for (int i = 0; i < count; i++) begin
@@ -745,6 +824,7 @@ module tb_fsp #(
     case_collapse(12);
     case_collapse_cancelled();
     case_aon_reset();
+    case_aon_reset_mid_save(24);
     case_random(400);
 
     $display(

@@ -242,6 +242,7 @@ package seq_ref_pkg;
       int         pc;
       int         search;
       bit         in_exit;
+      bit         closing;  // a stopped re-measure sub-sequence runs on to its END
       bit         abort_noted;
       int         frame_count;
       tbl_entry_t entry;
@@ -259,6 +260,7 @@ package seq_ref_pkg;
       pc           = start;
       search       = 0;
       in_exit      = 1'b0;
+      closing      = 1'b0;
       abort_noted  = 1'b0;
       frame_count  = 0;
       saves        = 0;
@@ -328,16 +330,19 @@ package seq_ref_pkg;
             if (cmd.abort_here) begin
               abort_noted = 1'b1;
               if (!in_exit) begin
+                closing = closing || (remeasure && !failed);
                 stop(abort_switch ? CAUSE_ABORT_FSP : CAUSE_ABORT_FW, here, 0, !sub);
               end
             end
             if (timed_out) late_tail(pc, rank + 1, in_exit, -1);
-            if (timed_out || (abort_noted && !in_exit)) begin
+            if (timed_out || (abort_noted && !in_exit && !closing)) begin
               cut = 1'b1;
               break;
             end
           end
           if (cut) break;
+        end else if (closing && entry.kind == STEP_RD_EYE) begin
+          // passed over
         end else if (search_kind(entry.kind)) begin
           bit stopped;
           // CA training takes the address pattern whatever its field. Any
@@ -388,8 +393,9 @@ package seq_ref_pkg;
             used_plans.push_back(plan);
           end
           if (sub) begin
-            // A re-measure has no exit sub-sequence and no reload.
-            if (stopped) break;
+            // A re-measure has no exit sub-sequence and no reload. When it
+            // stops, the entries after it still run up to the END.
+            closing = closing || stopped;
           end else begin
             if (stopped) reloads++;
             in_exit = 1'b1;

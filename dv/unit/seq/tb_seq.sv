@@ -2186,6 +2186,21 @@ module tb_seq
     eye.abort_point = 1;
     model.eye_plans.push_back(eye);
     run("re-measure abort", RUN_REMEASURE, base);
+    // A switch in the second point, then an abort and a switch after the
+    // first frame, each followed by the rest of the sub-sequence
+    eye             = plan_pass(3);
+    eye.abort_point = 2;
+    for (int source = 0; source < 3; source++) begin
+      eye.abort_switch   = 1'b1;
+      model.abort_switch = source != 1;
+      if (source == 0) model.eye_plans.push_back(eye);
+      else model.abort_after_cmd = 1;
+      run($sformatf(
+          "re-measure %s in %s",
+          (source == 1) ? "abort" : "switch",
+          (source == 0) ? "a point" : "its first command"
+          ), RUN_REMEASURE, base);
+    end
     run("re-measure as plain sub", RUN_SUB, base);
     put(base + 3, search_of(STEP_GATE, 2'b11, 127));
     run("re-measure with a gate entry", RUN_REMEASURE, base);
