@@ -521,5 +521,5 @@ so the rule was written into it with the fix.
      - A save that an always-on reset met writes its rows again once the
        reset has ended and only then reports its end, so the valid bit or
        the retention flag is set when it does.
-     - ``top_reset_state_save``, ``top_reset_state_collapse``,
-       ``top_reset_state_collapse_min``
+     - ``fsp_unit`` (always-on reset in mid save), ``top_reset_state_save``,
+       ``top_reset_state_collapse``, ``top_reset_state_collapse_min``

@@ -504,6 +504,7 @@ class reset_tests extends extra_tests;
     apb_access_t first;
     longint limit;
     int refused;
+    int stored;
     read_windows(windows);
     env.apb.read_ok(REG_SEQ_CFG, seq_cfg);
     request_collapse();
@@ -528,7 +529,11 @@ class reset_tests extends extra_tests;
     env.apb.read_ok(REG_FSP_STATUS, value);
     tb_log::info($sformatf("collapse save met by an %s reset: FSP_STATUS 0x%08h at the acknowledge",
                            domain.name(), value));
-    check_fsp_status($sformatf("collapse save after the %s reset", domain.name()), -1, 1);
+    // An always-on reset clears the stored flag, and the save keeps it
+    // clear for the restore to bring back (Specification, Set points and
+    // retention, Live set stored and Restore).
+    stored = (domain == DOMAIN_AON) ? 0 : 1;
+    check_fsp_status($sformatf("collapse save after the %s reset", domain.name()), stored, 1);
     env.wait_cycles(rand_range(5, 50));
     collapse_reset(rand_range(14, 40));
     restore(1'b1, seq_cfg, prior, refused);
@@ -537,7 +542,7 @@ class reset_tests extends extra_tests;
     void'(compare_codes(prior, $sformatf("restore after the %s reset in its save", domain.name())));
     env.monitor.restoring = 1'b0;
     compare_windows(windows, $sformatf("restore after the %s reset in its save", domain.name()));
-    check_fsp_status("after the restore", 1);
+    check_fsp_status("after the restore", stored);
   endtask
 
   // RESTORE

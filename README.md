@@ -378,9 +378,6 @@ Design faults found by tests:
   take the code out of that pin's eye. This is data corruption and has
   not been traced further. The specification recommends at least 8
   passes without per-bit deskew, and the tracking targets run at 32.
-- `top_reset_state_remeasure` (listed): a set-point switch that aborted a
-  re-measure, after an always-on reset during tracking, released the
-  command bus with every channel still in read training mode. Not traced.
 - `top_cover_handshakes_min` (listed): after the controller-update and
   PHY-update collisions of the test, the block started a sub-sequence and
   issued a training frame while `o_ctrlupd_ack` was high, and the
@@ -487,17 +484,18 @@ Other limits:
   result can hold the drain for up to about twice the read timeout after
   the last read. The specification allows once. The sequencer unit test
   checks only the lower bound.
-- An always-on reset that ends while the set-point store still shows a
-  collapse save busy can leave the retention flag clear when `o_lp_ack`
-  rises (`top_reset_state_collapse`, both builds on their CI seeds), so
-  the collapse the block acknowledged restores nothing. On the default
-  build the same happens to the valid bit of a SAVE
-  (`top_reset_state_save`). The ports do not show when the save sets the
-  flag, so the reset may have come after it, which the rules allow. The
-  specification gives no outcome for an always-on reset that meets a
-  SAVE, a switch, a collapse save or a restore, and the tests accept
-  every whole outcome where the rules of the reset and of the operation
-  do not decide.
+- A SAVE or a collapse save that an always-on reset meets is written
+  again after the reset, so a switch that waits for such a SAVE can take
+  longer than its 200-cycle limit. The specification gives no outcome for
+  an always-on reset that meets a switch or a restore, and the tests
+  accept every whole outcome where the rules of the reset and of the
+  operation do not decide.
+- An abort or a switch that lands in a CMD, MRR or WAIT entry of a
+  firmware sequence ends it without an exit sub-sequence, as the
+  specification says, so a training mode set by an entry ahead of the
+  search step is left on in the DRAM when the bus is released. RESUME
+  runs that entry again. Only the re-measure sub-sequence, which the
+  block starts itself, runs on to its END after an abort.
 - `top_smoke` has not been run on the whole-block netlist. The Verilator
   build of the `thn_gate` netlist (7,058 cells, cell models included) took
   242 s with two jobs. Scaled linearly to the 522,677 cells of the block,
