@@ -58,9 +58,10 @@ model:
 formal:
 	$(MAKE) -C formal -j $(JOBS)
 
-# Mutant builds share the compiler cache of the test builds.
+# Mutant builds share the compiler cache of the test builds, and their logs
+# are kept in mutants/ of the build folder.
 mutants:
-	dv/mutants/run --jobs $(JOBS) --cache-dir $(BUILD_DIR)/ccache
+	dv/mutants/run --jobs $(JOBS) --cache-dir $(BUILD_DIR)/ccache --log-dir $(BUILD_DIR)/mutants
 
 mutant-proofs:
 	dv/mutants/eqy/run --jobs $(JOBS)

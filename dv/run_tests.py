@@ -134,6 +134,9 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and covergroup coverage and "
                         "write <build-dir>/coverage/<test>.dat per test")
+    parser.add_argument("--in-order", action="store_true",
+                        help="start the builds in the order of their first "
+                        "test in the list (default: most tests first)")
     args = parser.parse_args()
     if not args.cache_dir:
         args.cache_dir = os.path.join(args.build_dir, "ccache")
@@ -189,7 +192,12 @@ def main():
             return (0, -timeouts[name], names.index(name))
         return (2, 0, names.index(name))
 
-    queue = [((1, -len(users[pair]), index), "build", pair)
+    def build_rank(index, pair):
+        if args.in_order:
+            return (1, 0, min(names.index(name) for name in users[pair]))
+        return (1, -len(users[pair]), index)
+
+    queue = [(build_rank(index, pair), "build", pair)
              for index, pair in enumerate(pairs)]
     heapq.heapify(queue)
     lock = threading.Condition()

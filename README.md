@@ -105,7 +105,7 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | `make coverage` | merges the coverage data of the last `make test COVERAGE=1`, checks line and branch coverage of the RTL against 90% and names every unhit covergroup bin |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops and undriven or multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `thn_apply`, `thn_fsp`, `thn_regs`, `thn_seq` and the search units `thn_lvl`, `thn_gate` and `thn_eye` (see `doc/formal.rst`) |
-| `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against the test named in its row |
+| `make mutants` | each planted test bug of `dv/mutants/mutants.tsv` on a copy of the tree, against the test named in its row. The rows of one testbench share one build and are chosen at run time, and a row inside a function or of another shape gets a build of its own |
 | `make mutant-proofs` | the eqy proofs of the planted test bugs marked equivalent (outside CI) |
 | `make model` | the Murphi handshake models (needs the `rumur` package, outside CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI), see Synthesis and layout partition |
