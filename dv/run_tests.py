@@ -18,7 +18,7 @@ import zlib
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-j", "2", "-O2",
+    "-O2",
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
     "-MAKEFLAGS", "OPT_GLOBAL=-O1",
 ]
@@ -60,12 +60,12 @@ def cache_env(cache_dir):
     return env
 
 
-def build(filelist, top, build_dir, timeout, env, coverage):
+def build(filelist, top, build_dir, timeout, env, coverage, jobs):
     tag = top + "_" + hashlib.sha1(filelist.encode()).hexdigest()[:8]
-    flags = VERILATOR_FLAGS
+    flags = VERILATOR_FLAGS + ["-j", str(jobs)]
     if coverage:
         tag += "_cov"
-        flags = VERILATOR_FLAGS + COVERAGE_FLAGS
+        flags += COVERAGE_FLAGS
     obj_dir = os.path.join(build_dir, "obj_" + tag)
     log_path = os.path.join(build_dir, "logs", "build_" + tag + ".log")
     if not os.path.isfile(filelist):
@@ -197,6 +197,10 @@ def main():
             return (1, 0, min(names.index(name) for name in users[pair]))
         return (1, -len(users[pair]), index)
 
+    # Each build compiles with half of the jobs. The top-level builds outlast
+    # the unit builds and tests, and their C++ compile would otherwise leave
+    # most cores idle at the end.
+    build_jobs = max(2, args.jobs // 2)
     queue = [(build_rank(index, pair), "build", pair)
              for index, pair in enumerate(pairs)]
     heapq.heapify(queue)
@@ -226,7 +230,8 @@ def main():
             if kind == "build":
                 try:
                     outcome = build(item[0], item[1], args.build_dir,
-                                    args.build_timeout, env, args.coverage)
+                                    args.build_timeout, env, args.coverage,
+                                    build_jobs)
                 except Exception as error:
                     outcome = (None, "BUILD-ERROR", repr(error))
                 done_build(item, outcome)
