@@ -164,7 +164,7 @@ specification's.
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | No point request of a search unit in the cycle of its step done or Vref-set request, the rule the sequencer proof assumes | full proof by k-induction (depth 4) for `thn_lvl` and `thn_gate`, bounded proof to 24 cycles for `thn_eye` (one rank, per-lane windows), all inputs free | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
-| Planted test bugs | 80 rows: 62 killed, 16 proved equivalent by eqy, 2 waived with reasons | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
+| Planted test bugs | 92 rows: 72 killed, 17 proved equivalent by eqy, 2 waived with reasons, and M095 not yet seen killed, whose run reached the wall-clock limit on a loaded machine | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI run on a clean clone with an empty HOME | 1,576 s in all on this 8-core machine: `make test COVERAGE=1` 688 s, `make coverage` 4 s and `make mutants` 884 s, with `make lint` (234 s), `make elab` (365 s) and `make formal` (426 s) beside them. Every stage passed but `make mutants`, where M057 survived: a change to the drift unit test had dropped the only check that saw it. The test now checks that a retrain starts only for a retrain event or request, M057 and the other rows of that test were run again and killed, and the whole run was not repeated | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
