@@ -147,6 +147,7 @@ def main():
 
     tests = {}
     timeouts = {}
+    seeds = {}
     for number, words in read_rows(args.list):
         if len(words) < 3:
             sys.exit("%s:%d: expected <name> <filelist> <top> [plusargs]"
@@ -154,7 +155,11 @@ def main():
         if words[0] in tests:
             sys.exit("%s:%d: duplicate test %s" % (args.list, number, words[0]))
         limit = [word for word in words[3:] if word.startswith("timeout=")]
-        plusargs = [word for word in words[3:] if not word.startswith("timeout=")]
+        given = [word for word in words[3:] if word.startswith("seed=")]
+        plusargs = [word for word in words[3:]
+                    if not word.startswith(("timeout=", "seed="))]
+        if given:
+            seeds[words[0]] = int(given[-1].split("=", 1)[1])
         tests[words[0]] = (words[1], words[2], plusargs)
         if limit:
             timeouts[words[0]] = int(limit[-1].split("=", 1)[1])
@@ -241,7 +246,8 @@ def main():
                     outcome = run_test(name, binary, tests[name][2],
                                        args.build_dir,
                                        timeouts.get(name, args.timeout),
-                                       args.coverage, args.seed)
+                                       args.coverage,
+                                       args.seed or seeds.get(name, 0))
                 except Exception as error:
                     outcome = ("FAIL", 0.0, repr(error))
                 with lock:
