@@ -18,7 +18,7 @@ import zlib
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-j", "2", "-O2",
+    "-O2",
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
     "-MAKEFLAGS", "OPT_GLOBAL=-O1",
 ]
@@ -60,12 +60,12 @@ def cache_env(cache_dir):
     return env
 
 
-def build(filelist, top, build_dir, timeout, env, coverage):
+def build(filelist, top, build_dir, timeout, env, coverage, jobs):
     tag = top + "_" + hashlib.sha1(filelist.encode()).hexdigest()[:8]
-    flags = VERILATOR_FLAGS
+    flags = VERILATOR_FLAGS + ["-j", str(jobs)]
     if coverage:
         tag += "_cov"
-        flags = VERILATOR_FLAGS + COVERAGE_FLAGS
+        flags += COVERAGE_FLAGS
     obj_dir = os.path.join(build_dir, "obj_" + tag)
     log_path = os.path.join(build_dir, "logs", "build_" + tag + ".log")
     if not os.path.isfile(filelist):
@@ -134,6 +134,9 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and covergroup coverage and "
                         "write <build-dir>/coverage/<test>.dat per test")
+    parser.add_argument("--in-order", action="store_true",
+                        help="start the builds in the order of their first "
+                        "test in the list (default: most tests first)")
     args = parser.parse_args()
     if not args.cache_dir:
         args.cache_dir = os.path.join(args.build_dir, "ccache")
@@ -144,6 +147,7 @@ def main():
 
     tests = {}
     timeouts = {}
+    seeds = {}
     for number, words in read_rows(args.list):
         if len(words) < 3:
             sys.exit("%s:%d: expected <name> <filelist> <top> [plusargs]"
@@ -151,7 +155,11 @@ def main():
         if words[0] in tests:
             sys.exit("%s:%d: duplicate test %s" % (args.list, number, words[0]))
         limit = [word for word in words[3:] if word.startswith("timeout=")]
-        plusargs = [word for word in words[3:] if not word.startswith("timeout=")]
+        given = [word for word in words[3:] if word.startswith("seed=")]
+        plusargs = [word for word in words[3:]
+                    if not word.startswith(("timeout=", "seed="))]
+        if given:
+            seeds[words[0]] = int(given[-1].split("=", 1)[1])
         tests[words[0]] = (words[1], words[2], plusargs)
         if limit:
             timeouts[words[0]] = int(limit[-1].split("=", 1)[1])
@@ -189,7 +197,16 @@ def main():
             return (0, -timeouts[name], names.index(name))
         return (2, 0, names.index(name))
 
-    queue = [((1, -len(users[pair]), index), "build", pair)
+    def build_rank(index, pair):
+        if args.in_order:
+            return (1, 0, min(names.index(name) for name in users[pair]))
+        return (1, -len(users[pair]), index)
+
+    # Each build compiles with half of the jobs. The top-level builds outlast
+    # the unit builds and tests, and their C++ compile would otherwise leave
+    # most cores idle at the end.
+    build_jobs = max(2, args.jobs // 2)
+    queue = [(build_rank(index, pair), "build", pair)
              for index, pair in enumerate(pairs)]
     heapq.heapify(queue)
     lock = threading.Condition()
@@ -218,7 +235,8 @@ def main():
             if kind == "build":
                 try:
                     outcome = build(item[0], item[1], args.build_dir,
-                                    args.build_timeout, env, args.coverage)
+                                    args.build_timeout, env, args.coverage,
+                                    build_jobs)
                 except Exception as error:
                     outcome = (None, "BUILD-ERROR", repr(error))
                 done_build(item, outcome)
@@ -228,7 +246,8 @@ def main():
                     outcome = run_test(name, binary, tests[name][2],
                                        args.build_dir,
                                        timeouts.get(name, args.timeout),
-                                       args.coverage, args.seed)
+                                       args.coverage,
+                                       args.seed or seeds.get(name, 0))
                 except Exception as error:
                     outcome = ("FAIL", 0.0, repr(error))
                 with lock:
