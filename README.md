@@ -398,17 +398,18 @@ Design limits:
   during a WAIT entry is therefore acknowledged only after the rest of the
   wait (up to 65,535 cycles) and the exit sub-sequence; its 200-cycle
   limit counts from the acknowledge.
-- An oscillator round still keeps the sequencer clock open for 155 of 199
-  cycles in the unit testbench (116 of 139 at one rank), against about 60
-  in the plan's budget. An MRR value now leaves in the cycle of its beat,
-  which took the round down from 174 of 199 (121 of 148 at one rank), but
-  a value that arrives alone still keeps the clock open for a second cycle
-  to drop its pulse. Most of the rest is the table walk: a two-rank MRR
-  entry with a wait of 2 keeps the clock open in 7 of its 8 cycles (the
-  decode, the two frames, the cycle after the first, the fetch and load of
-  the next entry and the end of the wait). Decoding the prefetched entry in the last cycle of the
-  frame wait would save one cycle per entry, which has not been tried. A
-  re-measure of both ranks keeps the clock open for about 580 cycles.
+- An oscillator round keeps the sequencer clock open for 63 of 162 cycles
+  in the unit testbench (47 of 104 at one rank), against about 60 in the
+  plan's budget and 155 of 199 (117 of 140) before the entry staging. A
+  CMD or MRR entry is now staged while the one before it runs and moved
+  in with its last frame, and the frame and value pulses drop without a
+  clock edge, so the frames of a sub-sequence leave at the table's spacing
+  and the clock opens only for them. What is left is the frames
+  themselves (36 at two ranks, of which 32 are the MRRs), the beats that
+  return after the last frame, and about 10 cycles per sub-sequence for
+  the request, the grant, the first fetch, load and decode, the END, the
+  release and the done pulse. A re-measure of both ranks keeps the clock
+  open for about 580 cycles.
 - A lane filter (in-band tracking without per-bit deskew, which no shipped
   build uses) moved a code away from its center in 801 of 52,983 steps of
   the jitter case of `drift_unit_lane`. No code got more than 1.5 fine
