@@ -146,6 +146,7 @@ module thn_seq_walk
   logic       [   MAX_RANKS-1:0] ranks_left_r;
   logic       [NUM_CHANNELS-1:0] chans_r;
   lane_t                         mrr_lane_r;
+  logic                          early_r;  // moved on to the staged entry, the wait before it runs
   logic       [     COUNT_W-1:0] timer_r;  // drain limit
   logic       [             1:0] drain_min_r;
   step_t                         step_r;
@@ -163,6 +164,7 @@ module thn_seq_walk
   logic       [   MAX_RANKS-1:0] ranks_left_nxt;
   logic       [NUM_CHANNELS-1:0] chans_nxt;
   lane_t                         mrr_lane_nxt;
+  logic                          early_nxt;
   logic       [     COUNT_W-1:0] timer_nxt;
   logic       [             1:0] drain_min_nxt;
   step_t                         step_nxt;
@@ -263,6 +265,7 @@ module thn_seq_walk
     ranks_left_nxt    = ranks_left_r;
     chans_nxt         = chans_r;
     mrr_lane_nxt      = mrr_lane_r;
+    early_nxt         = early_r && i_state == SEQ_FRAME;
     timer_load        = 1'b0;
     timer_value       = '0;
     timer_nxt         = timer_r;
@@ -450,11 +453,13 @@ module thn_seq_walk
           issue_cmd   = 1'b1;
           timer_load  = 1'b1;
           timer_value = i_entry.wait_cyc;
+          early_nxt   = 1'b0;
           if (ranks_left_r != '0) begin
             rank_nxt       = lowest_rank(ranks_left_r);
             ranks_left_nxt = ranks_left_r & (ranks_left_r - 1'b1);
           end else if (next_ready) begin
             advance        = 1'b1;
+            early_nxt      = 1'b1;
             pc_nxt         = pc_r + 1'b1;
             rank_nxt       = next_rank;
             ranks_left_nxt = next_ranks_left;
@@ -588,6 +593,7 @@ module thn_seq_walk
       ranks_left_r    <= '0;
       chans_r         <= '0;
       mrr_lane_r      <= '0;
+      early_r         <= 1'b0;
       timer_r         <= '0;
       drain_min_r     <= '0;
       step_r          <= '0;
@@ -607,6 +613,7 @@ module thn_seq_walk
       ranks_left_r    <= ranks_left_nxt;
       chans_r         <= chans_nxt;
       mrr_lane_r      <= mrr_lane_nxt;
+      early_r         <= early_nxt;
       timer_r         <= timer_nxt;
       drain_min_r     <= drain_min_nxt;
       step_r          <= step_nxt;
@@ -663,7 +670,12 @@ module thn_seq_walk
     end
   end
 
-  assign o_pc = pc_r;
+  // Until its first frame leaves, the staged entry is not yet the current
+  // one, so a stop in the wait before it names the entry of that wait.
+  tbl_idx_t pc_shown;
+
+  assign pc_shown = early_r ? pc_r - 1'b1 : pc_r;
+  assign o_pc = pc_shown;
   assign o_issue_cmd = issue_cmd;
   assign o_rank = rank_r;
   assign o_chans = chans_r;
@@ -676,7 +688,15 @@ module thn_seq_walk
   assign o_vref_set_done = vref_done_r;
   assign o_mrr_issue = issue_cmd && i_entry.kind == STEP_MRR;
   assign o_mrr_lane = mrr_lane_r;
-  assign o_entry_now = (in_exit_r || vset_r) ? search_entry_r : pc_r;
+  always_comb begin
+    if (in_exit_r || vset_r) begin
+      o_entry_now = search_entry_r;
+    end else if (issue_cmd) begin
+      o_entry_now = pc_r;
+    end else begin
+      o_entry_now = pc_shown;
+    end
+  end
   assign o_err = fsm_err;
   assign o_cause = fsm_cause;
   assign o_pin = fsm_pin;

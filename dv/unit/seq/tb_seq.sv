@@ -995,8 +995,11 @@ module tb_seq
         decoy.at      = at + 1;
         decoy.capture = 1'b0;
         // Only on a lane that owes no beat, since beats return in command order.
+        // With a wait of 0 the next frame may leave in the decoy's cycle and
+        // make its lane owe a beat, which the block then takes by its count
+        // (Specification, Frames and Mode-register reads).
         other         = (cmd.mrr_lane + 1 + $urandom_range(0, 6)) % NUM_LANES;
-        if (beats[other].size() == 0) void'(add_beat(other, decoy));
+        if (beats[other].size() == 0 && cmd.wait_cyc != 0) void'(add_beat(other, decoy));
       end
     end
     if (cmd.abort_here) begin
