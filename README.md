@@ -378,6 +378,12 @@ Design faults found by tests:
   take the code out of that pin's eye. This is data corruption and has
   not been traced further. The specification recommends at least 8
   passes without per-bit deskew, and the tracking targets run at 32.
+- `seq_unit_min` (listed): a sub-sequence abort that arrives one cycle
+  after the frame of an MRR entry with a wait of 0 is named by the
+  reference model as that entry, while the block, which has already moved
+  on to the staged WAIT entry after it, names the WAIT entry. The
+  specification leaves the spacing beyond the minimum open, and whether
+  the model or the block should change has not been settled.
 - `top_reset_state_remeasure` (listed): a set-point switch that aborted a
   re-measure, after an always-on reset during tracking, released the
   command bus with every channel still in read training mode. Not traced.
