@@ -436,12 +436,22 @@ text. The specification was changed before the RTL was built.
      - The specification states the residual and recommends at least 8
        passes without per-bit deskew. The recommended setting is 32.
      - ``top_train_accuracy_min`` (32 passes)
+   * - E5
+     - The lane's margins were taken from the chosen pins' edges of the
+       measuring passes. When the choice fell on an outer pin, the stored
+       window could reach past another pin's edge, and a tracking step the
+       guard band allowed could take the code out of that pin's eye.
+     - high
+     - The margins are taken from the innermost of the lane edge and the
+       chosen pin's edge over the choosing passes. The code is unchanged.
+     - ``eye_lane_window_inside``, ``eye_lane_unit``
 
 Handshake model
 ---------------
 
 The Murphi models of the controller handshakes found further cases before
-the arbitration was written. They are kept here in the same form.
+the arbitration was written. They are kept here in the same form. HM-5
+was found later by a top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -484,3 +494,52 @@ the arbitration was written. They are kept here in the same form.
      - After a core reset no low-power request is acknowledged until
        ``i_lp_req`` has been seen low.
      - ``pm_unit``, handshake model
+   * - HM-5
+     - A re-measure request and a set-point switch were taken in the same
+       cycle. The switch saw no sequence running and raised no abort, so
+       the re-measure borrowed the bus and issued frames while the switch
+       acknowledge was high and the swap moved the codes.
+     - high
+     - A sequence or sub-sequence that begins in the cycle of the switch
+       grant, or later under the switch acknowledge, is aborted with
+       ABORT_FSP before its first frame.
+     - ``apply_unit``, ``apply_unit_min``, ``top_cover_handshakes_min``
+
+Resets in every block state
+---------------------------
+
+The tests that reset each clock domain in each block state found the
+cases below in the built RTL. The specification gave no outcome for them,
+so the rule was written into it with the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A set-point switch that aborted the re-measure sub-sequence ended it
+       after the running re-measure, so the MRW that leaves read training
+       never ran and the controller got the bus back with every channel
+       still in read training. A failed re-measure did the same.
+     - high
+     - After an abort or a failed re-measure, the rest of the re-measure
+       sub-sequence runs up to its END with its read-eye entries passed
+       over, and only then is the bus released.
+     - ``seq_unit`` (re-measure abort, switch and failure, abort in the
+       first command), ``top_reset_state_remeasure``
+   * - R2
+     - An always-on reset inside a SAVE or a collapse save dropped the
+       commit, yet the save reported its end. The sequence ended with
+       SEQ_DONE and the set point invalid, and a collapse was acknowledged
+       with the retention flag clear, so it restored nothing.
+     - high
+     - A save that an always-on reset met writes its rows again once the
+       reset has ended and only then reports its end, so the valid bit or
+       the retention flag is set when it does.
+     - ``fsp_unit`` (always-on reset in mid save), ``top_reset_state_save``,
+       ``top_reset_state_collapse``, ``top_reset_state_collapse_min``

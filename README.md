@@ -64,7 +64,8 @@ header for software is `sw/thn_regs.h`.
   half a coarse step wider than the step on each side, rounded to the
   nearest code. Without per-bit deskew the first half of the passes
   chooses each lane's innermost pin per side and the second half measures
-  its edges.
+  its edges, and the margins reach no further than the chosen pins' edges
+  of the choosing passes.
 - Pattern generator (RDC, PRBS7/15/23/31, address, walking, fixed, DBI and
   data mask) and a pipelined per-pin compare with majority vote, 1,152 bits
   per cycle.
@@ -148,7 +149,7 @@ specification's.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests | 152 tests in the last full run (30 unit and 122 top-level on both builds): 145 passed, and the 7 that failed are on the known-issues list | every test passes | `make test` |
+| Tests | 152 tests in the last full run (30 unit and 122 top-level on both builds): 145 passed, and the 7 that failed are on the known-issues list. The 20 reset tests on seeds 11, 22, 33, 44 and 55: 81 of 100 runs passed, 15 failed on the known-issues list, and `top_reset_state_remeasure_min` failed on seeds 22, 33, 44 and 55 with the bus released in read training, as its listed default-build twin does | every test passes | `make test`; the reset seeds with `make test TESTS=<every top_reset_* test> SEED=n` |
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 196,422 core cycles on the default build (both ranks), 98,406 on the minimal build, with the read eye at the reset value of 32 fine passes and the write eye at the one pass that the testbench programs. With the write profile's fine passes also set to 5 in a copy of the testbench that was not kept: 312,822 and 159,316 | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.195, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
@@ -368,33 +369,12 @@ Targets missed (each after two attempts, with its best figure):
   during a re-measure. `top_track_ui_cross` passes (1.89).
 
 Design faults found by tests:
-- `top_track_retrain_min` and `top_fsp_retrain_abort_min` (listed): on
-  the minimal build, live reads of one pin of a lane return wrong data
-  from the first oscillator step after training. Both tests train with
-  the 4 fine passes of the shorter test setting. The suspected cause is
-  the lane edge without per-bit deskew, which is the chosen pin's edge
-  measured on half the passes and can lie outside another pin's true
-  edge. The guard band reads the lane's window, so a step it allows can
-  take the code out of that pin's eye. This is data corruption and has
-  not been traced further. The specification recommends at least 8
-  passes without per-bit deskew, and the tracking targets run at 32.
 - `seq_unit_min` (listed): a sub-sequence abort that arrives one cycle
   after the frame of an MRR entry with a wait of 0 is named by the
   reference model as that entry, while the block, which has already moved
   on to the staged WAIT entry after it, names the WAIT entry. The
   specification leaves the spacing beyond the minimum open, and whether
   the model or the block should change has not been settled.
-- `top_reset_state_remeasure` (listed): a set-point switch that aborted a
-  re-measure, after an always-on reset during tracking, released the
-  command bus with every channel still in read training mode. Not traced.
-- `top_cover_handshakes_min` (listed): after the controller-update and
-  PHY-update collisions of the test, the block started a sub-sequence and
-  issued a training frame while `o_ctrlupd_ack` was high, and the
-  assertion `thn_top_no_frame_in_ctrlupd` failed. The test passed on the
-  RTL before the held-code, registered-decode and MRR-capture changes, and
-  the cause has not been traced. The sub-sequence request of `thn_drift`
-  waits for no sequence, bus, low-power request or switch, but not for a
-  controller-update acknowledge of the live set point.
 
 Design limits:
 - An abort wakes a sleeping sequencer for one cycle but does not clear a
@@ -479,7 +459,8 @@ Other limits:
   of these has been timed by a synthesis. The commit decode of
   `thn_drift` now reaches `thn_drift_queue` and `thn_drift_osc` from
   flops. Without per-bit deskew the eye search now keeps every pin's
-  edges and sums, about 6,600 more flops than before.
+  edges and sums, about 6,600 more flops than before, and the margin
+  window of each lane adds a 17-bit compare per side in one stage.
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
@@ -494,17 +475,18 @@ Other limits:
   result can hold the drain for up to about twice the read timeout after
   the last read. The specification allows once. The sequencer unit test
   checks only the lower bound.
-- An always-on reset that ends while the set-point store still shows a
-  collapse save busy can leave the retention flag clear when `o_lp_ack`
-  rises (`top_reset_state_collapse`, both builds on their CI seeds), so
-  the collapse the block acknowledged restores nothing. On the default
-  build the same happens to the valid bit of a SAVE
-  (`top_reset_state_save`). The ports do not show when the save sets the
-  flag, so the reset may have come after it, which the rules allow. The
-  specification gives no outcome for an always-on reset that meets a
-  SAVE, a switch, a collapse save or a restore, and the tests accept
-  every whole outcome where the rules of the reset and of the operation
-  do not decide.
+- A SAVE or a collapse save that an always-on reset meets is written
+  again after the reset, so a switch that waits for such a SAVE can take
+  longer than its 200-cycle limit. The specification gives no outcome for
+  an always-on reset that meets a switch or a restore, and the tests
+  accept every whole outcome where the rules of the reset and of the
+  operation do not decide.
+- An abort or a switch that lands in a CMD, MRR or WAIT entry of a
+  firmware sequence ends it without an exit sub-sequence, as the
+  specification says, so a training mode set by an entry ahead of the
+  search step is left on in the DRAM when the bus is released. RESUME
+  runs that entry again. Only the re-measure sub-sequence, which the
+  block starts itself, runs on to its END after an abort.
 - `top_smoke` has not been run on the whole-block netlist. The Verilator
   build of the `thn_gate` netlist (7,058 cells, cell models included) took
   242 s with two jobs. Scaled linearly to the 522,677 cells of the block,
