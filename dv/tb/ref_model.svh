@@ -399,6 +399,11 @@ class ref_model;
       changed = 1'b1;
       stored = 1'b0;
       osc_commit(r, lane_mask, write_mode);
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (!lane_on[lane]) continue;
+        if (write_mode) live_wvref[r][lane] = result.vref[r][lane];
+        else live_vref[r][lane] = result.vref[r][lane];
+      end
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         if (!lane_on[pin/PINS_PER_LANE]) continue;
         if (write_mode) begin
@@ -408,11 +413,6 @@ class ref_model;
           write_window(r, pin, result.left_margin[r][pin], result.right_margin[r][pin],
                        phy.jitter == 0);
         end
-      end
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (!lane_on[lane]) continue;
-        if (write_mode) live_wvref[r][lane] = result.vref[r][lane];
-        else live_vref[r][lane] = result.vref[r][lane];
       end
     end
     result.passed = 1'b1;
@@ -918,6 +918,7 @@ class ref_model;
   int saved_win_right[MAX_RANKS][NUM_PINS];
   int saved_win_steps[MAX_RANKS][NUM_PINS];
   bit saved_win_exact[MAX_RANKS][NUM_PINS];
+  int saved_win_vref[MAX_RANKS][NUM_PINS];
   bit saved_changed;
 
   function void save_live();
@@ -934,6 +935,7 @@ class ref_model;
     saved_win_right = win_right;
     saved_win_steps = win_steps;
     saved_win_exact = win_exact;
+    saved_win_vref = win_vref;
   endfunction
 
   function void restore_live();
@@ -950,6 +952,7 @@ class ref_model;
     win_right = saved_win_right;
     win_steps = saved_win_steps;
     win_exact = saved_win_exact;
+    win_vref = saved_win_vref;
   endfunction
 
   // SET POINTS
@@ -970,6 +973,7 @@ class ref_model;
   int fsp_win_left[NUM_FSP][MAX_RANKS][NUM_PINS];  // saved margins, saturated to 127
   int fsp_win_right[NUM_FSP][MAX_RANKS][NUM_PINS];
   bit fsp_win_exact[NUM_FSP][MAX_RANKS][NUM_PINS];
+  int fsp_win_vref[NUM_FSP][MAX_RANKS][NUM_PINS];
 
   function void save_fsp(int fsp);
     live_fsp = fsp;
@@ -989,6 +993,7 @@ class ref_model;
       fsp_win_left[fsp][r][p]  = clamp_int(win_left[r][p] + win_steps[r][p], 0, 127);
       fsp_win_right[fsp][r][p] = clamp_int(win_right[r][p] - win_steps[r][p], 0, 127);
       fsp_win_exact[fsp][r][p] = win_exact[r][p];
+      fsp_win_vref[fsp][r][p]  = win_vref[r][p];
     end
   endfunction
 
@@ -1028,8 +1033,10 @@ class ref_model;
     live_lat = fsp_lat[fsp];
     live_wr_code = fsp_wr_code[fsp];
     live_wvref = fsp_wvref[fsp];
-    foreach (win_left[r, p])
-    write_window(r, p, fsp_win_left[fsp][r][p], fsp_win_right[fsp][r][p], fsp_win_exact[fsp][r][p]);
+    foreach (win_left[r, p]) begin
+      write_window(r, p, fsp_win_left[fsp][r][p], fsp_win_right[fsp][r][p], fsp_win_exact[fsp][r][p]);
+      win_vref[r][p] = fsp_win_vref[fsp][r][p];
+    end
     foreach (nudge_debt[r, p]) nudge_clear(r, p);
   endfunction
 
@@ -1421,6 +1428,7 @@ class ref_model;
   int win_right[MAX_RANKS][NUM_PINS];
   int win_steps[MAX_RANKS][NUM_PINS];
   bit win_exact[MAX_RANKS][NUM_PINS];
+  int win_vref[MAX_RANKS][NUM_PINS];  // read Vref of the lane when the window was written
   int nudge_debt[MAX_RANKS][NUM_PINS];
   int nudge_out[MAX_RANKS][NUM_PINS];  // outstanding step, +1 up, -1 down, 0 none
   bit nudge_free[MAX_RANKS][NUM_PINS];  // outstanding step detached from the debt
@@ -1455,6 +1463,7 @@ class ref_model;
     win_right[r][p] = right;
     win_steps[r][p] = 0;
     win_exact[r][p] = exact;
+    win_vref[r][p]  = live_vref[r][p/PINS_PER_LANE];
   endfunction
 
   function void nudge_clear(int r, int p);
@@ -1776,14 +1785,17 @@ class ref_model;
 
   // Whether a window drops a step of a read code at the code range or the
   // guard band. A window the reference did not measure exactly decides only
-  // far from the band, and not at all when the block trained the lane at
-  // another read Vref than the reference.
+  // far from the band. It decides nothing when the lane's read Vref is not
+  // the one the window was written at. The live Vref follows the block, so a
+  // lane that the block trained at another Vref than the reference still has
+  // the reference's edges, while the block drops at the guard band of its own
+  // last measured window (Specification, Live codes and updates).
   function step_drop_t step_drop(int r, int p, int direction);
     int code = live_code[r][p] + direction;
     int room = (direction > 0) ? win_right[r][p] - win_steps[r][p] : win_left[r][p] + win_steps[r][p];
     if (code < 0 || code > 1023) return DROP_YES;
     if (win_exact[r][p]) return (room <= nudge_guard) ? DROP_YES : DROP_NO;
-    if (phy.vif.rd_vref[r][p/PINS_PER_LANE] != live_vref[r][p/PINS_PER_LANE]) return DROP_UNKNOWN;
+    if (phy.vif.rd_vref[r][p/PINS_PER_LANE] != win_vref[r][p]) return DROP_UNKNOWN;
     return (room > nudge_guard + phy.jitter + 2) ? DROP_NO : DROP_UNKNOWN;
   endfunction
 
