@@ -151,7 +151,8 @@ module tb_fsp #(
       end
     end
     if (cfg_restore) begin
-      if (!hold) fail("configuration restored outside a restore");
+      // Outputs are unknown until the first edge of the synchronous reset
+      if (!hold && rst_n) fail("configuration restored outside a restore");
       cfg_image <= cfg_restore_data;
       lock      <= lock_restore;
     end
