@@ -154,7 +154,7 @@ specification's.
 | Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.195, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.77 fine steps on the default build (9,205,632 checks), 1.80 on the minimal build (4,465,368 checks), no read data error. On three more seeds (11, 22, 33): default 1.89, 1.79, 1.78, minimal 2.30, 1.89, 1.90 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.75%, 98.45%, 98.16%, 98.45% (556 oscillator rounds, 27 re-measures), measured before the entry staging and not rerun since. Minimal build 98.36%, 98.92%, 98.42%, 98.92% (1,047 rounds at the recommended interval of 4,096 cycles, 39 re-measures, maximum error 1.86 fine steps) with the entry staging, against 97.19% for thn_seq before it. Lowest thn_seq figure on the three more seeds, taken before both MRR changes: 97.68% default, 97.09% minimal | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.75%, 98.45%, 98.16%, 98.45% (556 oscillator rounds, 27 re-measures). Minimal build 97.19%, 99.12%, 98.61%, 99.12% (1,041 rounds at the recommended interval of 4,096 cycles, 32 re-measures), after the MRR value was taken in the cycle of its beat (97.14% before). Lowest thn_seq figure on the three more seeds, taken before that change: 97.68% default, 97.09% minimal. The default build has not been rerun since | at least 97% each | `top_track_drift`, `top_track_drift_min` |
 | Coverage of the RTL, both builds, unit and top-level tests merged | 98.8% of lines (894 of 905), 98.9% of branches (1,126 of 1,138), 14 exclusions with reasons. Covergroups: 167 of 316 bins hit, every unhit bin listed with its reason | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
@@ -368,14 +368,6 @@ Targets missed (each after two attempts, with its best figure):
   the loop has left behind gets one step per window at most, and none
   during a re-measure. `top_track_ui_cross` passes (1.89).
 
-Design faults found by tests:
-- `seq_unit_min` (listed): a sub-sequence abort that arrives one cycle
-  after the frame of an MRR entry with a wait of 0 is named by the
-  reference model as that entry, while the block, which has already moved
-  on to the staged WAIT entry after it, names the WAIT entry. The
-  specification leaves the spacing beyond the minimum open, and whether
-  the model or the block should change has not been settled.
-
 Design limits:
 - An abort wakes a sleeping sequencer for one cycle but does not clear a
   wait in progress. The wait after a frame and a WAIT entry carry DRAM
@@ -384,18 +376,17 @@ Design limits:
   during a WAIT entry is therefore acknowledged only after the rest of the
   wait (up to 65,535 cycles) and the exit sub-sequence; its 200-cycle
   limit counts from the acknowledge.
-- An oscillator round keeps the sequencer clock open for 63 of 162 cycles
-  in the unit testbench (47 of 104 at one rank), against about 60 in the
-  plan's budget and 155 of 199 (117 of 140) before the entry staging. A
-  CMD or MRR entry is now staged while the one before it runs and moved
-  in with its last frame, and the frame and value pulses drop without a
-  clock edge, so the frames of a sub-sequence leave at the table's spacing
-  and the clock opens only for them. What is left is the frames
-  themselves (36 at two ranks, of which 32 are the MRRs), the beats that
-  return after the last frame, and about 10 cycles per sub-sequence for
-  the request, the grant, the first fetch, load and decode, the END, the
-  release and the done pulse. A re-measure of both ranks keeps the clock
-  open for about 580 cycles.
+- An oscillator round still keeps the sequencer clock open for 155 of 199
+  cycles in the unit testbench (116 of 139 at one rank), against about 60
+  in the plan's budget. An MRR value now leaves in the cycle of its beat,
+  which took the round down from 174 of 199 (121 of 148 at one rank), but
+  a value that arrives alone still keeps the clock open for a second cycle
+  to drop its pulse. Most of the rest is the table walk: a two-rank MRR
+  entry with a wait of 2 keeps the clock open in 7 of its 8 cycles (the
+  decode, the two frames, the cycle after the first, the fetch and load of
+  the next entry and the end of the wait). Decoding the prefetched entry in the last cycle of the
+  frame wait would save one cycle per entry, which has not been tried. A
+  re-measure of both ranks keeps the clock open for about 580 cycles.
 - A lane filter (in-band tracking without per-bit deskew, which no shipped
   build uses) moved a code away from its center in 801 of 52,983 steps of
   the jitter case of `drift_unit_lane`. No code got more than 1.5 fine
