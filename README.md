@@ -150,12 +150,12 @@ specification's.
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
 | Tests | 152 tests in the last full run (30 unit and 122 top-level on both builds): 145 passed, and the 7 that failed are on the known-issues list. The 20 reset tests on seeds 11, 22, 33, 44 and 55: 81 of 100 runs passed, 15 failed on the known-issues list, and `top_reset_state_remeasure_min` failed on seeds 22, 33, 44 and 55 with the bus released in read training, as its listed default-build twin does | every test passes | `make test`; the reset seeds with `make test TESTS=<every top_reset_* test> SEED=n` |
-| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 196,422 core cycles on the default build (both ranks), 98,406 on the minimal build, with the read eye at the reset value of 32 fine passes and the write eye at the one pass that the testbench programs. With the write profile's fine passes also set to 5 in a copy of the testbench that was not kept: 312,822 and 159,316 | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
-| Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.195, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
+| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 319,563 core cycles on the default build (both ranks), 159,961 on the minimal build, with the read and write eyes at the recommended 32 fine passes | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
+| Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.180, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
-| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.77 fine steps on the default build (9,205,632 checks), 1.80 on the minimal build (4,465,368 checks), no read data error. On three more seeds (11, 22, 33): default 1.89, 1.79, 1.78, minimal 2.30, 1.89, 1.90 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
-| Clock enables low in steady traffic with tracking, same run (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.75%, 98.45%, 98.16%, 98.45% (556 oscillator rounds, 27 re-measures). Minimal build 97.19%, 99.12%, 98.61%, 99.12% (1,041 rounds at the recommended interval of 4,096 cycles, 32 re-measures), after the MRR value was taken in the cycle of its beat (97.14% before). Lowest thn_seq figure on the three more seeds, taken before that change: 97.68% default, 97.09% minimal. The default build has not been rerun since | at least 97% each | `top_track_drift`, `top_track_drift_min` |
-| Coverage of the RTL, both builds, unit and top-level tests merged | 98.8% of lines (894 of 905), 98.9% of branches (1,126 of 1,138), 14 exclusions with reasons. Covergroups: 167 of 316 bins hit, every unhit bin listed with its reason | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
+| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.92 fine steps on the default build (9,198,144 checks), measured on the RTL before the lane window, the switch abort and the reset fixes. 1.80 on the minimal build (4,455,864 checks) with the lane window, before the switch abort and the reset fixes. No read data error. On seeds 11, 22, 33, 44 and 55, run on the RTL before all three: default 1.97, 1.78, 1.90, 1.78, 1.88, minimal 1.81, 1.91, 1.87, 1.80, 1.80 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
+| Clock enables low in steady traffic with tracking, same runs (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.82%, 98.34%, 98.06%, 98.34% (556 oscillator rounds, 29 re-measures), minimal build 97.13%, 98.89%, 98.37%, 98.89% (at the recommended interval of 4,096 cycles). Lowest thn_seq figure on the five more seeds: 97.76% default, 97.14% minimal | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Coverage of the RTL, both builds, unit and top-level tests merged | 98.9% of lines (946 of 957), 99.3% of branches (1,180 of 1,188), 14 exclusions with reasons. Covergroups: 295 of 316 bins hit, every unhit bin listed with its reason and none of them marked as reachable | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
@@ -376,17 +376,18 @@ Design limits:
   during a WAIT entry is therefore acknowledged only after the rest of the
   wait (up to 65,535 cycles) and the exit sub-sequence; its 200-cycle
   limit counts from the acknowledge.
-- An oscillator round still keeps the sequencer clock open for 155 of 199
+- An oscillator round keeps the sequencer clock open for 155 of 199
   cycles in the unit testbench (116 of 139 at one rank), against about 60
-  in the plan's budget. An MRR value now leaves in the cycle of its beat,
-  which took the round down from 174 of 199 (121 of 148 at one rank), but
-  a value that arrives alone still keeps the clock open for a second cycle
-  to drop its pulse. Most of the rest is the table walk: a two-rank MRR
-  entry with a wait of 2 keeps the clock open in 7 of its 8 cycles (the
-  decode, the two frames, the cycle after the first, the fetch and load of
-  the next entry and the end of the wait). Decoding the prefetched entry in the last cycle of the
-  frame wait would save one cycle per entry, which has not been tried. A
-  re-measure of both ranks keeps the clock open for about 580 cycles.
+  in the plan's budget, after two attempts. The first took each MRR value
+  in the cycle of its beat (from 174 of 199). The second staged the next
+  CMD or MRR entry while the one before it ran and dropped the frame and
+  value pulses without a clock edge, which reached 63 of 162. It was taken
+  out again because `top_stress_all` then read wrong data on one lane
+  after a firmware abort of a write-eye step, which was not traced. A
+  two-rank MRR entry with a wait of 2 keeps the clock open in 7 of its 8
+  cycles (the decode, the two frames, the cycle after the first, the
+  fetch and load of the next entry and the end of the wait). A re-measure
+  of both ranks keeps the clock open for about 580 cycles.
 - A lane filter (in-band tracking without per-bit deskew, which no shipped
   build uses) moved a code away from its center in 801 of 52,983 steps of
   the jitter case of `drift_unit_lane`. No code got more than 1.5 fine
