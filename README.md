@@ -149,7 +149,7 @@ specification's.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests | 152 tests in the last full run (30 unit and 122 top-level on both builds): 145 passed, and the 7 that failed are on the known-issues list. The 20 reset tests on seeds 11, 22, 33, 44 and 55: 81 of 100 runs passed, 15 failed on the known-issues list, and `top_reset_state_remeasure_min` failed on seeds 22, 33, 44 and 55 with the bus released in read training, as its listed default-build twin does | every test passes | `make test`; the reset seeds with `make test TESTS=<every top_reset_* test> SEED=n` |
+| Tests | 187 tests in the last full run (41 unit and 146 top-level on both builds), taken with the sequencer entry staging that was then taken out: 182 passed, 4 failed on the known-issues list, and `top_stress_all` failed with wrong data after a write-eye abort, which passes again without the staging (run alone). The 20 reset tests on seeds 11, 22, 33, 44 and 55: 81 of 100 runs passed, 15 failed on the known-issues list, and `top_reset_state_remeasure_min` failed on seeds 22, 33, 44 and 55 with the bus released in read training, as its default-build twin did, all before the re-measure close and the save rewrite. After them, the re-measure, SAVE and collapse reset tests passed on seeds 11, 22 and 33 on the minimal build and on seeds 11 and 22 on the default build, and the other seeds were not run again | every test passes | `make test`; the reset seeds with `make test TESTS=<every top_reset_* test> SEED=n` |
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 319,563 core cycles on the default build (both ranks), 159,961 on the minimal build, with the read and write eyes at the recommended 32 fine passes | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.180, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
@@ -165,8 +165,8 @@ specification's.
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | No point request of a search unit in the cycle of its step done or Vref-set request, the rule the sequencer proof assumes | full proof by k-induction (depth 4) for `thn_lvl` and `thn_gate`, bounded proof to 24 cycles for `thn_eye` (one rank, per-lane windows), all inputs free | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
-| Planted test bugs | 92 rows: 72 killed, 17 proved equivalent by eqy, 2 waived with reasons, and M095 not yet seen killed, whose run reached the wall-clock limit on a loaded machine | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI run on a clean clone with an empty HOME | 1,576 s in all on this 8-core machine: `make test COVERAGE=1` 688 s, `make coverage` 4 s and `make mutants` 884 s, with `make lint` (234 s), `make elab` (365 s) and `make formal` (426 s) beside them. Every stage passed but `make mutants`, where M057 survived: a change to the drift unit test had dropped the only check that saw it. The test now checks that a retrain starts only for a retrain event or request, M057 and the other rows of that test were run again and killed, and the whole run was not repeated | about 30 minutes | `.ci/run` |
+| Planted test bugs | 96 rows: 77 killed, 17 proved equivalent by eqy, 2 waived with reasons. The last full run planted the 79 simulated rows on the RTL with the entry staging and killed 77 (the 2 waived survived). After the staging was taken out, the 16 rows of the sequencer walk and the set-point store were run again | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
+| CI run on a clean clone with an empty HOME | 3,467 s in all on this 8-core machine, loaded by four tracking-seed simulations and a layout run: `make test COVERAGE=1` 2,139 s, `make coverage` 9 s and `make mutants` 1,319 s (one shared testbench build per testbench), with `make lint` (830 s), `make elab` (1,255 s) and `make formal` (1,958 s) beside them. Every stage passed but `make test`, where `top_stress_all` failed on the sequencer entry staging, which was then taken out. The whole run was not repeated | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
 
