@@ -362,6 +362,12 @@ test bug that survives fails `make mutants` unless it is proved
 equivalent or is one of the two waived rows.
 
 Targets missed (each after two attempts, with its best figure):
+- `.ci/run` takes longer than about 30 minutes on this machine. The
+  planted test bugs now share one testbench build per testbench and the
+  drift rows run on the fastest drift test, but the last full run took
+  3,467 s on a machine loaded by other simulations and a layout, and no
+  run on an idle machine has been timed since (the best full run, 1,520 s,
+  was before the wider eye search and the new tests).
 - The faster-ramp tests `top_track_remeasure`, `top_track_remeasure_min`
   and `top_track_ui_cross_min` miss (3.04, 3.76 and 3.46 fine steps), on
   ramps four to five times faster than the specification's. A code that
