@@ -165,7 +165,7 @@ specification's.
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | No point request of a search unit in the cycle of its step done or Vref-set request, the rule the sequencer proof assumes | full proof by k-induction (depth 4) for `thn_lvl` and `thn_gate`, bounded proof to 24 cycles for `thn_eye` (one rank, per-lane windows), all inputs free | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
-| Planted test bugs | 96 rows: 77 killed, 17 proved equivalent by eqy, 2 waived with reasons. The last full run planted the 79 simulated rows on the RTL with the entry staging and killed 77 (the 2 waived survived). After the staging was taken out, the 16 rows of the sequencer walk and the set-point store were run again | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
+| Planted test bugs | 96 rows: 77 killed, 17 proved equivalent by eqy, 2 waived with reasons. The last full run planted the 79 simulated rows on the RTL with the entry staging and killed 77 (the 2 waived survived). After the staging was taken out, the 15 simulated rows of the sequencer and the set-point store were run again and all killed | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
 | CI run on a clean clone with an empty HOME | 3,467 s in all on this 8-core machine, loaded by four tracking-seed simulations and a layout run: `make test COVERAGE=1` 2,139 s, `make coverage` 9 s and `make mutants` 1,319 s (one shared testbench build per testbench), with `make lint` (830 s), `make elab` (1,255 s) and `make formal` (1,958 s) beside them. Every stage passed but `make test`, where `top_stress_all` failed on the sequencer entry staging, which was then taken out. The whole run was not repeated | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
