@@ -7,7 +7,7 @@ module thn_eye_center
     input  logic                  i_clk,
     input  edge_sum_t [COUNT-1:0] i_left,
     input  edge_sum_t [COUNT-1:0] i_right,
-    input  edge_sum_t [COUNT-1:0] i_win_left,    // window edges of the margins, one cycle later
+    input  edge_sum_t [COUNT-1:0] i_win_left,    // margin window edges, up to a cycle later
     input  edge_sum_t [COUNT-1:0] i_win_right,
     input  logic      [COUNT-1:0] i_empty,
     input  logic      [COUNT-1:0] i_mask,
