@@ -872,7 +872,9 @@ Stopping the re-measure sub-sequence
    or abort is recorded as usual. A step error found in the entries that run
    after it (ILLEGAL or MRR_TIMEOUT) ends the sub-sequence at once. A
    switch that aborts the sub-sequence is therefore acknowledged after
-   these entries have run.
+   these entries have run. Its END also waits for the walk of the nudge
+   debts (see Nudge), with the sequencer asleep, and the sub-sequence ends
+   in the cycle after no walk is in progress.
 
 SAVE
    A SAVE entry waits until the live state is written, then the next
@@ -1810,13 +1812,15 @@ Periodic re-measure
    re-measure commit, on a load of stored rows and on a core reset.
 
 Debt after a re-measure
-   In the cycle after a re-measure commit of rank r and a lane mask, every
-   untracked read code of rank r in those lanes gets a new nudge debt,
-   which replaces its old one. Let a and b be the code's left and right
-   distances in that cycle (the values written by the commit), p its
-   pending step (+1 up, -1 down, 0 none), whether it came from the nudge
-   or the oscillator, and o the steps still owed to it in that cycle,
-   steps up counting +1 and steps down -1. o is the sum of three parts:
+   A re-measure commit of rank r and a lane mask gives every untracked
+   read code of rank r in those lanes a new nudge debt, which replaces its
+   old one. The debts are formed by the walk below, one lane per cycle.
+   Let s be the cycle in which the walk takes the code's lane, a and b
+   the code's live left and right distances in cycle s (the values the
+   commit wrote, moved by the steps applied since, see Re-measure), p its
+   pending step in cycle s (+1 up, -1 down, 0 none), whether it came from
+   the nudge or the oscillator, and o the steps still owed to it in cycle
+   s, steps up counting +1 and steps down -1. o is the sum of three parts:
 
    * A nudge step of the code that is outstanding and not pending counts
      +1 (up) or -1 (down).
@@ -1841,31 +1845,66 @@ Debt after a re-measure
    * d = e - p - o is the offset from the center that no step already
      made or owed removes.
    * With the nudge distance D (NUDGE_CFG bits 27:24), the debt is
-     d - D when d > D, d + D when d < -D, and 0 otherwise. It is kept
-     within -31 to +31.
+     d - D when d > D, d + D when d < -D, and 0 otherwise. Additions to
+     the debt (see Steps) made in cycles s+1 to s+5 are added to it, and
+     the sum is kept within -31 to +31.
 
    Codes outside the commit's rank and lanes keep their debt. The new debt
-   is in place in the sixth cycle after the commit. In the cycles between,
-   a clear below removes it, the codes of the commit ask for no nudge
-   step, and additions to the debt (see Steps) are kept and added to
-   d - D, d + D or 0 before the saturation. A window in those cycles that
-   drops a detached step (see below) makes the new debt 0.
+   is in place in cycle s+6. From the cycle after the commit until then,
+   the code asks for no nudge step. Up to cycle s its old debt and any
+   outstanding nudge step are handled as before, and an addition in those
+   cycles goes to the old debt, which the new one then replaces. A clear
+   below in cycles s to s+5 removes the new debt, and the code keeps the
+   cleared state.
 
-   A nudge step outstanding in the cycle after the commit is counted
-   exactly once, in p or in o, and is detached from the debt. A window
-   that applies it charges nothing, and a window that drops it sets the
-   debt to 0 like any dropped nudge step.
+   A nudge step outstanding in cycle s is counted exactly once, in p or
+   in o, and is detached from the debt. A window that applies it charges
+   nothing. A window that drops it in cycles s to s+5 leaves as the new
+   debt only the additions made after that window, and a window that
+   drops it later sets the debt to 0 like any dropped nudge step.
+
+Walk
+   One shared path forms the new debts and holds. Each rank has a set of
+   lanes still to be walked. A re-measure commit of rank r in cycle t adds
+   its lanes to the set of rank r from cycle t+1, merged with any lanes
+   already there. In every cycle in which a set is not empty, the walk
+   takes exactly one lane. It stays on the rank it took in the cycle
+   before while that rank's set is not empty, and otherwise takes the
+   lowest rank whose set is not empty. Within the rank it takes the lowest
+   lane of the set. The lane taken leaves the set in the next cycle,
+   unless a commit in the same cycle adds it again.
+
+   So a commit of rank 0 and lanes 2, 5 and 6 in cycle t with no walk in
+   progress has lane 2 taken in cycle t+1, lane 5 in t+2 and lane 6 in
+   t+3, and their debts are in place in cycles t+7, t+8 and t+9. A walk
+   of all eight lanes of one rank takes 8 cycles, and its last debts are
+   in place 14 cycles after the commit. A second commit of the same rank
+   while the walk runs joins it, and one of the other rank is walked when
+   the first rank's set is empty. A lane of the second commit that was
+   walked already is walked again on its new distances, and that later
+   debt stands.
+
+   The walk of rank r is in progress from the cycle after a commit adds
+   lanes to its set until every lane it took has its debt in place or has
+   been cancelled by a clear. A clear of a rank and lane (see Clears) in
+   cycle t removes the lane from the rank's set from cycle t+1 and cancels
+   every code of it that the walk took in cycles t-5 to t. Those codes
+   place no new debt and no hold and raise no retrain event. A set-point
+   switch empties both sets and ends both walks.
+
+   The re-measure sub-sequence holds its END until no walk is in
+   progress and the walks' retrain events are raised, so every hold of
+   the re-measure and its event are in place before the bus is released.
 
 Held codes
-   A re-measure commit holds a read code when both distances it wrote, a
-   and b, are at or below the guard band G (TRACK_CFG bits 13:8) and, for
+   A re-measure commit holds a read code when both its distances a and b
+   of cycle s (see Debt after a re-measure) are at or below the guard band G (TRACK_CFG bits 13:8) and, for
    a code the nudge works on, d - D, d + D or 0 above is not 0. No step
    toward either edge can then be applied, so neither the nudge nor an
    in-band filter can move the code. With in-band tracking enabled the
    test on a and b alone decides. The hold is decided on the values of
-   the cycle after the commit and takes effect in the sixth cycle after
-   it, with the new debt. A clear below in the cycles between removes it
-   and raises nothing.
+   cycle s and takes effect in cycle s+6, with the new debt. A clear below
+   in cycles s to s+5 removes it and raises nothing.
 
    A held code gets the debt 0 in place of the new debt and keeps it at 0
    while it is held. A read step of the code that an update window drops
@@ -1878,10 +1917,14 @@ Held codes
    code, and the update windows apply or drop them as for any code.
 
    A code that becomes held is a retrain event (see Re-measure and
-   retrain requests). The codes that one re-measure commit holds raise
-   one event, and HOLD_INFO then records the commit's rank and the lowest
-   lane with a newly held code. A code that is held already and that a
-   later commit finds without room stays held and raises no event.
+   retrain requests). The codes that one walk of a rank holds raise one
+   event. The walk keeps the lanes in which a code became held, and a
+   clear removes its lanes from them. When the walk has ended with any
+   such lane left, the event is raised in the next cycle, and HOLD_INFO
+   records the walk's rank and the lowest of those lanes. If the walks of
+   both ranks end in the same cycle, the event of rank 0 is raised first
+   and that of rank 1 one cycle later. A code that is held already and
+   that a later commit finds without room stays held and raises no event.
 
    The hold of a code ends when a later re-measure commit of its rank and
    lane does not hold it, and on every clear below (a retrain's read
