@@ -91,12 +91,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_
 # and at 40% their dies gave 186 um and 254 um. At 9% (900 um2 of cells) and
 # 17% (1,500 um2) both dies are about 96 um square, with 3,932 pin slots.
 # thn_apply_row has 8,866 ports, which need a perimeter of 851 um, and at 40%
-# its die gave 254 um, so it is placed at 3%.
+# its die gave 254 um, so it is placed at 3%. thn_regs has 4,164 ports,
+# which need a perimeter of 400 um, and at 40% its die gave 301 um.
 THN_UTILIZATION_thn_apply_row = 3
 THN_UTILIZATION_thn_cmp = 30
 THN_UTILIZATION_thn_fsp = 25
 THN_UTILIZATION_thn_gate = 9
 THN_UTILIZATION_thn_lvl = 17
+THN_UTILIZATION_thn_regs = 20
 export CORE_UTILIZATION ?= $(or $(THN_UTILIZATION_$(THN_UNIT)),40)
 export PLACE_DENSITY = 0.55
 
