@@ -236,6 +236,7 @@ module thn_eye
   end
 
   // PER-PIN TRACKERS
+  // With per-bit deskew every pin also scans its own fine edges.
   len_t      [NUM_PINS-1:0] width;
   pin_mask_t                has_window;
   pin_mask_t                two_region;
@@ -243,35 +244,38 @@ module thn_eye
   code_t     [NUM_PINS-1:0] best_right;
   pin_mask_t                best_first;
   pin_mask_t                best_last;
+  code_t     [NUM_PINS-1:0] pin_code;
+  edge_sum_t [NUM_PINS-1:0] pin_low;
+  edge_sum_t [NUM_PINS-1:0] pin_high;
+  pin_mask_t                pin_inner_fail;
 
   for (genvar pin_index = 0; pin_index < NUM_PINS; pin_index++) begin : g_pin
     localparam int LANE = pin_index / PINS_PER_LANE;
+    localparam int WINDOW = pin_index / WINDOW_PINS;
 
     thn_eye_pin #(
-        .POINTS(MAX_COARSE_POINTS),
-        .LEN_W (LEN_W)
+        .LEN_W         (LEN_W),
+        .PER_BIT_DESKEW(PER_BIT_DESKEW)
     ) u_pin (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_row_sel       (lane_cmd[LANE].row_sel),
-        .i_row_write     (lane_cmd[LANE].row_write),
-        .i_pass          (pin_pass[pin_index]),
-        .i_scan_clear    (lane_cmd[LANE].scan_clear),
-        .i_scan_advance  (lane_cmd[LANE].scan_advance),
-        .i_scan_first    (lane_cmd[LANE].scan_first),
-        .i_scan_last     (lane_cmd[LANE].scan_last),
-        .i_scan_code     (lane_cmd[LANE].code),
-        .i_scan_prev_code(lane_cmd[LANE].prev_code),
-        .i_lone_write    (lane_cmd[LANE].lone_write),
-        .o_lone          (lone[pin_index]),
-        .o_width         (width[pin_index]),
-        .i_best_load     (lane_best_load[LANE]),
-        .o_has_window    (has_window[pin_index]),
-        .o_two_region    (two_region[pin_index]),
-        .o_best_left     (best_left[pin_index]),
-        .o_best_right    (best_right[pin_index]),
-        .o_best_first    (best_first[pin_index]),
-        .o_best_last     (best_last[pin_index])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_cmd       (lane_cmd[LANE]),
+        .i_pass      (pin_pass[pin_index]),
+        .o_lone      (lone[pin_index]),
+        .o_width     (width[pin_index]),
+        .i_best_load (lane_best_load[LANE]),
+        .o_has_window(has_window[pin_index]),
+        .o_two_region(two_region[pin_index]),
+        .o_best_left (best_left[pin_index]),
+        .o_best_right(best_right[pin_index]),
+        .o_best_first(best_first[pin_index]),
+        .o_best_last (best_last[pin_index]),
+        .i_span_start(span_start[WINDOW]),
+        .i_live_code (window_live_code[WINDOW]),
+        .o_code      (pin_code[pin_index]),
+        .o_left_sum  (pin_low[pin_index]),
+        .o_right_sum (pin_high[pin_index]),
+        .o_inner_fail(pin_inner_fail[pin_index])
     );
   end
 
@@ -305,37 +309,13 @@ module thn_eye
   logic [WINDOWS-1:0] window_mask;
 
   if (PER_BIT_DESKEW) begin : g_pin_window
-    for (genvar pin_index = 0; pin_index < NUM_PINS; pin_index++) begin : g_edge
-      localparam int LANE = pin_index / PINS_PER_LANE;
+    assign trial_code        = pin_code;
+    assign window_low        = pin_low;
+    assign window_high       = pin_high;
+    assign window_inner_fail = pin_inner_fail;
 
-      edge_t unused_left_edge;
-      edge_t unused_right_edge;
-
-      thn_eye_edge #(
-          .COUNT (1),
-          .CHOOSE(1'b0)
-      ) u_edge (
-          .i_clk       (i_clk),
-          .i_rst_n     (i_rst_n),
-          .i_cmd       (lane_cmd[LANE]),
-          .i_run_left  (best_left[pin_index]),
-          .i_run_right (best_right[pin_index]),
-          .i_has_left  (!best_first[pin_index]),
-          .i_has_right (!best_last[pin_index]),
-          .i_span_start(span_start[pin_index]),
-          .i_live_code (window_live_code[pin_index]),
-          .i_pass      (pin_pass[pin_index]),
-          .o_code      (trial_code[pin_index]),
-          .o_left_edge (unused_left_edge),
-          .o_right_edge(unused_right_edge),
-          .o_left_sum  (window_low[pin_index]),
-          .o_right_sum (window_high[pin_index]),
-          .o_inner_fail(window_inner_fail[pin_index])
-      );
-
-      logic unused_edges;
-      assign unused_edges = ^{unused_left_edge, unused_right_edge};
-    end
+    logic unused_best;
+    assign unused_best  = ^{best_left, best_right, best_first, best_last};
 
     assign margin_low   = window_low;
     assign margin_high  = window_high;
@@ -371,6 +351,9 @@ module thn_eye
     end
 
     assign window_mask = lane_mask;
+
+    logic unused_pin_edges;
+    assign unused_pin_edges = ^{pin_code, pin_low, pin_high, pin_inner_fail};
   end
 
   // CENTERS AND MARGINS

@@ -1,28 +1,20 @@
-// Pass record, run tracker and best coarse run of one pin in the eye search.
+// Pass record, run tracker, best coarse run and fine edge scans of one pin in the eye search.
 module thn_eye_pin
   import thn_pkg::*;
 #(
-    parameter int POINTS = MAX_COARSE_POINTS,
-    parameter int LEN_W  = $clog2(MAX_COARSE_POINTS + 1)
+    parameter int LEN_W = $clog2(MAX_COARSE_POINTS + 1),
+    parameter bit PER_BIT_DESKEW = 1'b1  // the pin scans its own fine edges
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // ROW POINTS
-    input logic [POINTS-1:0] i_row_sel,
-    input logic              i_row_write,
-    input logic              i_pass,
+    // COMMANDS
+    input eye_cmd_t i_cmd,
+    input logic     i_pass,
 
     // ROW SCAN
-    input  logic               i_scan_clear,
-    input  logic               i_scan_advance,
-    input  logic               i_scan_first,
-    input  logic               i_scan_last,
-    input  code_t              i_scan_code,
-    input  code_t              i_scan_prev_code,
-    input  logic               i_lone_write,
-    output logic  [POINTS-1:0] o_lone,            // positions with a lone failing point
-    output logic  [ LEN_W-1:0] o_width,
+    output logic [MAX_COARSE_POINTS-1:0] o_lone,  // positions with a lone failing point
+    output logic [            LEN_W-1:0] o_width,
 
     // BEST ROW
     input  logic  i_best_load,
@@ -31,8 +23,18 @@ module thn_eye_pin
     output code_t o_best_left,
     output code_t o_best_right,
     output logic  o_best_first,
-    output logic  o_best_last
+    output logic  o_best_last,
+
+    // FINE EDGES
+    input  code_t     i_span_start,  // re-measure
+    input  code_t     i_live_code,   // re-measure
+    output code_t     o_code,
+    output edge_sum_t o_left_sum,
+    output edge_sum_t o_right_sum,
+    output logic      o_inner_fail
 );
+
+  localparam int POINTS = MAX_COARSE_POINTS;
 
   typedef logic [LEN_W-1:0] len_t;
   typedef logic [1:0] runs_t;
@@ -48,7 +50,7 @@ module thn_eye_pin
   logic              prev_nxt;
   logic              lone;
 
-  assign lone = !i_scan_first && !i_scan_last && prev_r && !pass_r[0] && pass_r[1];
+  assign lone = !i_cmd.scan_first && !i_cmd.scan_last && prev_r && !pass_r[0] && pass_r[1];
 
   // Lone positions of the whole row, read before the scan shifts it
   always_comb begin
@@ -61,19 +63,19 @@ module thn_eye_pin
   always_comb begin
     pass_nxt = pass_r;
     prev_nxt = prev_r;
-    if (i_row_write) begin
+    if (i_cmd.row_write) begin
       for (int pos = 0; pos < POINTS; pos++) begin
-        if (i_row_sel[pos]) begin
+        if (i_cmd.row_sel[pos]) begin
           pass_nxt[pos] = i_pass;
         end
       end
-    end else if (i_scan_advance) begin
+    end else if (i_cmd.scan_advance) begin
       pass_nxt = pass_r >> 1;
       prev_nxt = pass_r[0];
-    end else if (i_lone_write && lone) begin
+    end else if (i_cmd.lone_write && lone) begin
       pass_nxt[0] = i_pass;
     end
-    if (i_scan_clear) begin
+    if (i_cmd.scan_clear) begin
       prev_nxt = 1'b0;
     end
   end
@@ -120,10 +122,10 @@ module thn_eye_pin
 
   assign bit_now   = pass_r[0];
   assign run_len   = cur_len_r + len_t'(bit_now);
-  assign run_start = (cur_len_r == '0) ? i_scan_code : cur_start_r;
-  assign run_first = (cur_len_r == '0) ? i_scan_first : cur_first_r;
-  assign run_end   = bit_now ? i_scan_code : i_scan_prev_code;
-  assign run_ends  = bit_now ? i_scan_last : (cur_len_r != '0);
+  assign run_start = (cur_len_r == '0) ? i_cmd.code : cur_start_r;
+  assign run_first = (cur_len_r == '0) ? i_cmd.scan_first : cur_first_r;
+  assign run_end   = bit_now ? i_cmd.code : i_cmd.prev_code;
+  assign run_ends  = bit_now ? i_cmd.scan_last : (cur_len_r != '0);
 
   // A run that only ties the widest one does not replace it, which keeps the
   // run that starts lowest.
@@ -139,12 +141,12 @@ module thn_eye_pin
     wide_end_nxt   = wide_end_r;
     wide_first_nxt = wide_first_r;
     wide_last_nxt  = wide_last_r;
-    if (i_scan_clear) begin
+    if (i_cmd.scan_clear) begin
       cur_len_nxt  = '0;
       runs_nxt     = '0;
       wide_len_nxt = '0;
-    end else if (i_scan_advance) begin
-      cur_len_nxt   = (bit_now && !i_scan_last) ? run_len : '0;
+    end else if (i_cmd.scan_advance) begin
+      cur_len_nxt   = (bit_now && !i_cmd.scan_last) ? run_len : '0;
       cur_start_nxt = run_start;
       cur_first_nxt = run_first;
       if (run_ends) begin
@@ -156,7 +158,7 @@ module thn_eye_pin
           wide_start_nxt = run_start;
           wide_end_nxt   = run_end;
           wide_first_nxt = run_first;
-          wide_last_nxt  = bit_now && i_scan_last;
+          wide_last_nxt  = bit_now && i_cmd.scan_last;
         end
       end
     end
@@ -220,18 +222,60 @@ module thn_eye_pin
   assign o_best_first = best_first_r;
   assign o_best_last  = best_last_r;
 
+  // FINE EDGES
+  // Without per-bit deskew the pins of a lane share one scan in thn_eye_lane.
+  if (PER_BIT_DESKEW) begin : g_edge
+    edge_t unused_left_edge;
+    edge_t unused_right_edge;
+
+    thn_eye_edge #(
+        .COUNT (1),
+        .CHOOSE(1'b0)
+    ) u_edge (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_cmd       (i_cmd),
+        .i_run_left  (best_left_r),
+        .i_run_right (best_right_r),
+        .i_has_left  (!best_first_r),
+        .i_has_right (!best_last_r),
+        .i_span_start(i_span_start),
+        .i_live_code (i_live_code),
+        .i_pass      (i_pass),
+        .o_code      (o_code),
+        .o_left_edge (unused_left_edge),
+        .o_right_edge(unused_right_edge),
+        .o_left_sum  (o_left_sum),
+        .o_right_sum (o_right_sum),
+        .o_inner_fail(o_inner_fail)
+    );
+
+    logic unused_edges;
+    assign unused_edges = ^{unused_left_edge, unused_right_edge};
+  end else begin : g_no_edge
+    assign o_code       = '0;
+    assign o_left_sum   = '0;
+    assign o_right_sum  = '0;
+    assign o_inner_fail = 1'b0;
+
+    logic unused_edge_inputs;
+    assign unused_edge_inputs = ^{i_cmd, i_span_start, i_live_code};
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [3:0] commands;
 
-  assign commands = {i_row_write, i_scan_clear, i_scan_advance, i_lone_write};
+  assign commands = {i_cmd.row_write, i_cmd.scan_clear, i_cmd.scan_advance, i_cmd.lone_write};
 
   thn_eye_pin_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(commands))
   else $error("thn_eye_pin: two commands in one cycle");
 
   thn_eye_pin_row_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_write |-> $onehot(i_row_sel))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.row_write |-> $onehot(
+      i_cmd.row_sel
+  ))
   else $error("thn_eye_pin: row write without a single position");
 
   thn_eye_pin_run_bound :
