@@ -67,12 +67,16 @@ mutant-proofs:
 	dv/mutants/eqy/run --jobs $(JOBS)
 
 # Synthesis stops at the netlist and leaves BLOCKS empty, so a parent's
-# children stay black boxes and are not laid out first.
+# children stay black boxes and are not laid out first. The timing script
+# reads the partition tree as a Tcl dictionary of parents and children.
 THN_NETLIST = $(BUILD_ROOT)/results/asap7/$(THN_UNIT)_$(THN_BUILD)/base/1_2_yosys.v
+include syn/partition.mk
+THN_PARENTS = $(patsubst THN_CHILDREN_%,%,$(filter THN_CHILDREN_%,$(.VARIABLES)))
+THN_TREE = $(foreach parent,$(THN_PARENTS),$(parent) {$(THN_CHILDREN_$(parent))})
 synth pnr: $(FLOW_HOME)/Makefile
 	mkdir -p $(BUILD_ROOT)
 	$(ORFS) $(if $(filter synth,$@),$(THN_NETLIST) BLOCKS=,all)
-	$(if $(filter synth,$@),THN_NETLIST=$(THN_NETLIST) \
+	$(if $(filter synth,$@),THN_NETLIST=$(THN_NETLIST) THN_TREE="$(THN_TREE)" \
 	  THN_SDC=$(CURDIR)/syn/constraint.sdc sta -no_splash -exit syn/sta_synth.tcl \
 	  | tee $(BUILD_ROOT)/sta_synth.txt | grep -A3 -E "^(worst slack|tns)")
 

@@ -31,19 +31,7 @@ export ADDER_MAP_FILE :=
 export SYNTH_HIERARCHICAL ?= $(if $(filter thn_top,$(THN_UNIT)),$(if $(filter 1,$(THN_MACROS)),0,1),0)
 
 # HIERARCHY
-# With THN_MACROS=1 a parent is laid out with these children as macros. The
-# flow lays out each child first from block.mk, and one layout serves every
-# instance of the child. Synthesis alone takes the children as black boxes.
-# A child may sit deeper than one level. thn_apply_store is laid out as part
-# of thn_apply, so that the tree stays two levels deep, and thn_pm (about 100
-# cells and the clock gates) as part of thn_top.
-THN_CHILDREN_thn_top = thn_cmp thn_regs thn_fsp thn_lvl thn_gate thn_seq \
-                       thn_eye thn_apply thn_drift thn_patgen
-THN_CHILDREN_thn_eye = thn_eye_pin thn_eye_span thn_eye_center thn_eye_ctrl
-THN_CHILDREN_thn_apply = thn_apply_res thn_apply_row thn_apply_ovr \
-                         thn_apply_lane
-THN_CHILDREN_thn_drift = thn_drift_filter thn_drift_osc thn_drift_queue
-THN_CHILDREN_thn_patgen = thn_patgen_lane
+include $(THN_ROOT)/syn/partition.mk
 
 THN_MACROS ?= 0
 ifeq ($(THN_MACROS),1)
@@ -86,17 +74,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(THN_RAM_LIBS) $(if $(BLOCKS),$(THN_
 
 # FLOORPLAN
 # A partition with many ports per cell needs a lower utilization, so that its
-# pins fit on the die edge. thn_cmp has about 4,800 ports. thn_gate and
-# thn_lvl have 3,624 ports each, which need a die perimeter of about 348 um,
-# and at 40% their dies gave 186 um and 254 um. At 9% (900 um2 of cells) and
-# 17% (1,500 um2) both dies are about 96 um square, with 3,932 pin slots.
-# thn_apply_row has 8,866 ports, which need a perimeter of 851 um, and at 40%
-# its die gave 254 um, so it is placed at 3%. thn_regs has 4,164 ports,
-# which need a perimeter of 400 um, and at 40% its die gave 301 um.
-THN_UTILIZATION_thn_apply_row = 3
+# pins fit on the die edge. thn_cmp has about 4,800 ports. thn_lvl has 3,636
+# ports, which need a die perimeter of about 350 um, and at 40% its die gave
+# 254 um. At 17% (1,500 um2 of cells) the die is about 96 um square, with
+# 3,932 pin slots. thn_regs has 4,164 ports, which need a perimeter of
+# 400 um, and at 40% its die gave 301 um. The parent thn_apply has 13,254
+# ports, which need about 1,275 um, and its die holds about 22,300 um2 of
+# cells with its children, which is 22%. A module that would need less than
+# 10% is laid out with its parent (see partition.mk).
+THN_UTILIZATION_thn_apply = 20
 THN_UTILIZATION_thn_cmp = 30
 THN_UTILIZATION_thn_fsp = 25
-THN_UTILIZATION_thn_gate = 9
 THN_UTILIZATION_thn_lvl = 17
 THN_UTILIZATION_thn_regs = 20
 export CORE_UTILIZATION ?= $(or $(THN_UTILIZATION_$(THN_UNIT)),40)

@@ -27,21 +27,31 @@ report_tns -digits 1
 
 # PARTITION CROSSINGS
 # With THN_CROSS_LIMIT set, the worst path of every endpoint below that slack
-# is listed with the partitions it passes through, by instance name.
-proc thn_partition {name} {
-  if {![regexp {^(u_[a-z_]+)[/.](.*)$} $name -> unit rest]} {
-    return top
+# is listed with the partitions it passes through, by instance name. The tree
+# of syn/partition.mk comes in THN_TREE. A child is found at the first
+# instance in the path that is named after it, and a path outside every
+# child is named after the unit.
+proc thn_partition {tree unit name} {
+  set parent $unit
+  set scope {}
+  while {[dict exists $tree $parent]} {
+    set first {}
+    foreach child [dict get $tree $parent] {
+      set prefix [expr {$parent eq "thn_top" ? "thn_" : "${parent}_"}]
+      set instance u_[string range $child [string length $prefix] end]
+      if {[regexp -indices "(^|\[/.\])$instance\[/.\]" $name match]
+          && ($first eq {} || [lindex $match 1] < [lindex $first 1])} {
+        set first [list $child [lindex $match 1]]
+      }
+    }
+    if {$first eq {}} {
+      break
+    }
+    lassign $first parent end
+    lappend scope [string range $name 0 [expr {$end - 1}]]
+    set name [string range $name [expr {$end + 1}] end]
   }
-  set children [dict create u_eye {u_(ctrl|span|center|pin)} \
-                    u_apply {u_(ovr|row|res|lane)} \
-                    u_drift {u_(osc|filter|queue)} u_patgen {u_lane}]
-  if {![dict exists $children $unit]} {
-    return [expr {$unit in {u_rst_sync u_aon_rst_sync u_pm} ? "top" : $unit}]
-  }
-  if {[regexp "^(.*?[dict get $children $unit])\[/.\]" $rest -> child]} {
-    return $unit/$child
-  }
-  return $unit
+  return [expr {$scope eq {} ? $unit : [join $scope /]}]
 }
 
 if {[info exists ::env(THN_CROSS_LIMIT)]} {
@@ -49,7 +59,7 @@ if {[info exists ::env(THN_CROSS_LIMIT)]} {
                         -endpoint_path_count 1 -slack_max $::env(THN_CROSS_LIMIT) -sort_by_slack] {
     set parts {}
     foreach point [get_property $path_end points] {
-      set part [thn_partition [get_full_name [get_property $point pin]]]
+      set part [thn_partition $::env(THN_TREE) $::env(THN_UNIT) [get_full_name [get_property $point pin]]]
       if {[lindex $parts end] ne $part} {
         lappend parts $part
       }

@@ -231,8 +231,8 @@ path that ended outside the nudge had at least +469.0 ps in the default
 build, from the MRR head register of `thn_seq` to the clock enable
 outputs, and +405.3 ps in the minimal build, from the commit flop of
 `thn_eye_ctrl` into the read codes of a `thn_apply_lane`. The worst
-default path that stays in one partition ran from a lane command register
-of `thn_eye` into a `thn_eye_edge` (+496.0 ps).
+default path that stayed in one partition of the tree of that time ran
+from a lane command register of `thn_eye` into a `thn_eye_edge` (+496.0 ps).
 
 ### Partition
 
@@ -252,11 +252,37 @@ to M7, parents up to M8, `thn_top` up to M9).
 
 | Parent | Children placed as macros | Laid out with the parent |
 |---|---|---|
-| `thn_top` | `thn_cmp`, `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_gate`, `thn_seq`, `thn_eye`, `thn_apply`, `thn_drift`, `thn_patgen` | `thn_pm`, the two reset synchronizers |
-| `thn_eye` | `thn_eye_pin` (72 instances), `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl` | `thn_eye_first`, the eight `thn_eye_tree` |
-| `thn_apply` | `thn_apply_res`, `thn_apply_row`, `thn_apply_ovr`, `thn_apply_lane` (8 instances) | `thn_apply_ctrl`, `thn_apply_store` outside its lanes |
-| `thn_drift` | `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | |
+| `thn_top` | `thn_cmp`, `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_seq`, `thn_eye`, `thn_apply`, `thn_drift`, `thn_patgen` | `thn_gate`, `thn_pm`, the two reset synchronizers |
+| `thn_eye` | `thn_eye_pin` (72 instances), `thn_eye_span`, `thn_eye_ctrl` | `thn_eye_center`, `thn_eye_first`, the eight `thn_eye_tree` |
+| `thn_apply` | `thn_apply_ovr`, `thn_apply_lane` (8 instances) | `thn_apply_ctrl`, `thn_apply_row`, `thn_apply_res`, `thn_apply_store` outside its lanes |
+| `thn_drift` | `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | `thn_drift_nudge` |
 | `thn_patgen` | `thn_patgen_lane` (8 instances) | |
+
+The tree is kept in `syn/partition.mk`, which `syn/config.mk` reads for
+the layout and the Makefile passes to `syn/sta_synth.tcl` for the
+partition crossings, which it names by instance. With per-bit deskew every `thn_eye_pin` holds the
+`thn_eye_edge` of its pin, whose inputs are the pin's best run and the
+lane commands the pin already takes. The 72 edge scanners were most of
+the own logic of `thn_eye` before.
+
+A module whose ports would need a utilization under 10% is laid out with
+its parent, where its nets stay inside. We estimate the utilization a
+partition needs from 10.4 ports per um of die edge (the figure that sized
+`thn_lvl` and `thn_regs`) on a square die that holds its synthesized area.
+The port counts of `thn_eye_center` and `thn_apply_res` below come from
+`make synth THN_UNIT=<module>` on each alone.
+
+- `thn_gate` (3,636 ports) goes with `thn_top`, whose own logic ORs its
+  override, commit and step outputs with those of `thn_eye` and
+  `thn_lvl`, so its outputs no longer cross a partition edge.
+- `thn_eye_center` (7,569 ports, 8.7%) goes with `thn_eye`. It takes the
+  window sums of every pin and gives the codes and margins of the commit.
+- `thn_apply_row` (8,866 ports, 3%) and `thn_apply_res` (8,461 ports,
+  4.2%) go with `thn_apply`. Both read the whole live state of
+  `thn_apply_store` and give out one row or one result.
+- `thn_drift_nudge` goes with `thn_drift`. As a child it would have about
+  4,300 ports, and the worst paths of `thn_drift` run from its forget
+  decode into the nudge's debt.
 
 With `THN_MACROS=1` the flow builds every child from `syn/block.mk`, which
 reads the same config under the child's name, and then the parent. The
@@ -273,45 +299,55 @@ OpenROAD netlist reader rejects.
 | `make pnr THN_UNIT=<leaf> BUILD_ROOT=<dir>` | layout of a leaf |
 | `make pnr THN_UNIT=<parent> THN_MACROS=1 BUILD_ROOT=<dir>` | layout of every child, then of the parent (`THN_UNIT=thn_top` lays out the whole tree) |
 
-Each row was measured by `make synth THN_UNIT=<partition>`, with
-`THN_MACROS=1` for a parent's own logic, at the slow corner before
-placement. The own logic of `thn_eye` and of `thn_drift` (with the nudge)
-is now above the 40,000 cells of a leaf, and every other partition of the
-default build is below it.
+Each row was measured by `make synth THN_UNIT=<partition> BUILD_ROOT=<dir>`,
+with `THN_MACROS=1` for a parent's own logic, at the slow corner before
+placement. Ports are counted in the netlist. The utilization is the
+estimate above, and for a parent it counts the area of its children too,
+since they sit inside its die. Every measured partition but the own
+logic of `thn_apply` is under the 40,000 cells of a leaf. The rows of
+`thn_drift` have not been measured on the new nudge, which replaces
+`thn_drift_nudge` with a state per code and one shared walk that forms
+the debts, at an expected 31,000 cells at most. With a few thousand cells
+of its own logic besides, `thn_drift` is then expected at about 35,000
+cells without its children.
 
-| Partition | Cells | um2 | Worst setup slack |
-|---|---:|---:|---:|
-| `thn_top`, own logic | 2,808 | 251 | +1,184.8 ps |
-| `thn_cmp` | 27,072 | 3,923 | +1,030.2 ps |
-| `thn_regs` | 16,545 | 2,146 | +1,029.7 ps |
-| `thn_fsp` (with the 256x256 SRAM) | 13,463 | 4,350 | +1,034.9 ps |
-| `thn_lvl` | 12,760 | 1,507 | +786.4 ps |
-| `thn_gate` | 7,058 | 794 | +782.8 ps |
-| `thn_seq` (with two 128x64 SRAMs) | 10,634 | 2,098 | +706.1 ps |
-| `thn_eye`, own logic | 85,313 | 10,901 | +670.8 ps |
-| `thn_eye_span` | 19,927 | 3,112 | +929.3 ps |
-| `thn_eye_center` | 21,418 | 2,872 | +749.7 ps |
-| `thn_eye_ctrl` | 5,001 | 653 | +857.7 ps |
-| `thn_eye_pin` (one of 72) | 1,081 | 140 | +888.7 ps |
-| `thn_apply`, own logic | 12,049 | 1,510 | +1,010.9 ps |
-| `thn_apply_res` | 14,971 | 1,723 | +788.3 ps |
-| `thn_apply_row` | 15,900 | 1,519 | +1,036.1 ps |
-| `thn_apply_ovr` | 1,807 | 621 | +1,293.2 ps |
-| `thn_apply_lane` (one of 8) | 16,941 | 2,146 | +793.7 ps |
-| `thn_drift`, own logic, before the nudge change | 111,361 | 13,678 | +392.4 ps |
-| `thn_drift_filter` | 33,847 | 3,962 | +812.1 ps |
-| `thn_drift_osc` | 25,621 | 3,212 | +514.3 ps |
-| `thn_drift_queue` | 6,108 | 769 | +696.5 ps |
-| `thn_patgen`, own logic | 689 | 88 | +1,096.1 ps |
-| `thn_patgen_lane` (one of 8) | 7,809 | 1,009 | +515.8 ps |
+| Partition | Cells | um2 | Worst setup slack | Ports | Utilization needed |
+|---|---:|---:|---:|---:|---:|
+| `thn_top`, own logic with `thn_gate` | 7,842 | 924 | +826.8 ps | 6,237 | over 40% |
+| `thn_cmp` | 27,072 | 3,923 | +1,070.2 ps | 4,760 | 30.0% |
+| `thn_regs` | 16,545 | 2,146 | +1,029.7 ps | 4,164 | 21.4% |
+| `thn_fsp` (with the 256x256 SRAM) | 13,465 | 4,358 | +1,099.8 ps | 2,994 | over 40% |
+| `thn_lvl` | 12,760 | 1,507 | +826.4 ps | 3,636 | 19.7% |
+| `thn_seq` (with two 128x64 SRAMs) | 11,086 | 2,104 | +443.5 ps | 1,843 | over 40% |
+| `thn_eye`, own logic with `thn_eye_center` | 32,567 | 4,158 | +958.5 ps | 7,550 | over 40% |
+| `thn_eye_pin` (one of 72, with its `thn_eye_edge`) | 1,856 | 237 | +823.7 ps | 243 | over 40% |
+| `thn_eye_span` | 19,927 | 3,112 | +929.3 ps | 2,611 | over 40% |
+| `thn_eye_ctrl` | 5,001 | 653 | +857.7 ps | 1,604 | over 40% |
+| `thn_apply`, own logic with `thn_apply_row` and `thn_apply_res` | 41,546 | 4,596 | +837.3 ps | 13,254 | 22.0% |
+| `thn_apply_ovr` | 1,807 | 621 | +1,293.2 ps | 1,663 | 38.9% |
+| `thn_apply_lane` (one of 8) | 16,775 | 2,134 | +833.4 ps | 2,620 | over 40% |
+| `thn_drift`, own logic with `thn_drift_nudge` | not measured on the new nudge | | | | |
+| `thn_drift_filter` | not measured on the new nudge | | | | |
+| `thn_drift_osc` | not measured on the new nudge | | | | |
+| `thn_drift_queue` | not measured on the new nudge | | | | |
+| `thn_patgen`, own logic | 696 | 91 | +1,155.3 ps | 4,458 | over 40% |
+| `thn_patgen_lane` (one of 8) | 7,809 | 1,009 | +555.8 ps | 926 | over 40% |
 
-The rows of `thn_regs`, `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`,
-`thn_drift_osc`, `thn_drift_queue` and of the own logic of `thn_eye` and
-`thn_drift` were taken on the RTL of the whole-block runs above. The rows
-of `thn_lvl` and `thn_gate` were taken on earlier RTL, and in `thn_lvl` no
-path runs from `i_step` to `o_commit`. The others are from earlier runs,
-before the last change to the commit path, which adds two flops to the own
-logic of `thn_top` and changes one input of `thn_apply`.
+The own logic of `thn_apply` is 41,546 cells, above the leaf size, because
+`thn_apply_row` and `thn_apply_res` (14,971 cells as a leaf) both
+joined it, and neither can stay a child at 3% or 4%. Splitting
+`thn_apply_ctrl` off would not bring it under (360 cells with
+`make synth THN_UNIT=thn_apply_ctrl`). The first
+stage of both readouts picks a pin or a rank within each lane, and placed
+in `thn_apply_lane` it would leave the parent one pick across lanes.
+That change has not been made.
+
+`thn_lvl`, `thn_regs`, `thn_fsp` and `thn_cmp` keep their lower
+utilizations (17%, 20%, 25% and 30%), `thn_apply` is placed at 20% for
+its ports, and the other partitions are placed at 40%. The `thn_fsp`
+figure leaves room for its SRAM and for the ports kept off the edges
+behind it. `thn_apply_ovr`, estimated at 38.9%, was laid out at 40%
+without a pin placement error (see the table below).
 
 Ports are timed against virtual clocks. Every port gets a fifth of its
 period as its maximum external delay, 5% of the period as the minimum
@@ -328,11 +364,6 @@ the outputs at the fast corner. The port timing assumes that the parent
 balances its children's trees, which no parent layout has checked yet. The
 only timing exception is the asynchronous group of the core and APB
 clocks, whose bridge holds its data across a four-phase handshake.
-
-Pin-limited partitions get a lower utilization, so that the die edge holds
-their ports: 3% for `thn_apply_row` (8,866 ports), 9% for `thn_gate` and
-17% for `thn_lvl` (3,636 ports each), 25% for `thn_fsp` (2,994 ports), 30%
-for `thn_cmp` (about 4,800 ports) and 40% for the others.
 
 The 256x256 SRAM of `thn_fsp` blocks M1 to M4 and has its 524 pins on
 every M4 track of one 84 um edge. The macro placer put it 2 um from the
@@ -362,7 +393,8 @@ build root, whose folders the flow names after the parent.
 
 Each row was measured with `make pnr THN_UNIT=<partition> BUILD_ROOT=<dir>`
 and then `syn/report.py --build-root <dir> <partition>`. The
-`thn_eye_pin` row was taken on the present RTL. The other four were taken
+`thn_eye_pin` row was taken before the pin took over its edge scanner, and
+`thn_gate` is now laid out with `thn_top`. The other three were taken
 under the present constraints on earlier RTL. `thn_apply_ovr` has not
 changed since. In `thn_gate` and `thn_lvl` the search profile has since
 gained its fine-pass field, which adds 12 unused input ports to each and
@@ -393,9 +425,9 @@ Targets missed (each after two attempts, with its best figure):
   during a re-measure. `top_track_ui_cross` passes (1.89).
 
 - The layout sign-off (`make pnr`) is missed after two attempts. Of the
-  18 leaves of the default build, `thn_eye_pin` is laid out to the end on
-  the present RTL and four more on earlier RTL, `thn_fsp` was still in
-  detailed routing, and no parent has been laid out (see Layout below).
+  16 leaves of the default build, three are laid out to the end on
+  earlier RTL, `thn_fsp` was still in detailed routing, and no parent has
+  been laid out (see Layout below).
 - `top_smoke` has not run to its end on the whole-block netlist after two
   attempts (see the gate-level bullets under Other limits).
 
@@ -437,9 +469,10 @@ Design limits:
   equivalent).
 
 Layout:
-- `thn_eye_pin` is laid out to the end on the present RTL, and
-  `thn_apply_ovr`, `thn_gate`, `thn_lvl` and `thn_eye_ctrl` on earlier RTL
-  (see Partition).
+- `thn_apply_ovr`, `thn_lvl` and `thn_eye_ctrl` are laid out to the end
+  on earlier RTL. `thn_eye_pin` was laid out before it took over the edge
+  scanner of its pin, and `thn_gate` before it joined `thn_top` (see
+  Partition).
 - `thn_fsp` has not been laid out to the end. The first run, with the SRAM
   where the macro placer put it, was stopped in its first routing repair
   pass with 4,022 violations left. The second had the SRAM in the middle
@@ -468,15 +501,16 @@ Layout:
   out, so the step where a parent reads its children's abstracts is
   still untested, and the nets that join the children are timed only in a
   flat or whole-block synthesis.
-- `thn_regs`, `thn_apply_res`, `thn_apply_lane`, `thn_eye_center`,
-  `thn_eye_span`, `thn_patgen_lane` and `thn_seq` have not been laid out,
-  and `thn_cmp` has not been laid out under the present port constraints.
-  Its earlier run under a single 90 ps figure needed 3,224 hold buffers at
-  the read-data inputs. `thn_apply_row` (8,866 ports at 3%) spent over two
-  hours in placement in its last run and did not finish.
+- `thn_regs`, `thn_apply_lane`, `thn_eye_span`, `thn_patgen_lane` and
+  `thn_seq` have not been laid out, and `thn_cmp` has not been laid out
+  under the present port constraints. Its earlier run under a single
+  90 ps figure needed 3,224 hold buffers at the read-data inputs.
+  `thn_apply_row` (8,866 ports at 3%) spent over two hours in placement in
+  its last run as a child and did not finish. It is now laid out with
+  `thn_apply`.
 - The partition tree holds for the default build only. A child is laid out
   with its default parameters, and in the minimal build `thn_eye` sizes
-  `thn_eye_span` and `thn_eye_center` by lanes.
+  `thn_eye_span` by lanes and its pins have no edge scanner.
 
 Other limits:
 - Coverage misses that a test could reach: the `return` arms of
@@ -512,9 +546,10 @@ Other limits:
   of `thn_drift`, whose worst path runs from the applied-step input at its
   port budget into the debt (+353.9 ps). No whole-block run has measured
   the change.
-- The own logic of `thn_drift` (111,361 cells, mostly the nudge) and of
-  `thn_eye` (85,313 cells) is above the 40,000 cells of a layout leaf, so
-  the partition tree no longer fits the rule it was built on.
+- The own logic of `thn_apply` (41,546 cells with `thn_apply_row` and
+  `thn_apply_res`) is above the 40,000 cells of a layout leaf (see
+  Partition). The own logic of `thn_drift` fits only once the new nudge
+  is in place, and it has not been measured with it.
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
