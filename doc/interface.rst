@@ -1889,8 +1889,9 @@ Walk
    been cancelled by a clear. A clear of a rank and lane (see Clears) in
    cycle t removes the lane from the rank's set from cycle t+1 and cancels
    every code of it that the walk took in cycles t-5 to t. Those codes
-   place no new debt and no hold and raise no retrain event. A set-point
-   switch empties both sets and ends both walks.
+   place no new debt and no hold and raise no retrain event. A clear in
+   the cycle of a commit of the same rank and lane wins, so the lane is
+   not added. A set-point switch empties both sets and ends both walks.
 
    The re-measure sub-sequence holds its END until no walk is in
    progress and the walks' retrain events are raised, so every hold of

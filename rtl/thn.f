@@ -48,6 +48,7 @@ rtl/thn_pm.sv
 rtl/thn_drift_filter.sv
 rtl/thn_drift_osc.sv
 rtl/thn_drift_queue.sv
+rtl/thn_drift_walk.sv
 rtl/thn_drift_nudge.sv
 rtl/thn_drift.sv
 rtl/thn_top.sv

@@ -50,6 +50,14 @@ module thn_drift
     output pin_mask_t [NUM_RANKS-1:0] o_rd_held,  // drops of these codes ask for no re-measure
     output hold_info_t o_hold_info,
 
+    // High from the cycle after a re-measure commit adds lanes to a rank's
+    // set while the set is not empty or a lane of it is in the debt path
+    // (up to the cycle before its debt is in place), in the cycle in which
+    // such a walk ends with held lanes, and while the event of a walk that
+    // ended with the other rank's stays waiting. It is low in the cycle in
+    // which the last walk's hold event is raised.
+    output logic o_nudge_walk,
+
     // Commits of trained codes, taken only while the bus is owned
     input logic    i_commit,
     input commit_t i_commit_data,
@@ -533,6 +541,7 @@ module thn_drift
       .o_held           (o_rd_held),
       .o_hold_event     (hold_event),
       .o_hold_info      (o_hold_info),
+      .o_walk           (o_nudge_walk),
       .o_busy           (nudge_busy)
   );
 
@@ -596,6 +605,12 @@ module thn_drift
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     round_r == RND_RUN && !osc_on |=> round_r == RND_IDLE)
   else $error("thn_drift: a round kept running with the oscillators disabled");
+
+  thn_drift_walk_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    remeasure_commit && i_commit_data.lane_mask != '0 && int'(i_commit_data.rank) < NUM_RANKS
+      && !i_switch && !i_base_load |=> o_nudge_walk)
+  else $error("thn_drift: no nudge walk in the cycle after a re-measure commit");
 
   // No filter step made before a clear enters the queue after it. The first
   // one possible is that of the beat in the cycle after the clear.

@@ -212,6 +212,7 @@ module thn_top
   logic                                           retrain_start;
   logic                                           drift_retrain;
   logic                                           drift_busy;
+  logic                                           nudge_walk;
   logic                                           trk_valid;
   rank_t                                          trk_rank;
   logic                                           trk_wr;
@@ -646,6 +647,7 @@ module thn_top
       .i_retrain_req      (apply_retrain_req),
       .o_rd_held          (rd_held),
       .o_hold_info        (hold_info),
+      .o_nudge_walk       (nudge_walk),
       .i_commit           (commit_owned),
       .i_commit_data      (commit_data),
       .i_live_rd_left     (live_rd_left),
