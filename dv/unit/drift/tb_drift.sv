@@ -62,6 +62,7 @@ module tb_drift #(
   logic         [NUM_RANKS-1:0][     NUM_PINS-1:0] pend_down = '0;
   pin_mask_t    [NUM_RANKS-1:0]                    rd_held;
   hold_info_t                                      hold_info;
+  logic                                            nudge_walk;
 
   thn_drift #(
       .NUM_RANKS      (NUM_RANKS),
@@ -113,6 +114,7 @@ module tb_drift #(
       .i_base_sel     (base_sel),
       .i_base_value   (base_value),
       .i_base_valid   (base_valid),
+      .o_nudge_walk   (nudge_walk),
       .o_busy         (busy)
   );
 
@@ -294,6 +296,7 @@ module tb_drift #(
   int base_change[MAX_RANKS][NUM_LANES];
   int hidden[MAX_RANKS][NUM_LANES];  // counts the DRAM reports
   int retrain_expected = 0;
+  int retrain_requests = 0;  // retrain events asked for at the port
   int retrain_seen = 0;
   int osc_steps = 0;
   int baseline_moves = 0;
@@ -489,8 +492,32 @@ module tb_drift #(
   int           pending      [MAX_RANKS][2][NUM_PINS];  // 0 none, 1 up, 2 down
   int           position     [MAX_RANKS][NUM_PINS];  // read code minus true center, in units
   int           net_applied  [MAX_RANKS][NUM_PINS];  // read steps applied, up minus down
+  int           live_shift   [MAX_RANKS][NUM_PINS];  // read steps of the last window, up positive
   trk_applied_t applied_next;
   int           windows = 0;
+
+  // Written distances of a code, as a commit or a set-point load leaves them
+  function automatic void write_window(input int rank, input int pin, input int left,
+                                       input int right);
+    live_left[rank][pin]  = span_t'(left);
+    live_right[rank][pin] = span_t'(right);
+    live_shift[rank][pin] = 0;
+  endfunction
+
+  // An applied step keeps the window edges, so the live distances move with
+  // the code in the cycle the pending step clears
+  function automatic void shift_windows();
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int pin = 0; pin < NUM_PINS; pin++) begin
+        automatic int left = int'(live_left[rank][pin]) + live_shift[rank][pin];
+        automatic int right = int'(live_right[rank][pin]) - live_shift[rank][pin];
+        if (live_shift[rank][pin] == 0) continue;
+        live_shift[rank][pin] = 0;
+        live_left[rank][pin]  = span_t'(left < 0 ? 0 : (left > 255 ? 255 : left));
+        live_right[rank][pin] = span_t'(right < 0 ? 0 : (right > 255 ? 255 : right));
+      end
+    end
+  endfunction
 
   function automatic void apply_window(input int drop_percent);
     trace("window");
@@ -519,13 +546,15 @@ module tb_drift #(
           if (kind == KIND_RD && pending[rank][kind][pin] == 1 && stuck_up[rank][pin]) drop = 1'b1;
           if (kind == KIND_RD && pending[rank][kind][pin] == 2 && stuck_down[rank][pin]) drop = 1'b1;
           if (kept) continue;
-          if (kind == KIND_RD) nudge_out[rank][pin] = 0;
+          // A nudge step seen in the window cycle is pending only from the next one
+          if (kind == KIND_RD && pending[rank][kind][pin] != 0) nudge_out[rank][pin] = 0;
           if (pending[rank][kind][pin] != 0 && !drop) begin
             if (pending[rank][kind][pin] == 1) applied_next.up[rank][kind][pin] = 1'b1;
             else applied_next.down[rank][kind][pin] = 1'b1;
             if (kind == KIND_RD) begin
               position[rank][pin] += (pending[rank][kind][pin] == 1) ? STEP_UNITS : -STEP_UNITS;
               net_applied[rank][pin] += (pending[rank][kind][pin] == 1) ? 1 : -1;
+              live_shift[rank][pin] += (pending[rank][kind][pin] == 1) ? 1 : -1;
             end
           end
           pending[rank][kind][pin] = 0;
@@ -561,14 +590,11 @@ module tb_drift #(
   endfunction
 
   // NUDGE MODEL
-  // Debts are set only while no nudge step is outstanding, so an outstanding
-  // step does not enter them here.
+  // Debts are set only while no nudge step is outstanding in nudge_mode, so
+  // a detached step does not enter them here.
   int         debt_model  [MAX_RANKS][NUM_PINS];
-  int         debt_base   [MAX_RANKS][NUM_PINS];  // net applied steps when the debt was set
+  int         debt_base   [MAX_RANKS][NUM_PINS];  // net applied steps when the debt was placed
   int         port_steps  [MAX_RANKS][NUM_PINS];
-  int         nudge_due = -1;
-  int         nudge_rank = 0;
-  lane_mask_t nudge_lanes = '0;
   int         nudge_steps = 0;
   int         remeasure_ends[$];
 
@@ -576,13 +602,7 @@ module tb_drift #(
     return PER_BIT_DESKEW ? pin : (pin / PINS_PER_LANE) * PINS_PER_LANE;
   endfunction
 
-  // A handed-over oscillator step adds its direction to the debt, or to the
-  // debt being formed after a re-measure
-  int   debt_forming [MAX_RANKS][NUM_PINS];  // cycle the new debt is in place, or -1
   bit   held_model   [MAX_RANKS][NUM_PINS];
-  int   debt_initial [MAX_RANKS][NUM_PINS];  // d - D, d + D or 0 of the last commit
-  int   written_left [MAX_RANKS][NUM_PINS];  // distances of the last re-measure commit
-  int   written_right[MAX_RANKS][NUM_PINS];
   int   hold_events = 0;
   int   hold_count_model = 0;
   int   hold_rank_model = 0;
@@ -593,14 +613,255 @@ module tb_drift #(
   bit   read_drops = 1'b1;
   bit   mixed_mode = 1'b0;  // read steps of the oscillator and the nudge
 
+  // WALK MODEL
+  // A lane taken in cycle s has its codes read on the live values of cycle
+  // s and places their debts and holds in cycle s+6.
+  localparam int NUDGE_LAT = 2 * NUM_RANKS + 4;  // longest wait of an asked step for the port
+  localparam int NOT_TAKEN = 32'h7fff_ffff;
+
+  typedef struct {
+    int rank;
+    int lane;
+    int taken;
+    bit cancelled;
+    int debt[PINS_PER_LANE];  // d - D, d + D or 0, then the additions
+    bit hold[PINS_PER_LANE];
+    int owed[PINS_PER_LANE];
+  } take_t;
+
+  typedef struct {
+    int at;
+    int rank;
+    int lane;
+  } hold_event_t;
+
+  take_t       takes         [$];
+  hold_event_t hold_raises   [$];
+  bit [NUM_LANES-1:0] walk_set[MAX_RANKS];  // lanes still to be walked in this cycle
+  bit [NUM_LANES-1:0] walk_held[MAX_RANKS];  // lanes the walk newly held
+  bit          walk_busy     [MAX_RANKS];
+  int          walk_last_rank = -1;  // rank taken in the cycle before
+  bit          walk_expected = 1'b0;  // o_nudge_walk of this cycle
+  int          walk_commit_at[MAX_RANKS][NUM_LANES];  // last re-measure commit of the lane, or -1
+  int          walk_place_at [MAX_RANKS][NUM_LANES];  // its debt in place, or NOT_TAKEN
+  int          placed_at     [MAX_RANKS][NUM_LANES];  // last placement of the lane, or -1
+  int          walk_takes = 0;
+  int          walk_owed_debts = 0;  // placed debts read with more than one owed step
+  int          walk_raised[$];  // cycles of the hold events raised
+
+  // Steps made or owed for a code in this cycle, up positive, or 1000 past the cap
+  function automatic int made_or_owed(input int rank, input int pin);
+    bit pend = pend_up[rank][pin] || pend_down[rank][pin];
+    int owed = osc_owed(rank, pin);
+    int made = pend_up[rank][pin] ? 1 : (pend_down[rank][pin] ? -1 : 0);
+    if (owed > 100) return 1000;
+    if (nudge_out[rank][pin] != 0 && !pend) made += (nudge_out[rank][pin] == 1) ? 1 : -1;
+    return made + owed;
+  endfunction
+
+  function automatic void walk_take(input int rank, input int lane);
+    take_t item;
+    int distance = int'(cfg.nudge_dist);
+    item.rank = rank;
+    item.lane = lane;
+    item.taken = cycle;
+    item.cancelled = 1'b0;
+    for (int slot = 0; slot < PINS_PER_LANE; slot++) begin
+      automatic int pin = lane * PINS_PER_LANE + slot;
+      automatic int left = int'(live_left[rank][pin]);
+      automatic int right = int'(live_right[rank][pin]);
+      automatic int center = (right - left) / 2;  // toward zero
+      automatic int made = made_or_owed(rank, pin);
+      automatic int offset = center - made;
+      automatic int debt = 0;
+      item.debt[slot] = 0;
+      item.hold[slot] = 1'b0;
+      item.owed[slot] = 0;
+      if (code_first(pin) != pin) continue;
+      if (made > 100) debt = 0;
+      else if (offset > distance) debt = offset - distance;
+      else if (offset < -distance) debt = offset + distance;
+      item.debt[slot] = debt;
+      item.owed[slot] = made > 100 ? 16 : osc_owed(rank, pin);
+      item.hold[slot] = right <= int'(cfg.guard) && left <= int'(cfg.guard)
+          && ((INBAND_TRACKING && cfg.inband_en) || debt != 0);
+      port_steps[rank][pin] = 0;
+    end
+    walk_place_at[rank][lane] = cycle + 6;
+    walk_takes++;
+    trace($sformatf("walk takes rank %0d lane %0d", rank, lane));
+    takes.push_back(item);
+  endfunction
+
+  // A new debt is saturated when it is in place. A held code gets a debt of 0.
+  function automatic void walk_place(input take_t item);
+    int rank = item.rank;
+    for (int slot = 0; slot < PINS_PER_LANE; slot++) begin
+      automatic int pin = item.lane * PINS_PER_LANE + slot;
+      automatic int debt = item.debt[slot];
+      if (code_first(pin) != pin) continue;
+      if (debt > 31) debt = 31;
+      if (debt < -31) debt = -31;
+      if (item.hold[slot]) begin
+        if (!held_model[rank][pin]) walk_held[rank][item.lane] = 1'b1;
+        held_model[rank][pin] = 1'b1;
+        debt = 0;
+      end else begin
+        held_model[rank][pin] = 1'b0;
+      end
+      debt_model[rank][pin] = debt;
+      debt_base[rank][pin]  = net_applied[rank][pin];
+      if (item.owed[slot] > 1 || item.owed[slot] < -1) walk_owed_debts++;
+    end
+    placed_at[rank][item.lane] = cycle;
+    trace($sformatf("walk places rank %0d lane %0d", rank, item.lane));
+  endfunction
+
+  // State of this cycle: placements, walk ends, hold events and o_nudge_walk
+  function automatic void walk_top();
+    take_t kept[$];
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      automatic bit active = walk_set[rank] != '0;
+      foreach (takes[index]) begin
+        if (takes[index].rank != rank || takes[index].cancelled) continue;
+        if (takes[index].taken + 6 == cycle) walk_place(takes[index]);
+        else if (takes[index].taken + 6 > cycle) active = 1'b1;
+      end
+      if (walk_busy[rank] && !active && walk_held[rank] != '0) begin
+        automatic hold_event_t raise;
+        raise.at = cycle + 1;
+        foreach (hold_raises[index]) begin
+          if (hold_raises[index].at >= raise.at) raise.at = hold_raises[index].at + 1;
+        end
+        raise.rank = rank;
+        for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+          if (walk_held[rank][lane]) raise.lane = lane;
+        end
+        hold_raises.push_back(raise);
+      end
+      if (!active) walk_held[rank] = '0;
+      walk_busy[rank] = active;
+    end
+    foreach (takes[index]) begin
+      if (!takes[index].cancelled && takes[index].taken + 6 > cycle) kept.push_back(takes[index]);
+    end
+    takes = kept;
+
+    // One event per walk that held a code
+    walk_expected = 1'b0;
+    for (int rank = 0; rank < NUM_RANKS; rank++) walk_expected |= walk_busy[rank];
+    for (int index = hold_raises.size() - 1; index >= 0; index--) begin
+      if (hold_raises[index].at > cycle) begin
+        walk_expected = 1'b1;
+      end else begin
+        if (!retrain_event) begin
+          fail($sformatf("no retrain event for the hold of rank %0d lane %0d",
+                         hold_raises[index].rank, hold_raises[index].lane));
+        end
+        hold_events++;
+        retrain_expected++;
+        walk_raised.push_back(cycle);
+        hold_rank_model = hold_raises[index].rank;
+        hold_lane_model = hold_raises[index].lane;
+        if (hold_count_model < 255) hold_count_model++;
+        hold_raises.delete(index);
+      end
+    end
+    if (nudge_walk !== walk_expected) begin
+      fail($sformatf("o_nudge_walk is %0b, expected %0b", nudge_walk, walk_expected));
+    end
+  endfunction
+
+  // The walk takes one lane per cycle, staying on the rank it took last
+  function automatic void walk_step();
+    int rank = -1;
+    int lane = -1;
+    if (walk_last_rank >= 0 && walk_set[walk_last_rank] != '0) rank = walk_last_rank;
+    for (int index = 0; index < NUM_RANKS && rank < 0; index++) begin
+      if (walk_set[index] != '0) rank = index;
+    end
+    walk_last_rank = rank;
+    if (rank < 0) return;
+    for (int index = 0; index < NUM_LANES && lane < 0; index++) begin
+      if (walk_set[rank][index]) lane = index;
+    end
+    walk_take(rank, lane);
+    walk_set[rank][lane] = 1'b0;  // from the next cycle, unless a commit adds it again
+  endfunction
+
+  // A re-measure commit adds its lanes to the walk from the next cycle
+  function automatic void walk_add(input int rank, input lane_mask_t lanes);
+    if (rank >= NUM_RANKS) return;
+    walk_set[rank] |= lanes;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!lanes[lane]) continue;
+      walk_commit_at[rank][lane] = cycle;
+      walk_place_at[rank][lane]  = NOT_TAKEN;
+    end
+  endfunction
+
+  // Clears end the holds of a lane, remove it from the walk and cancel the
+  // codes the walk took in the last six cycles
+  function automatic void model_clear_holds(input int rank, input int lane);
+    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+      held_model[rank][pin] = 1'b0;
+    end
+    if (rank >= NUM_RANKS) return;
+    foreach (takes[index]) begin
+      if (takes[index].rank == rank && takes[index].lane == lane
+          && takes[index].taken >= cycle - 5) begin
+        takes[index].cancelled = 1'b1;
+      end
+    end
+    walk_set[rank][lane] = 1'b0;
+    walk_held[rank][lane] = 1'b0;
+    walk_commit_at[rank][lane] = -1;
+  endfunction
+
+  function automatic void walk_reset();
+    takes.delete();
+    hold_raises.delete();
+    walk_last_rank = -1;
+    walk_expected = 1'b0;
+    for (int rank = 0; rank < MAX_RANKS; rank++) begin
+      walk_set[rank]  = '0;
+      walk_held[rank] = '0;
+      walk_busy[rank] = 1'b0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        walk_commit_at[rank][lane] = -1;
+        walk_place_at[rank][lane]  = -1;
+        placed_at[rank][lane]      = -1;
+      end
+    end
+  endfunction
+
+  // From the cycle after the commit until the new debt is in place the code
+  // asks for no nudge step. A step asked for before the commit may still
+  // reach the port within NUDGE_LAT cycles.
+  function automatic void check_not_forming(input int rank, input int pin);
+    int lane = pin / PINS_PER_LANE;
+    if (walk_commit_at[rank][lane] < 0) return;
+    if (cycle > walk_commit_at[rank][lane] + NUDGE_LAT && cycle <= walk_place_at[rank][lane]) begin
+      fail($sformatf("nudge step of rank %0d pin %0d %0d cycles after its commit, before its debt",
+                     rank, pin, cycle - walk_commit_at[rank][lane]));
+    end
+  endfunction
+
+  // A handed-over oscillator step adds its direction to the debt, and to a
+  // debt being formed from the cycle after its lane was taken
   function automatic void nudge_gain(input int rank, input int pin, input int direction);
     int left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
     int raw = left + direction;
     if (held_model[rank][pin]) return;
-    if (debt_forming[rank][pin] < 0 || cycle >= debt_forming[rank][pin]) begin
-      if (raw > 31) raw = 31;
-      if (raw < -31) raw = -31;
+    foreach (takes[index]) begin
+      if (takes[index].rank == rank && takes[index].lane == pin / PINS_PER_LANE
+          && !takes[index].cancelled && cycle > takes[index].taken
+          && cycle < takes[index].taken + 6) begin
+        takes[index].debt[pin%PINS_PER_LANE] += direction;
+      end
     end
+    if (raw > 31) raw = 31;
+    if (raw < -31) raw = -31;
     debt_model[rank][pin] += raw - left;
   endfunction
 
@@ -633,80 +894,15 @@ module tb_drift #(
     return owed + (count[rank][lane] < left_base ? whole : -whole);
   endfunction
 
-  function automatic void model_nudge_debt();
-    int distance = int'(cfg.nudge_dist);
-    for (int pin = 0; pin < NUM_PINS; pin += (PER_BIT_DESKEW ? 1 : PINS_PER_LANE)) begin
-      automatic int width_diff;
-      automatic int center;
-      automatic int made;
-      automatic int offset;
-      automatic int debt = 0;
-      if (!nudge_lanes[pin/PINS_PER_LANE]) continue;
-      width_diff = int'(live_right[nudge_rank][pin]) - int'(live_left[nudge_rank][pin]);
-      center = width_diff / 2;  // toward zero
-      made = pend_up[nudge_rank][pin] ? 1 : (pend_down[nudge_rank][pin] ? -1 : 0);
-      made += osc_owed(nudge_rank, pin);
-      offset = center - made;
-      if (made > 100 || made < -100) debt = 0;
-      else if (offset > distance) debt = offset - distance;
-      else if (offset < -distance) debt = offset + distance;
-      debt_forming[nudge_rank][pin] = cycle + 5;
-      debt_initial[nudge_rank][pin] = debt;
-      written_left[nudge_rank][pin] = int'(live_left[nudge_rank][pin]);
-      written_right[nudge_rank][pin] = int'(live_right[nudge_rank][pin]);
-      debt_model[nudge_rank][pin] = debt;
-      debt_base[nudge_rank][pin]  = net_applied[nudge_rank][pin];
-      port_steps[nudge_rank][pin] = 0;
-    end
-    nudge_due = -1;
-  endfunction
-
-  // A new debt is saturated when it is in place. Written distances both
-  // within the guard band hold the code, with a debt of 0, unless the nudge
-  // works on the code and d - D, d + D or 0 is 0. The codes one commit
-  // newly holds make one hold event.
-  function automatic void place_debts();
-    int new_lane = -1;
-    int new_rank = 0;
+  // Every cycle: the held flags of the walk's placements and clears
+  function automatic void check_held_now();
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int pin = 0; pin < NUM_PINS; pin++) begin
-        automatic int left;
-        automatic bit no_room;
-        if (debt_forming[rank][pin] != cycle) continue;
-        debt_forming[rank][pin] = -1;
-        left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
-        if (left > 31) debt_model[rank][pin] -= left - 31;
-        if (left < -31) debt_model[rank][pin] -= left + 31;
-        left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
-        no_room = written_right[rank][pin] <= int'(cfg.guard)
-            && written_left[rank][pin] <= int'(cfg.guard)
-            && ((INBAND_TRACKING && cfg.inband_en) || debt_initial[rank][pin] != 0);
-        if (no_room) begin
-          if (!held_model[rank][pin] && (new_lane < 0 || pin / PINS_PER_LANE < new_lane)) begin
-            new_lane = pin / PINS_PER_LANE;
-            new_rank = rank;
-          end
-          held_model[rank][pin] = 1'b1;
-          debt_model[rank][pin] -= left;
-        end else begin
-          held_model[rank][pin] = 1'b0;
+        if (rd_held[rank][pin] != held_model[rank][code_first(pin)]) begin
+          fail($sformatf("held flag of rank %0d pin %0d is %0d", rank, pin, rd_held[rank][pin]));
+          return;
         end
       end
-    end
-    if (new_lane >= 0) begin
-      hold_events++;
-      retrain_expected++;
-      hold_rank_model = new_rank;
-      hold_lane_model = new_lane;
-      if (hold_count_model < 255) hold_count_model++;
-    end
-  endfunction
-
-  // Clears end the holds and the debts being formed of a lane
-  function automatic void model_clear_holds(input int rank, input int lane);
-    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
-      held_model[rank][pin]   = 1'b0;
-      debt_forming[rank][pin] = -1;
     end
   endfunction
 
@@ -764,7 +960,10 @@ module tb_drift #(
                          rank, pin));
         end
         nudge_out[rank][pin] = up ? 1 : 2;
-        if (code_first(pin) == pin) mixed_nudge_steps++;
+        if (code_first(pin) == pin) begin
+          check_not_forming(rank, pin);
+          mixed_nudge_steps++;
+        end
       end
     end
   endfunction
@@ -778,7 +977,9 @@ module tb_drift #(
       if (up[first] != up[pin] || down[first] != down[pin]) begin
         fail($sformatf("nudge step of rank %0d pin %0d differs from its code", rank, pin));
       end
+      nudge_out[rank][pin] = up[pin] ? 1 : 2;
       if (pin != first) continue;
+      check_not_forming(rank, pin);
       left = debt_model[rank][pin] - (net_applied[rank][pin] - debt_base[rank][pin]);
       if (up[pin] ? left <= 0 : left >= 0) begin
         fail($sformatf("nudge step of rank %0d pin %0d up %0d with %0d owed", rank, pin, up[pin],
@@ -880,6 +1081,11 @@ module tb_drift #(
         pend_down[rank][pin] = pending[rank][KIND_RD][pin] == 2;
       end
     end
+    shift_windows();
+    if (rst_n) begin
+      walk_top();
+      check_held_now();
+    end
 
     // Outputs
     if (trk_valid) begin
@@ -957,6 +1163,7 @@ module tb_drift #(
     base_load = load_once;
     remeasure_req = remeasure_once;
     retrain_req = retrain_once;
+    if (retrain_req) retrain_requests++;
     commit_once = 1'b0;
     load_once = 1'b0;
     remeasure_once = 1'b0;
@@ -1081,6 +1288,7 @@ module tb_drift #(
       rd_late[0][0]  = forced_beat == 2;
     end
     model_beats(cycle);
+    walk_step();
 
     // Clears after this cycle's beats
     if (do_switch) begin
@@ -1132,14 +1340,9 @@ module tb_drift #(
       end
     end
 
-    if (nudge_due == cycle) model_nudge_debt();
-    place_debts();
     if (commit && commit_data.win_only && target_e'(commit_data.target) == TGT_RD) begin
-      nudge_due  = cycle + 1;
-      nudge_rank = int'(commit_data.rank);
-      nudge_lanes = commit_data.lane_mask;
+      walk_add(int'(commit_data.rank), commit_data.lane_mask);
     end
-    if (do_switch || (commit && !commit_data.win_only)) nudge_due = -1;
 
     // Windows of the apply model, after the steps of this cycle's port
     if (window_gap > 0 && cycle >= next_window && !do_switch) begin
@@ -1211,7 +1414,7 @@ module tb_drift #(
         debt_model[rank][pin]  = 0;
         debt_base[rank][pin]   = 0;
         port_steps[rank][pin]  = 0;
-        debt_forming[rank][pin] = -1;
+        live_shift[rank][pin]  = 0;
         nudge_out[rank][pin]   = 0;
         stuck_up[rank][pin]    = 1'b0;
         stuck_down[rank][pin]  = 1'b0;
@@ -1226,7 +1429,7 @@ module tb_drift #(
     nudge_mode = 1'b0;
     mixed_mode = 1'b0;
     read_drops = 1'b1;
-    nudge_due = -1;
+    walk_reset();
     remeasure_ends.delete();
     live_left = '0;
     live_right = '0;
@@ -1554,18 +1757,9 @@ module tb_drift #(
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int pin = 0; pin < NUM_PINS; pin++) begin
         case ($urandom_range(9))
-          0: begin
-            live_left[rank][pin]  = span_t'(127);
-            live_right[rank][pin] = span_t'($urandom_range(4));
-          end
-          1: begin
-            live_left[rank][pin]  = span_t'($urandom_range(4));
-            live_right[rank][pin] = span_t'(127);
-          end
-          default: begin
-            live_left[rank][pin]  = span_t'(10 + $urandom_range(20));
-            live_right[rank][pin] = span_t'(10 + $urandom_range(20));
-          end
+          0: write_window(rank, pin, 127, $urandom_range(4));
+          1: write_window(rank, pin, $urandom_range(4), 127);
+          default: write_window(rank, pin, 10 + $urandom_range(20), 10 + $urandom_range(20));
         endcase
       end
     end
@@ -1627,27 +1821,38 @@ module tb_drift #(
     $display("nudge: %0d steps", nudge_steps);
   endtask
 
-  // Debts while the DQO oscillators owe several steps, read in the sixth
-  // cycle after the commit. A switch clears each debt before its steps, so
-  // every read step on the port is an oscillator step.
-  task automatic check_new_debts(input bit in_place);
-    for (int pin = 0; pin < NUM_PINS; pin += (PER_BIT_DESKEW ? 1 : PINS_PER_LANE)) begin
-      automatic int code = PER_BIT_DESKEW ? pin : pin / PINS_PER_LANE;
-      automatic int seen = int'($signed(dut.u_nudge.debt_r[nudge_rank][code]));
-      automatic int expected = in_place ? debt_model[nudge_rank][pin] : 0;
-      if (!nudge_lanes[pin/PINS_PER_LANE]) continue;
-      if (seen != expected)
-        fail($sformatf(
-             "debt of rank %0d pin %0d is %0d %0d cycles after the commit, expected %0d",
-             nudge_rank,
-             pin,
-             seen,
-             in_place ? 6 : 5,
-             expected
-             ));
-      if (in_place && (osc_owed(nudge_rank, pin) > 1 || osc_owed(nudge_rank, pin) < -1))
-        owed_debts++;
+  // Debts while the DQO oscillators owe several steps, read in every cycle
+  // of the walk of a commit made in the cycle before: the old debt of 0
+  // until the lane's debt is in place, then the new one. A switch after the
+  // walk clears each debt before most of its steps.
+  task automatic check_new_debts(input int rank, input lane_mask_t lanes);
+    int commit_cycle = cycle;
+    int owed_then = walk_owed_debts;
+    while (cycle < commit_cycle + 6 + NUM_LANES) begin
+      step_cycle();
+      for (int pin = 0; pin < NUM_PINS; pin += (PER_BIT_DESKEW ? 1 : PINS_PER_LANE)) begin
+        automatic int code = PER_BIT_DESKEW ? pin : pin / PINS_PER_LANE;
+        automatic int lane = pin / PINS_PER_LANE;
+        automatic int seen = int'($signed(dut.u_nudge.debt_r[rank][code]));
+        automatic bit in_place = placed_at[rank][lane] > commit_cycle;
+        automatic int expected = in_place ? debt_model[rank][pin] : 0;
+        if (!lanes[lane]) continue;
+        if (seen != expected)
+          fail($sformatf(
+               "debt of rank %0d pin %0d is %0d %0d cycles after the commit, expected %0d",
+               rank,
+               pin,
+               seen,
+               cycle - commit_cycle,
+               expected
+               ));
+      end
     end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lanes[lane] && placed_at[rank][lane] <= commit_cycle)
+        fail($sformatf("the model placed no debt in lane %0d", lane));
+    end
+    owed_debts += walk_owed_debts - owed_then;
   endtask
 
   int owed_debts = 0;
@@ -1662,7 +1867,8 @@ module tb_drift #(
     cfg.osc_step_thr = 8'd8;
     cfg.osc_retrain_thr = 12'd200;
     cfg.nudge_dist = 4'd1;
-    read_drops = 1'b0;  // no step handed to the nudge, so every read step is the oscillator's
+    read_drops = 1'b0;  // no step handed to the nudge
+    mixed_mode = 1'b1;  // the first lanes of a walk may step before the switch
     osc_set_hidden(20000, 0);
     wait_rounds(1, 2000);  // baselines
     for (int round = 0; round < 40; round++) begin
@@ -1679,11 +1885,11 @@ module tb_drift #(
       run($urandom_range(40));
       window_gap = 0;
       random_windows();
-      remeasure_commit(round % NUM_RANKS, lane_mask_t'($urandom_range(1, 255)));
-      run(5);
-      check_new_debts(1'b0);
-      step_cycle();
-      check_new_debts(1'b1);
+      begin
+        automatic lane_mask_t lanes = lane_mask_t'($urandom_range(1, 255));
+        remeasure_commit(round % NUM_RANKS, lanes);
+        check_new_debts(round % NUM_RANKS, lanes);
+      end
       step_cycle(1'b1);
       run(4);
     end
@@ -1697,16 +1903,14 @@ module tb_drift #(
   task automatic set_windows(input int left, input int right);
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int pin = 0; pin < NUM_PINS; pin++) begin
-        live_left[rank][pin]  = span_t'(left);
-        live_right[rank][pin] = span_t'(right);
+        write_window(rank, pin, left, right);
       end
     end
   endtask
 
   task automatic set_first_code(input int left, input int right, input bit stuck);
     for (int pin = 0; pin < (PER_BIT_DESKEW ? 1 : PINS_PER_LANE); pin++) begin
-      live_left[0][pin]  = span_t'(left);
-      live_right[0][pin] = span_t'(right);
+      write_window(0, pin, left, right);
       stuck_up[0][pin]   = stuck;
     end
   endtask
@@ -1785,7 +1989,7 @@ module tb_drift #(
       foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
       steps_then = mixed_nudge_steps;
       remeasure_commit(0, 8'h01);
-      run(5 + delay);
+      run(6 + delay);
       if (stuck) set_first_code(30, 4, 1'b1);
       else set_first_code(9, 17, 1'b0);
       remeasure_commit(0, 8'h01);
@@ -1847,8 +2051,7 @@ module tb_drift #(
     if (!in_flight[0][1] || pending[0][KIND_RD][PINS_PER_LANE] != 2)
       fail("no DQO step down pending before the re-measure");
     for (int pin = PINS_PER_LANE; pin < 2 * PINS_PER_LANE; pin++) begin
-      live_left[0][pin]  = span_t'(10);
-      live_right[0][pin] = span_t'(14);
+      write_window(0, pin, 10, 14);
     end
     remeasure_commit(0, 8'h02);
     run(20);
@@ -1882,10 +2085,7 @@ module tb_drift #(
     run(20);
     if (!in_flight[0][1]) fail("no DQO step in flight before the re-measure");
     remeasure_commit(0, 8'h03);
-    run(5);
-    check_new_debts(1'b0);
-    step_cycle();
-    check_new_debts(1'b1);
+    check_new_debts(0, 8'h03);
     step_cycle(1'b1);
     run(4);
   endtask
@@ -2043,8 +2243,7 @@ module tb_drift #(
   task automatic hold_windows(input lane_mask_t lanes, input int left, input int right);
     for (int pin = 0; pin < NUM_PINS; pin++) begin
       if (lanes[pin/PINS_PER_LANE]) begin
-        live_left[HOLD_RANK][pin]  = span_t'(left);
-        live_right[HOLD_RANK][pin] = span_t'(right);
+        write_window(HOLD_RANK, pin, left, right);
       end
     end
   endtask
@@ -2195,7 +2394,7 @@ module tb_drift #(
     for (int event_index = 0; event_index < 258; event_index++) begin
       hold_windows(HOLD_LANES, 0, 4);
       remeasure_commit(HOLD_RANK, event_index % 2 == 0 ? HOLD_LANES : 8'b0010_0000);
-      run(8);
+      run(10);
       step_cycle(1'b1);
     end
     run(4);
@@ -2262,7 +2461,7 @@ module tb_drift #(
     if (!in_flight[0][1]) fail("no DQO step in flight");
     handoffs_then = osc_handoffs;
     remeasure_commit(0, 8'h01);
-    run(6);
+    run(7);
     if (osc_handoffs != handoffs_then) fail("the step was handed over before the debt was placed");
     if ($signed(dut.u_nudge.debt_r[0][0]) != expected)
       fail($sformatf("placed debt %0d, expected %0d", $signed(dut.u_nudge.debt_r[0][0]), expected));
@@ -2287,8 +2486,7 @@ module tb_drift #(
       cfg.nudge_dist = 4'd0;
       set_windows(20, 20);
       for (int pin = 3 * PINS_PER_LANE; pin < 4 * PINS_PER_LANE; pin++) begin
-        live_left[0][pin]  = span_t'(10);
-        live_right[0][pin] = span_t'(20);
+        write_window(0, pin, 10, 20);
       end
       remeasure_commit(0, 8'h08);
       run(3 + offset);
@@ -2367,44 +2565,380 @@ module tb_drift #(
     run(20);
   endtask
 
+  // WALK CASES
+  // Walks under a guard band of 4 and a nudge distance of 1. Distances of
+  // 0 and 4 hold a code, 10 and 16 give it a debt of +2, 20 and 20 none.
+  task automatic walk_setup();
+    reset_all();
+    nudge_mode = 1'b1;
+    cfg.guard = 6'd4;
+    cfg.nudge_dist = 4'd1;
+    window_gap = 20;
+    next_window = cycle + 20;
+    set_windows(20, 20);
+    walk_raised.delete();
+  endtask
+
+  task automatic lane_windows(input int rank, input int lane, input int left, input int right);
+    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+      write_window(rank, pin, left, right);
+    end
+  endtask
+
+  // The model's o_nudge_walk against the cycles worked out by hand, counted
+  // from the first commit
+  task automatic walk_cycles(input int start, input int last_high, input int span);
+    while (cycle < start + span) begin
+      step_cycle();
+      if (walk_expected != (cycle > start && cycle <= start + last_high)) begin
+        fail($sformatf("model: o_nudge_walk %0b %0d cycles after the commit", walk_expected,
+                       cycle - start));
+      end
+    end
+  endtask
+
+  function automatic void expect_placed(input int rank, input int lane, input int at);
+    if (placed_at[rank][lane] != at) begin
+      fail($sformatf("model: rank %0d lane %0d placed in cycle %0d, expected %0d", rank, lane,
+                     placed_at[rank][lane], at));
+    end
+  endfunction
+
+  function automatic void expect_raised(input int start, input int first, input int second);
+    int events = int'(first >= 0) + int'(second >= 0);
+    if (walk_raised.size() != events
+        || (first >= 0 && walk_raised[0] != start + first)
+        || (second >= 0 && walk_raised[1] != start + second)) begin
+      fail($sformatf("model: %0d hold events, expected them %0d and %0d cycles after the commit",
+                     walk_raised.size(), first, second));
+    end
+  endfunction
+
+  function automatic void expect_info(input string label, input int count, input int rank,
+                                      input int lane);
+    if (int'(hold_info.count) != count || int'(hold_info.rank) != rank
+        || int'(hold_info.lane) != lane) begin
+      fail($sformatf("%s: HOLD_INFO count %0d rank %0d lane %0d, expected %0d, %0d and %0d",
+                     label, hold_info.count, hold_info.rank, hold_info.lane, count, rank, lane));
+    end
+  endfunction
+
+  function automatic void expect_lane_moved(input string label, input int rank, input int lane,
+                                            input int start_net[NUM_PINS], input int moved);
+    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+      if (net_applied[rank][pin] - start_net[pin] != moved) begin
+        fail($sformatf("%s: rank %0d pin %0d moved %0d, expected %0d", label, rank, pin,
+                       net_applied[rank][pin] - start_net[pin], moved));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void expect_lane_quiet(input string label, input int rank, input int lane);
+    for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
+      if (port_steps[rank][pin] != 0 || held_model[rank][pin]) begin
+        fail($sformatf("%s: rank %0d pin %0d has %0d nudge steps, held %0d", label, rank, pin,
+                       port_steps[rank][pin], held_model[rank][pin]));
+        return;
+      end
+    end
+  endfunction
+
+  // A DQO step up is pending for lanes 6 and 7 at a commit of every lane,
+  // and a window applies it before lane 7 is taken. Code 150 with written
+  // distances 10 and 16 then has 11 and 15 and no pending step in cycle s,
+  // so e = 2, d = 2 and the debt is +1. The code ends at 152, and the codes
+  // of lane 6 (21 and 19, e = -1) owe nothing.
+  task automatic case_walk_late_step();
+    int start_net[NUM_PINS];
+    int start;
+    int steps_then;
+    int pin = 7 * PINS_PER_LANE;
+    $display("[cycle %0d] walk_late_step", cycle);
+    osc_nudge_setup();
+    window_gap = 0;
+    hidden[0][7] = base[0][7] - 8;
+    wait_rounds(1, 2000);
+    run(20);
+    if (!in_flight[0][7] || pending[0][KIND_RD][pin] != 1)
+      fail("no DQO step up pending before the re-measure");
+    foreach (start_net[index]) start_net[index] = net_applied[0][index];
+    steps_then = mixed_nudge_steps;
+    lane_windows(0, 7, 10, 16);
+    remeasure_commit(0, 8'hFF);
+    start = cycle;
+    window_gap  = 100000;
+    next_window = start + 2;
+    walk_cycles(start, 13, 8);
+    if (int'(live_left[0][pin]) != 11 || int'(live_right[0][pin]) != 15 || pend_up[0][pin])
+      fail($sformatf("lane 7 taken with distances %0d and %0d, pending up %0d", live_left[0][pin],
+                     live_right[0][pin], pend_up[0][pin]));
+    walk_cycles(start, 13, 30);
+    expect_placed(0, 7, start + 14);
+    window_gap  = 8;
+    next_window = cycle + 1;
+    run(600);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      expect_lane_moved("late step", 0, lane, start_net, lane == 7 ? 2 : (lane == 6 ? 1 : 0));
+    end
+    if (mixed_nudge_steps - steps_then != (PER_BIT_DESKEW ? PINS_PER_LANE : 1))
+      fail($sformatf("%0d nudge steps after the late DQO step", mixed_nudge_steps - steps_then));
+    if (int'(osc_base[0][7]) != 20000 - 8) fail("DQO baseline did not follow the step");
+    window_gap = 0;
+  endtask
+
+  // A switch eight cycles after a commit of every lane of rank 0: lanes 0
+  // and 1 are in place, lanes 2 to 7 taken since cycle t+3 are cancelled
+  // and place no debt, no hold and no event
+  task automatic case_walk_switch();
+    int start;
+    int steps_then;
+    int seen_then;
+    int other = NUM_RANKS - 1;
+    $display("[cycle %0d] walk_switch", cycle);
+    walk_setup();
+    lane_windows(other, 6, 0, 4);
+    remeasure_commit(other, 8'b0100_0000);
+    run(20);
+    step_cycle(1'b1);
+    run(4);
+    expect_info("earlier hold", 1, other, 6);
+    lane_windows(0, 2, 10, 16);
+    lane_windows(0, 3, 10, 16);
+    for (int lane = 4; lane < NUM_LANES; lane++) lane_windows(0, lane, 0, 4);
+    steps_then = nudge_steps;
+    seen_then = retrain_seen;
+    walk_raised.delete();
+    remeasure_commit(0, 8'hFF);
+    start = cycle;
+    walk_cycles(start, 8, 7);
+    step_cycle(1'b1);
+    if (!walk_expected) fail("model: no walk in the cycle of the switch");
+    walk_cycles(start, 8, 400);
+    expect_placed(0, 0, start + 7);
+    expect_placed(0, 1, start + 8);
+    for (int lane = 2; lane < NUM_LANES; lane++) begin
+      expect_placed(0, lane, -1);
+      expect_lane_quiet("switch", 0, lane);
+    end
+    expect_raised(start, -1, -1);
+    if (nudge_steps != steps_then) fail("nudge steps of codes the switch cancelled");
+    if (retrain_seen != seen_then) fail("retrain event of codes the switch cancelled");
+    if (held_codes() != 0) fail("the model holds codes after the switch");
+    check_held("switch in the walk");
+    expect_info("switch in the walk", 1, other, 6);
+    check_hold_info("switch in the walk");
+  endtask
+
+  // A load of rank 1 lane 3 in cycle t+7, while lanes 1, 3, 6 and 7 are
+  // walked from cycle t+1: lane 3, taken in t+2, places nothing. Lane 1
+  // pays its debt of +2, lanes 6 and 7 are held in t+9 and t+10, and the
+  // event in t+11 names lane 6.
+  task automatic case_walk_reload();
+    int start_net[NUM_PINS];
+    int start;
+    int seen_then;
+    int rank = NUM_RANKS - 1;
+    $display("[cycle %0d] walk_reload", cycle);
+    walk_setup();
+    lane_windows(rank, 1, 10, 16);
+    lane_windows(rank, 3, 0, 4);
+    lane_windows(rank, 6, 0, 4);
+    lane_windows(rank, 7, 0, 4);
+    foreach (start_net[pin]) start_net[pin] = net_applied[rank][pin];
+    seen_then = retrain_seen;
+    remeasure_commit(rank, 8'b1100_1010);
+    start = cycle;
+    walk_cycles(start, 10, 6);
+    load_once  = 1'b1;
+    base_sel   = '{rank: rank_t'(rank), lane: lane_t'(3)};
+    base_value = '0;
+    base_valid = 1'b0;
+    walk_cycles(start, 10, 13);
+    expect_info("after the load", 1, rank, 6);
+    walk_cycles(start, 10, 400);
+    expect_placed(rank, 1, start + 7);
+    expect_placed(rank, 3, -1);
+    expect_placed(rank, 6, start + 9);
+    expect_placed(rank, 7, start + 10);
+    expect_raised(start, 11, -1);
+    expect_lane_quiet("reloaded lane", rank, 3);
+    expect_lane_moved("lane 1", rank, 1, start_net, 2);
+    if (retrain_seen - seen_then != 1)
+      fail($sformatf("%0d retrain events for one walk", retrain_seen - seen_then));
+    check_held("reload in the walk");
+    check_hold_info("reload in the walk");
+    check_nudge_paid("reload in the walk");
+  endtask
+
+  // Rank 0 lanes 1, 4 and 6 are committed in cycle t, then lanes 1 and 6
+  // again in t+2 with new distances. Lane 1, walked in t+1, is walked again
+  // in t+3 and lane 6 first in t+4. Only the later distances count: lane 1
+  // pays +4, lane 6 pays +2 and is never held, and no event is raised.
+  task automatic case_walk_same_rank();
+    int start_net[NUM_PINS];
+    int start;
+    int seen_then;
+    $display("[cycle %0d] walk_same_rank", cycle);
+    walk_setup();
+    lane_windows(0, 1, 10, 16);
+    lane_windows(0, 6, 0, 4);
+    foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+    seen_then = retrain_seen;
+    remeasure_commit(0, 8'b0101_0010);
+    start = cycle;
+    walk_cycles(start, 9, 1);
+    lane_windows(0, 1, 10, 20);
+    lane_windows(0, 6, 10, 16);
+    remeasure_commit(0, 8'b0100_0010);
+    walk_cycles(start, 9, 400);
+    expect_placed(0, 1, start + 9);
+    expect_placed(0, 4, start + 8);
+    expect_placed(0, 6, start + 10);
+    expect_raised(start, -1, -1);
+    expect_lane_moved("lane 1", 0, 1, start_net, 4);
+    expect_lane_moved("lane 4", 0, 4, start_net, 0);
+    expect_lane_moved("lane 6", 0, 6, start_net, 2);
+    if (retrain_seen != seen_then) fail("retrain event for a lane walked again with room");
+    if (hold_info.count != '0) fail("HOLD_INFO counts a hold of a lane walked again with room");
+    check_hold_info("second commit in the walk");
+    check_nudge_paid("second commit in the walk");
+  endtask
+
+  // Rank 1 lanes 2, 3 and 5 are committed in cycle t and rank 0 lanes 0
+  // and 4 in t+1. The walk stays on rank 1 until its set is empty (t+1 to
+  // t+3), then takes rank 0 (t+4 and t+5). Rank 1 lane 3 is held in t+8 and
+  // rank 0 lane 4 in t+11, and the events follow in t+10 and t+12.
+  task automatic case_walk_other_rank();
+    int start_net[NUM_PINS];
+    int start;
+    int seen_then;
+    $display("[cycle %0d] walk_other_rank", cycle);
+    if (NUM_RANKS < 2) begin
+      fail("walk_other_rank needs two ranks");
+      return;
+    end
+    walk_setup();
+    lane_windows(1, 3, 0, 4);
+    lane_windows(0, 0, 10, 16);
+    lane_windows(0, 4, 0, 4);
+    foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+    seen_then = retrain_seen;
+    remeasure_commit(1, 8'b0010_1100);
+    start = cycle;
+    remeasure_commit(0, 8'b0001_0001);
+    walk_cycles(start, 11, 11);
+    expect_info("event of rank 1", 1, 1, 3);
+    walk_cycles(start, 11, 13);
+    expect_info("event of rank 0", 2, 0, 4);
+    walk_cycles(start, 11, 400);
+    expect_placed(1, 2, start + 7);
+    expect_placed(1, 3, start + 8);
+    expect_placed(1, 5, start + 9);
+    expect_placed(0, 0, start + 10);
+    expect_placed(0, 4, start + 11);
+    expect_raised(start, 10, 12);
+    expect_lane_moved("rank 0 lane 0", 0, 0, start_net, 2);
+    if (retrain_seen - seen_then != 2)
+      fail($sformatf("%0d retrain events for two walks", retrain_seen - seen_then));
+    check_held("two ranks");
+    check_hold_info("two ranks");
+    check_nudge_paid("two ranks");
+  endtask
+
+  // Walks of both ranks that end in the same cycle: rank 1 lane 5 (taken in
+  // t+1) holds, rank 0 lanes 1 and 2 follow in t+2 and t+3 and lane 1
+  // holds, and rank 1 lane 6 of a second commit, taken in t+4, is cancelled
+  // by its load in t+8. Both walks end in t+9, the event of rank 0 is raised
+  // in t+10 and that of rank 1 in t+11, so HOLD_INFO ends on rank 1 lane 5.
+  task automatic case_walk_hold_ranks();
+    int start;
+    int seen_then;
+    $display("[cycle %0d] walk_hold_ranks", cycle);
+    if (NUM_RANKS < 2) begin
+      fail("walk_hold_ranks needs two ranks");
+      return;
+    end
+    walk_setup();
+    lane_windows(1, 5, 0, 4);
+    lane_windows(0, 1, 0, 4);
+    seen_then = retrain_seen;
+    remeasure_commit(1, 8'b0010_0000);
+    start = cycle;
+    remeasure_commit(0, 8'b0000_0110);
+    remeasure_commit(1, 8'b0100_0000);
+    walk_cycles(start, 10, 7);
+    load_once  = 1'b1;
+    base_sel   = '{rank: rank_t'(1), lane: lane_t'(6)};
+    base_value = '0;
+    base_valid = 1'b0;
+    walk_cycles(start, 10, 400);
+    expect_placed(1, 5, start + 7);
+    expect_placed(0, 1, start + 8);
+    expect_placed(0, 2, start + 9);
+    expect_placed(1, 6, -1);
+    expect_raised(start, 10, 11);
+    expect_info("both walks", 2, 1, 5);
+    if (retrain_seen - seen_then != 2)
+      fail($sformatf("%0d retrain events for two walks", retrain_seen - seen_then));
+    check_held("both walks");
+    check_hold_info("both walks");
+  endtask
+
   // MAIN
+  // Each case call is a statement of its own, so the simulator build can
+  // split the initial block into functions small enough to compile.
+  string case_name = "";
+  bit    every_case;
+
   initial begin
     $display("thn_drift unit test: ranks %0d, per-bit %0d, in-band %0d", NUM_RANKS, PER_BIT_DESKEW,
              INBAND_TRACKING);
-    if (INBAND_TRACKING) begin
-      case_inband_random();
-      case_hysteresis();
-      case_clear_edge();
-      case_track_offset();
-      case_track_jitter();
-    end
-    case_nudge();
-    case_nudge_owed();
-    case_nudge_stuck();
-    case_nudge_detached(1'b0);
-    case_nudge_detached(1'b1);
-    case_nudge_held();
-    case_nudge_pending_down();
-    case_nudge_full();
-    case_hold();
-    case_hold_clears();
-    case_hold_handoff();
-    case_debt_saturation(1'b1);
-    case_debt_saturation(1'b0);
-    case_commit_edge();
-    case_commit_edge_osc();
-    case_periodic();
-    case_osc(1'b1);
-    if (INBAND_TRACKING) case_osc(1'b0);
-    case_cancel();
-    case_saturation();
-    case_remeasure();
-    case_remeasure_again();
-    case_timer_saturation();
-    if (retrain_seen != retrain_expected + 1)
-      fail($sformatf("%0d retrain events, expected %0d", retrain_seen, retrain_expected + 1));
-    $display("retrain events %0d, retrain starts %0d, windows %0d", retrain_seen, retrain_starts,
-             windows);
+    void'($value$plusargs("case=%s", case_name));
+    every_case = case_name == "";
+    if (every_case && INBAND_TRACKING) case_inband_random();
+    if (every_case && INBAND_TRACKING) case_hysteresis();
+    if (every_case && INBAND_TRACKING) case_clear_edge();
+    if (every_case && INBAND_TRACKING) case_track_offset();
+    if (every_case && INBAND_TRACKING) case_track_jitter();
+    if (every_case) case_nudge();
+    if (every_case) case_nudge_owed();
+    if (every_case) case_nudge_stuck();
+    if (every_case) case_nudge_detached(1'b0);
+    if (every_case) case_nudge_detached(1'b1);
+    if (every_case) case_nudge_held();
+    if (every_case) case_nudge_pending_down();
+    if (every_case) case_nudge_full();
+    if (every_case) case_hold();
+    if (every_case) case_hold_clears();
+    if (every_case) case_hold_handoff();
+    if (every_case) case_debt_saturation(1'b1);
+    if (every_case) case_debt_saturation(1'b0);
+    if (every_case) case_commit_edge();
+    if (every_case) case_commit_edge_osc();
+    if (every_case) case_periodic();
+    if (every_case) case_osc(1'b1);
+    if (every_case && INBAND_TRACKING) case_osc(1'b0);
+    if (every_case) case_cancel();
+    if (every_case) case_saturation();
+    if (every_case) case_remeasure();
+    if (every_case) case_remeasure_again();
+    if (every_case) case_timer_saturation();
+    if (case_name == "walk_late_step") case_walk_late_step();
+    if (case_name == "walk_switch") case_walk_switch();
+    if (case_name == "walk_reload") case_walk_reload();
+    if (case_name == "walk_same_rank") case_walk_same_rank();
+    if (case_name == "walk_other_rank") case_walk_other_rank();
+    if (case_name == "walk_hold_ranks") case_walk_hold_ranks();
+    if (!every_case && !(case_name inside {"walk_late_step", "walk_switch", "walk_reload",
+        "walk_same_rank", "walk_other_rank", "walk_hold_ranks"}))
+      fail($sformatf("unknown case %s", case_name));
+    if (!every_case) run(20);
+    if (retrain_seen != retrain_expected + retrain_requests)
+      fail($sformatf("%0d retrain events, expected %0d", retrain_seen,
+                     retrain_expected + retrain_requests));
+    $display("retrain events %0d, retrain starts %0d, windows %0d, walk takes %0d", retrain_seen,
+             retrain_starts, windows, walk_takes);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
