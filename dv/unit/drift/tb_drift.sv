@@ -1965,6 +1965,7 @@ module tb_drift #(
     check_moved("stuck code", start_net, 0, 3);
     if (osc_handoffs < 3) fail($sformatf("%0d steps handed to the nudge, expected 3", osc_handoffs));
     foreach (start_net[pin]) start_net[pin] = net_applied[0][pin];
+    set_windows(20, 20);  // the commit centers the other codes of lane 0
     set_first_code(26, 4, 1'b1);
     remeasure_commit(0, 8'h01);
     run(800);
