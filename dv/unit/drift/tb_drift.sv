@@ -49,6 +49,7 @@ module tb_drift #(
   logic                                            retrain_req = 1'b0;
   logic                                            commit = 1'b0;
   commit_t                                         commit_data;
+  commit_t                                         commit_next;  // data of commit_once
   osc_t         [NUM_RANKS-1:0][    NUM_LANES-1:0] osc_base;
   logic         [NUM_RANKS-1:0][    NUM_LANES-1:0] osc_valid;
   logic                                            base_load = 1'b0;
@@ -637,6 +638,7 @@ module tb_drift #(
 
   take_t       takes         [$];
   hold_event_t hold_raises   [$];
+  hold_event_t port_raises   [$];  // raised last cycle, due at the port now
   bit [NUM_LANES-1:0] walk_set[MAX_RANKS];  // lanes still to be walked in this cycle
   bit [NUM_LANES-1:0] walk_held[MAX_RANKS];  // lanes the walk newly held
   bit          walk_busy     [MAX_RANKS];
@@ -720,6 +722,16 @@ module tb_drift #(
   // State of this cycle: placements, walk ends, hold events and o_nudge_walk
   function automatic void walk_top();
     take_t kept[$];
+
+    // The retrain event port is registered, so it follows the hold event
+    // of the walk by one cycle, as it follows every other retrain cause
+    foreach (port_raises[index]) begin
+      if (!retrain_event) begin
+        fail($sformatf("no retrain event for the hold of rank %0d lane %0d",
+                       port_raises[index].rank, port_raises[index].lane));
+      end
+    end
+    port_raises.delete();
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       automatic bit active = walk_set[rank] != '0;
       foreach (takes[index]) begin
@@ -754,10 +766,7 @@ module tb_drift #(
       if (hold_raises[index].at > cycle) begin
         walk_expected = 1'b1;
       end else begin
-        if (!retrain_event) begin
-          fail($sformatf("no retrain event for the hold of rank %0d lane %0d",
-                         hold_raises[index].rank, hold_raises[index].lane));
-        end
+        port_raises.push_back(hold_raises[index]);
         hold_events++;
         retrain_expected++;
         walk_raised.push_back(cycle);
@@ -1160,6 +1169,7 @@ module tb_drift #(
     // Inputs of this cycle
     lp_active = lp_request;
     commit = commit_once;
+    if (commit_once) commit_data = commit_next;
     base_load = load_once;
     remeasure_req = remeasure_once;
     retrain_req = retrain_once;
@@ -1383,6 +1393,7 @@ module tb_drift #(
     cfg.osc_start_idx = START_IDX;
     cfg.osc_read_idx = READ_IDX;
     cfg.remeasure_idx = REMEASURE_IDX;
+    commit_next = '0;
     commit_data = '0;
     beat_percent = 0;
     held_percent = 0;
@@ -1467,10 +1478,10 @@ module tb_drift #(
         if (chunk == 5) begin
           // Read commit of lanes 1 and 6, rank 0, under a held bus
           commit_once = 1'b1;
-          commit_data.target = 3'(TGT_RD);
-          commit_data.rank = '0;
-          commit_data.lane_mask = 8'b0100_0010;
-          commit_data.win_only = 1'b0;
+          commit_next.target = 3'(TGT_RD);
+          commit_next.rank = '0;
+          commit_next.lane_mask = 8'b0100_0010;
+          commit_next.win_only = 1'b0;
           hold_bus = 1'b1;
           step_cycle();
           hold_bus = 1'b0;
@@ -1534,10 +1545,10 @@ module tb_drift #(
       base_valid = 1'b0;
     end else begin
       commit_once = 1'b1;
-      commit_data.target = 3'(TGT_RD);
-      commit_data.rank = '0;
-      commit_data.lane_mask = 8'b0000_0001;
-      commit_data.win_only = 1'b0;
+      commit_next.target = 3'(TGT_RD);
+      commit_next.rank = '0;
+      commit_next.lane_mask = 8'b0000_0001;
+      commit_next.win_only = 1'b0;
       hold_bus = 1'b1;
     end
     step_cycle();
@@ -1707,10 +1718,10 @@ module tb_drift #(
     run(20);
     // Write-code commit of lane 3: the DQI baseline of channel 1 is taken again
     commit_once = 1'b1;
-    commit_data.target = 3'(TGT_WR);
-    commit_data.rank = '0;
-    commit_data.lane_mask = 8'b0000_1000;
-    commit_data.win_only = 1'b0;
+    commit_next.target = 3'(TGT_WR);
+    commit_next.rank = '0;
+    commit_next.lane_mask = 8'b0000_1000;
+    commit_next.win_only = 1'b0;
     hold_bus = 1'b1;
     step_cycle();
     hold_bus = 1'b0;
@@ -1739,11 +1750,11 @@ module tb_drift #(
   task automatic code_commit(input int rank, input lane_mask_t lanes, input bit win_only = 1'b0,
                              input target_e target = TGT_RD);
     commit_once = 1'b1;
-    commit_data = '0;
-    commit_data.target = 3'(target);
-    commit_data.rank = rank_t'(rank);
-    commit_data.lane_mask = lanes;
-    commit_data.win_only = win_only;
+    commit_next = '0;
+    commit_next.target = 3'(target);
+    commit_next.rank = rank_t'(rank);
+    commit_next.lane_mask = lanes;
+    commit_next.win_only = win_only;
     hold_bus = 1'b1;
     step_cycle();
     hold_bus = 1'b0;
