@@ -543,3 +543,59 @@ so the rule was written into it with the fix.
        the retention flag is set when it does.
      - ``fsp_unit`` (always-on reset in mid save), ``top_reset_state_save``,
        ``top_reset_state_collapse``, ``top_reset_state_collapse_min``
+
+Shared nudge debt former
+------------------------
+
+The nudge debts and holds of a re-measure commit are formed by one shared
+path that walks the committed lanes one per cycle (see the specification,
+Nudge, Walk). A review of that path with concrete cases found the faults
+below. The unit cases named here are those of the drift unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - A commit writes a = 10 and b = 16 for a code at 150 with a DQO step
+       down pending. A window applies the step before the walk reaches the
+       code, so p is 0 there. Taken with the written distances, e is 3 and
+       the debt +2 instead of +3, and the code ends 2 steps from the
+       center 153.
+     - medium
+     - The walk samples each code in its own cycle s on its live values:
+       the distances the commit wrote moved by the steps applied since, and
+       the pending and owed steps of cycle s. A step then counts once,
+       either in the distances or in p and o.
+     - ``drift_walk_late_step``, ``top_walk_late_window``,
+       ``top_walk_late_window_min``
+   * - N2
+     - A switch acknowledged after the re-measure's END zeroed every debt
+       and hold. A walk still running then formed debts and holds from the
+       old set point's windows on the new set point's codes, which could
+       raise RETRAIN and start a retrain of the new set point. A reload in
+       the middle of a walk did the same for its lanes.
+     - high
+     - Every clear ends the walk for its codes and drops the queued
+       commits of its ranks and lanes, and a switch empties both sets. The
+       re-measure sub-sequence holds its END until no walk is in progress,
+       so a switch that waits for the END also waits for the walk.
+     - ``drift_walk_switch``, ``drift_walk_reload``, ``top_walk_switch``,
+       ``top_walk_switch_min``
+   * - N3
+     - Both ranks re-measured in one borrow, each with a held code. The
+       hold of rank 1 came after the END, when the retrain asked for by
+       the hold of rank 0 had already started, so a second full retrain
+       was queued behind it.
+     - medium
+     - The END waits until no walk is in progress and the walks' retrain
+       events are raised. Each walk of a rank raises one event, so every
+       hold and its event are in place before the bus is released, and
+       the one retrain follows the END.
+     - ``drift_walk_same_rank``, ``drift_walk_other_rank``,
+       ``top_walk_two_ranks``

@@ -548,6 +548,51 @@ cover it. A test marked "planned" does not exist yet.
        release the bus, and keep the passed-step record and
        STATUS.aborted.
      - ``top_subseq_save``
+   * - walk_order
+     - In the drift unit testbench, re-measure commits of one rank and of
+       both ranks, each with a lane mask. The walk must take one lane per
+       cycle in the order of the specification, a second commit of the
+       same rank joining the walk and one of the other rank following it,
+       each debt and hold must be in place six cycles after its lane was
+       taken, and each walk of a rank must raise one retrain event. A
+       window that applies a pending step between the commit and the walk
+       reaching a code, a switch and a reload during the walk are each met
+       once. The walk's debts, holds and events are compared at the unit's
+       port.
+     - ``drift_walk_late_step``, ``drift_walk_switch``,
+       ``drift_walk_reload``, ``drift_walk_same_rank``,
+       ``drift_walk_other_rank``
+   * - walk_late_window
+     - In-band tracking off. Before each periodic re-measure one channel's
+       read delay moves one step, so its DQO step is pending, and one of
+       its lanes moves 3 steps, which only the re-measure sees. The
+       PHY-update grant is held, then forced 0 to 30 cycles after the
+       re-measure's scans end and the ports show the live codes, one delay
+       per re-measure. The reference takes the commit to lie between the
+       last scan beat and the frame after the reads, so it knows which
+       windows came before and which after the walk took each lane. It
+       tries every order in between and must find one outcome for each
+       code. Every step is checked against it, every debt must be paid and
+       each code must end within the nudge distance of its true center.
+     - ``top_walk_late_window``, ``top_walk_late_window_min``
+   * - walk_switch
+     - On set point 0 a lane moves 3 steps and a narrow lane 2, so the
+       re-measure forms a debt and a hold. A switch to set point 1 is
+       requested once the re-measure has sent the frame after its reads,
+       while its walk runs. The switch must be acknowledged after the bus
+       is released, RETRAIN must be set by then and HOLD_INFO must count
+       the old walk's event. Set point 1's codes must land on their stored
+       values and not move afterwards, RETRAIN must not rise again,
+       HOLD_INFO must not change and no retrain must start.
+     - ``top_walk_switch``, ``top_walk_switch_min``
+   * - walk_two_ranks
+     - In-band tracking on and retrain enabled, with one narrow pin in
+       each rank. One periodic re-measure walks both ranks and holds both
+       pins. RETRAIN must be set when ``o_trn_req`` falls, which must come
+       late enough for rank 1's walk to have ended. HOLD_INFO must count
+       two events and name rank 1 and its lane, and exactly one retrain
+       must start. Default build only.
+     - ``top_walk_two_ranks``
    * - scan_mode_train
      - A read eye on every rank and lane with ``i_scan_mode`` high must
        match the reference frame for frame and commit its codes, and so

@@ -98,6 +98,7 @@ class phy_model;
   int mrr_skew_high;
   bit keep_samples;
   lane_sample_t samples[$];
+  longint sample_due[MAX_RANKS];  // last beat of the kept samples of each rank
   bit keep_eye_samples;
   lane_sample_t eye_samples[$];
   int sample_entry;  // entry of the frame being answered
@@ -463,6 +464,7 @@ class phy_model;
     for (int side = 0; side < 2; side++) begin
       int lane = 2 * channel + side;
       phy_beat_t beat;
+      bit kept;
       int gate = vif.gate_code[rank][lane];
       int read_lat = vif.rd_lat[rank][lane];
       bit gated = !gate_check || (gate >= preamble_edge[rank][lane]
@@ -508,8 +510,10 @@ class phy_model;
         };
         if (beat.data == beat.expected) beat.data = ~beat.expected;
       end
+      kept = 1'b0;
       if (!live && reply.kind == DRAM_RDC && (keep_samples || keep_eye_samples)) begin
         lane_sample_t sample = sample_of(rank, lane, beat);
+        kept = keep_samples;
         if (keep_samples) samples.push_back(sample);
         if (keep_eye_samples) eye_samples.push_back(sample);
       end
@@ -523,6 +527,7 @@ class phy_model;
       if (reply.kind == DRAM_MRR) beat.due += rand_range(mrr_skew_low, mrr_skew_high);
       beat.due = max_longint(beat.due, last_due[lane] + 1);
       last_due[lane] = beat.due;
+      if (kept) sample_due[rank] = max_longint(sample_due[rank], beat.due);
       if (live) live_outstanding++;
       queue[lane].push_back(beat);
     end

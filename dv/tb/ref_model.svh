@@ -1350,6 +1350,13 @@ class ref_model;
     end
     // The ranks of a re-measure that the reference follows. A re-measure it
     // was not told of may be followed by nudge steps it cannot predict.
+    if (remeasure_running) begin
+      bit read = lp5x_command(frame) == LP5X_RDC;
+      for (int q = 0; q < build.num_ranks; q++) begin
+        if (read && q == r) remeasure_next_frame[q] = -1;
+        else if (remeasure_rank[q] && remeasure_next_frame[q] < 0) remeasure_next_frame[q] = now;
+      end
+    end
     if (lp5x_command(frame) == LP5X_RDC && remeasure_running) begin
       if (r < build.num_ranks) remeasure_rank[r] = 1'b1;
       return;
@@ -1476,6 +1483,7 @@ class ref_model;
       osc_moved[r][l][k] = 1'b1;
       osc_steps_handed++;
       nudge_add(r, first + k, osc_flight[r][l]);
+      if (remeasure_running && remeasure_visible) walk_unknown[r][first+k] = 1'b1;
       if (nudge_held[r][first+k]) held_handovers.push_back(grant);
     end
     if (!dropped) return "";
@@ -1492,6 +1500,9 @@ class ref_model;
     $display("FOLLOW oscillator steps checked %0d, nudge steps checked %0d, re-measures predicted %0d, hold events %0d (exact %0b)",
              osc_steps_checked, nudge_steps_checked, remeasures_predicted, hold_events, hold_exact);
     $display("FOLLOW drops seen but not checked against an unknown window %0d", drops_unchecked);
+    $display("FOLLOW walk: window steps before the walk %0d, after it %0d, either %0d, codes left open %0d, hold events checked at the release %0d, walk ends checked %0d",
+             walk_windows_before, walk_windows_after, walk_windows_open, walk_codes_open,
+             walk_events_checked, walk_ends_checked);
     $display("FOLLOW lost: oscillators still known %0d of %0d, windows left unknown %0d (oscillator) and %0d (nudge), nudge codes lost %0d, re-measured codes without a known debt %0d",
              known, build.num_ranks * NUM_LANES, osc_windows_unknown, nudge_windows_unknown,
              nudge_codes_lost, nudge_debts_unknown);
@@ -1521,6 +1532,8 @@ class ref_model;
     end else begin
       live_code[r][pin] += direction;
       win_steps[r][pin] += direction;
+      if (remeasure_running && remeasure_visible)
+        walk_steps.push_back('{window_cycle, r, pin, direction});
     end
     if (!osc_configured || !osc_known[r][l] || !osc_tracked(l)) return "";
     if (!write) begin
@@ -1611,6 +1624,38 @@ class ref_model;
   longint remeasure_began;
   int unsigned nudge_codes_held;  // commits that found a code without room
 
+  // THE WALK
+  // A commit forms its debts and holds one lane per cycle, each on the
+  // values of the cycle s in which the walk takes the lane. The commit cycle
+  // t is only known to lie between the last beat of the rank's scans and
+  // the first frame after them, so a window in that span may come before
+  // or after s. The steps of the windows seen after the scans are kept, and
+  // every order they allow is tried. A code whose orders disagree is left
+  // unknown, with the debts it may have in walk_debts.
+  typedef struct {
+    longint cycle;  // window cycle
+    int r;
+    int p;
+    int direction;
+  } walk_step_t;
+  walk_step_t walk_steps[$];
+  longint window_cycle;  // window whose steps are being followed
+  int remeasure_bursts = 3;
+  int remeasure_ranks = (1 << MAX_RANKS) - 1;
+  longint remeasure_next_frame[MAX_RANKS];  // first frame after the rank's reads
+  bit remeasure_retrain_low;  // RETRAIN was low when the re-measure began
+  bit remeasure_visible;  // a window was seen after the scans
+  bit remeasure_new_hold;
+  int remeasure_last_rank;  // last rank committed by the reference
+  bit walk_unknown[MAX_RANKS][NUM_PINS];  // a nudge step or hand-over meets the walk
+  int walk_debts[MAX_RANKS][NUM_PINS][$];  // debts the window orders allow
+  int unsigned walk_windows_before;
+  int unsigned walk_windows_after;
+  int unsigned walk_windows_open;
+  int unsigned walk_codes_open;
+  int unsigned walk_events_checked;
+  int unsigned walk_ends_checked;
+
   function void write_window(int r, int p, int left, int right, bit exact);
     win_left[r][p]  = left;
     win_right[r][p] = right;
@@ -1699,31 +1744,141 @@ class ref_model;
     phy.samples.delete();
     phy.keep_samples = 1'b1;
     remeasure_began = now;
-    foreach (remeasure_rank[r]) remeasure_rank[r] = 1'b0;
+    remeasure_retrain_low = !phy.vif.intr[INTR_RETRAIN];
+    remeasure_visible = 1'b0;
+    walk_steps.delete();
+    foreach (walk_unknown[r, p]) walk_unknown[r][p] = 1'b0;
+    foreach (remeasure_rank[r]) begin
+      remeasure_rank[r] = 1'b0;
+      remeasure_next_frame[r] = -1;
+      phy.sample_due[r] = -1;
+    end
     foreach (remeasure_eye[r, p]) remeasure_eye[r][p] = phy.center_of(TIMING_RD, r, p);
   endfunction
 
   // The bus was released after a re-measure: the commits of its ranks in
-  // order, then the nudge steps they ask for. Returns an error message.
-  function string remeasure_end();
+  // order, then the nudge steps they ask for. Every hold and its event must
+  // be in place by the fall of o_trn_req, which must also leave the last
+  // walk time to end (Specification, Walk). Returns an error message.
+  function string remeasure_end(longint released, bit retrain_at_release);
     string why = "";
     bit failed = 1'b0;
+    int unsigned predicted = remeasures_predicted;
     if (!remeasure_running) return "";
     remeasure_why = "";
+    remeasure_new_hold = 1'b0;
+    remeasure_last_rank = -1;
     for (int r = 0; r < build.num_ranks; r++) begin
       if (!remeasure_rank[r]) continue;
       if (failed)
         why = $sformatf(
             "rank %0d was re-measured after a lower rank lost a side in the reference", r);
       else failed = !remeasure_commit(r);
+      if (!failed) remeasure_last_rank = r;
+    end
+    if (remeasure_new_hold && hold_exact && remeasure_retrain_low) begin
+      walk_events_checked++;
+      if (!retrain_at_release)
+        why = $sformatf(
+            "re-measure that began in cycle %0d newly held codes (HOLD_INFO rank %0d lane %0d), but RETRAIN was still low when o_trn_req fell in cycle %0d",
+            remeasure_began, hold_rank, hold_lane, released);
+    end
+    if (remeasure_last_rank >= 0 && remeasures_predicted != predicted
+        && phy.sample_due[remeasure_last_rank] >= 0) begin
+      longint earliest = phy.sample_due[remeasure_last_rank] + walk_lanes() + 6;
+      walk_ends_checked++;
+      if (released < earliest)
+        why = $sformatf(
+            "o_trn_req fell in cycle %0d, before the walk of rank %0d (%0d lanes) could end: its last scan beat came in cycle %0d, so no END before cycle %0d",
+            released, remeasure_last_rank, walk_lanes(), phy.sample_due[remeasure_last_rank],
+            earliest);
     end
     remeasure_end_scans();
     nudge_ask();
     return (why != "") ? why : remeasure_why;
   endfunction
 
+  function int walk_lanes();
+    int count = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) if (remeasure_lanes[lane]) count++;
+    return count;
+  endfunction
+
+  // Scans of every rank done and the live codes back at the ports, so a
+  // window's steps can be seen while the re-measure still holds the bus
+  function bit window_visible();
+    int h = nudge_guard + 3;
+    int count[MAX_RANKS][NUM_LANES];
+    if (!remeasure_running || codes_hidden) return 1'b0;
+    foreach (count[r, l]) count[r][l] = 0;
+    foreach (phy.samples[i]) count[phy.samples[i].rank][phy.samples[i].lane]++;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      if (!remeasure_ranks[r]) continue;
+      for (int lane = 0; lane < NUM_LANES; lane++)
+      if (remeasure_lanes[lane] && count[r][lane] != 2 * (2 * h + 1) * remeasure_bursts)
+        return 1'b0;
+      for (int p = 0; p < NUM_PINS; p++) if (phy.vif.rd_code[r][p] != live_code[r][p]) return 1'b0;
+    end
+    remeasure_visible = 1'b1;
+    return 1'b1;
+  endfunction
+
+  function int walk_moved(int r, int p);
+    int moved = 0;
+    foreach (walk_steps[i]) if (walk_steps[i].r == r && walk_steps[i].p == p) moved += walk_steps[i].direction;
+    return moved;
+  endfunction
+
+  // Window steps of a code that certainly came before the walk took its
+  // lane (first) and that may have (last). The lane is the k-th of the walk.
+  function void walk_orders(int r, int p, int k, output int first, output int last);
+    longint low = phy.sample_due[r];
+    longint high = (remeasure_next_frame[r] >= 0) ? remeasure_next_frame[r] : now;
+    first = 0;
+    last  = 0;
+    foreach (walk_steps[i]) begin
+      if (walk_steps[i].r != r || walk_steps[i].p != p) continue;
+      // one cycle of slack each way for the order of the testbench's sampling
+      if (low >= 0 && walk_steps[i].cycle < low + k) begin
+        first++;
+        last++;
+        walk_windows_before++;
+      end else if (walk_steps[i].cycle >= high + 2 + k) begin
+        walk_windows_after++;
+      end else begin
+        last++;
+        walk_windows_open++;
+      end
+    end
+  endfunction
+
+  // Debt and hold of a code whose lane the walk took after the first
+  // `moved_first` of its window steps: those moved the distances, the others were
+  // still pending or owed
+  function void walk_sample(int r, int p, int left, int right, int owed, bit capped, int moved_first,
+                            output int debt, output bit held);
+    int a = left;
+    int b = right;
+    int o = owed;
+    int taken = 0;
+    foreach (walk_steps[i]) begin
+      if (walk_steps[i].r != r || walk_steps[i].p != p) continue;
+      if (taken++ < moved_first) begin
+        a += walk_steps[i].direction;
+        b -= walk_steps[i].direction;
+      end else begin
+        o += walk_steps[i].direction;
+      end
+    end
+    debt = 0;
+    if (dqo_tracked && !capped) debt = nudge_debt_of((b - a) / 2 - o);
+    held = a <= nudge_guard && b <= nudge_guard && (debt != 0 || !dqo_tracked);
+    if (held) debt = 0;
+  endfunction
+
   function void remeasure_end_scans();
     remeasure_running = 1'b0;
+    walk_steps.delete();
     phy.keep_samples = 1'b0;
     phy.samples.delete();
   endfunction
@@ -1800,7 +1955,7 @@ class ref_model;
     for (int p = 0; p < NUM_PINS; p++) begin
       int lane = p / PINS_PER_LANE;
       int q = build.per_bit_deskew ? p : lane * PINS_PER_LANE;
-      int c = live_code[r][q];
+      int c = live_code[r][q] - walk_moved(r, q);
       int code[2][MAX_SCAN];
       bit pass[2][MAX_SCAN];
       int fail;
@@ -1856,17 +2011,28 @@ class ref_model;
     if (exact) remeasures_predicted++;
 
     // New windows, debts and holds, or none known when the outcome was not
-    // exact. With in-band tracking the distances alone decide a hold.
+    // exact. With in-band tracking the distances alone decide a hold. The
+    // window is written around the code of the scans, and the steps of the
+    // windows since then move it.
     for (int p = 0; p < NUM_PINS; p++) begin
-      int c = live_code[r][p];
-      int e;
-      int owed;
+      int lane = p / PINS_PER_LANE;
+      int moved = walk_moved(r, p);
+      int c = live_code[r][p] - moved;
+      int k = 0;
+      int owed = 0;
+      int first;
+      int last;
       int debt = 0;
-      bit capped;
+      bit held;
+      bit capped = 1'b0;
+      bit agree = 1'b1;
       bit known = hold_known[r][p];
-      if (!remeasure_lanes[p/PINS_PER_LANE]) continue;
+      if (!remeasure_lanes[lane]) continue;
+      for (int other = 0; other < lane; other++) if (remeasure_lanes[other]) k++;
       write_window(r, p, clamp_int(c - left[p], 0, 127), clamp_int(right[p] - c, 0, 127), exact);
-      nudge_exact[r][p] = exact && osc_known[r][2*(p/OSC_CODES)+1];
+      win_steps[r][p] = moved;
+      walk_debts[r][p].delete();
+      nudge_exact[r][p] = exact && osc_known[r][2*(p/OSC_CODES)+1] && !walk_unknown[r][p];
       hold_known[r][p]  = dqo_tracked ? nudge_exact[r][p] : exact;
       if (!hold_known[r][p]) begin
         if (dqo_tracked) nudge_debts_unknown++;
@@ -1874,21 +2040,40 @@ class ref_model;
         continue;
       end
       if (dqo_tracked) begin
-        e = (win_right[r][p] - win_left[r][p]) / 2;
         owed = owed_oscillator_steps(r, p, capped);
         nudge_free[r][p] = nudge_out[r][p] != 0;
-        debt = capped ? 0 : nudge_debt_of(e - owed);
         if (capped) nudge_debts_capped++;
       end
 
+      // every order of the window steps and the walk that the timing allows
+      walk_orders(r, p, k, first, last);
+      walk_sample(r, p, win_left[r][p], win_right[r][p], owed, capped, first, debt, held);
+      walk_debts[r][p].push_back(debt);
+      for (int count = first + 1; count <= last; count++) begin
+        int other_debt;
+        bit other_held;
+        walk_sample(r, p, win_left[r][p], win_right[r][p], owed, capped, count, other_debt,
+                    other_held);
+        if (other_held != held) agree = 1'b0;
+        if (!(other_debt inside {walk_debts[r][p]})) walk_debts[r][p].push_back(other_debt);
+      end
+      if (!agree || walk_debts[r][p].size() > 1) begin
+        walk_codes_open++;
+        nudge_exact[r][p] = 1'b0;
+        if (!dqo_tracked || !agree) begin
+          hold_known[r][p] = 1'b0;
+          hold_exact = 1'b0;
+        end
+        if (dqo_tracked) nudge_debts_unknown++;
+        continue;
+      end
+
       // both distances inside the guard band, so no step has room
-      if (win_left[r][p] <= nudge_guard && win_right[r][p] <= nudge_guard
-          && (debt != 0 || !dqo_tracked)) begin
+      if (held) begin
         nudge_codes_held++;
         if (!known) hold_exact = 1'b0;
-        if (!nudge_held[r][p] && held_lane < 0) held_lane = p / PINS_PER_LANE;
+        if (!nudge_held[r][p] && held_lane < 0) held_lane = lane;
         nudge_held[r][p] = 1'b1;
-        debt = 0;
       end else begin
         nudge_held[r][p] = 1'b0;
       end
@@ -1896,8 +2081,9 @@ class ref_model;
       if (debt != 0) nudge_debts_set++;
     end
 
-    // one retrain event for the codes this commit newly holds
+    // one retrain event for the codes this walk newly holds
     if (held_lane >= 0) begin
+      remeasure_new_hold = 1'b1;
       if (hold_events < 255) hold_events++;
       hold_rank  = r;
       hold_lane  = held_lane;
@@ -1918,6 +2104,13 @@ class ref_model;
         int l = 2 * (p / OSC_CODES) + 1;
         if (!osc_known[r][l] || !nudge_exact[r][p] || nudge_out[r][p] != 0) continue;
         if (nudge_debt[r][p] == 0 || osc_flight[r][l] != 0) continue;
+        // Before its commit the code may still ask, and after it not, so
+        // the reference does not know whether this step was asked for.
+        if (remeasure_running && remeasure_visible && remeasure_ranks[r]
+            && remeasure_lanes[p/PINS_PER_LANE]) begin
+          walk_unknown[r][p] = 1'b1;
+          continue;
+        end
         nudge_out[r][p] = (nudge_debt[r][p] > 0) ? 1 : -1;
         nudge_free[r][p] = 1'b0;
         nudge_asked[r][p] = now;

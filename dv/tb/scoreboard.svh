@@ -35,6 +35,7 @@ class scoreboard;
   longint window_open_cycle;  // grant of the last update window
   bit codes_free;  // set by the tracking monitor during a switch or a restore
   bit window_changed;
+  bit window_seen;  // a window while the bus is held whose steps the reference follows
 
   // last measured read window of every pin, known from a checked read commit
   bit win_known[MAX_RANKS][NUM_PINS];
@@ -63,6 +64,7 @@ class scoreboard;
   int unsigned ctrlupd_acks;
   int unsigned phyupd_requests;
   longint trn_req_fall_cycle;
+  bit retrain_at_release;  // RETRAIN level when o_trn_req last fell
   longint trn_gnt_fall_cycle;
   longint trn_gnt_rise_cycle;
   longint ctrlupd_ack_cycle;
@@ -342,6 +344,7 @@ class scoreboard;
     bit vref_changed = (vif.rd_vref != prev_rd_vref);
     bit wr_changed = (vif.wr_code != prev_wr_code);
     bit other_changed = (other_codes() != prev_other);
+    bit in_window = cycle - window_open_cycle <= 5 && cycle > window_open_cycle;
 
     if (held) cycles_since_held = 0;
     else if (cycles_since_held < 1000) cycles_since_held++;
@@ -351,14 +354,13 @@ class scoreboard;
     if (rd_changed && !build.per_bit_deskew && vif.rst_n && cycles_since_reset > 4)
       check_lane_codes();
     if ((rd_changed || wr_changed || other_changed) && cycles_since_reset > 4) begin
-      if (cycles_since_held <= 3) begin
+      if (cycles_since_held <= 3 && !(window_seen && in_window)) begin
         // Trial codes and commits while the bus is held. A window here can
         // step a code out of sight, so the reference stops following them.
-        if (cycle - window_open_cycle <= 5 && cycle > window_open_cycle && ref_ != null)
-          ref_.steps_hidden();
+        if (in_window && ref_ != null) ref_.steps_hidden();
       end else if (codes_free) begin
         // a set-point switch or a restore, checked by the tests that make them
-      end else if (cycle - window_open_cycle <= 5 && cycle > window_open_cycle) begin
+      end else if (in_window) begin
         tb_log::check(!window_changed, "codes changed in two cycles of one update window");
         window_changed = 1'b1;
         check_single_steps();
@@ -495,7 +497,7 @@ class scoreboard;
     if (ref_ != null) begin
       ref_.osc_cycle(cycle, vif.lp_req, vif.lp_ack, prev_trn_gnt && !vif.trn_gnt);
       if (prev_trn_gnt && !vif.trn_gnt) begin
-        string why = ref_.remeasure_end();
+        string why = ref_.remeasure_end(trn_req_fall_cycle, retrain_at_release);
         if (why != "") tb_log::error(why);
       end
     end
@@ -516,9 +518,15 @@ class scoreboard;
       phyupd_grant_age = 0;
       window_open_cycle = cycle;
       window_changed = 1'b0;
+      window_seen = 1'b0;
+      if (ref_ != null) ref_.window_cycle = cycle + 1;
       if (ref_ != null) ref_.inband.window_opened(cycle, 1'b0);
-      // trial codes can hide the steps of a window while the bus is held
-      if (cycles_since_held <= 3 && ref_ != null) ref_.steps_hidden();
+      // Trial codes can hide the steps of a window while the bus is held,
+      // unless every scan of a followed re-measure is over.
+      if (cycles_since_held <= 3 && ref_ != null) begin
+        if (ref_.window_visible()) window_seen = 1'b1;
+        else ref_.steps_hidden();
+      end
     end else if (phyupd_grant_age >= 0) begin
       phyupd_grant_age++;
     end
@@ -533,6 +541,8 @@ class scoreboard;
       ctrlupd_ack_cycle = cycle;
       window_open_cycle = cycle;
       window_changed = 1'b0;
+      window_seen = 1'b0;
+      if (ref_ != null) ref_.window_cycle = cycle;
       tb_log::check(vif.ctrlupd_req === 1'b1, "o_ctrlupd_ack raised without a request");
       tb_log::check(!ctrlupd_seen_ack, "a second o_ctrlupd_ack for one request");
       // A grant that rises in the same cycle as the acknowledge was not yet
@@ -592,6 +602,7 @@ class scoreboard;
     // training bus
     if (prev_trn_req && !vif.trn_req) begin
       trn_req_fall_cycle = cycle;
+      retrain_at_release = vif.intr[INTR_RETRAIN];
       tb_log::check(vif.trn_gnt === 1'b1, "o_trn_req dropped before its grant");
     end
     if (prev_trn_gnt && !vif.trn_gnt) trn_gnt_fall_cycle = cycle;

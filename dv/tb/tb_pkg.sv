@@ -33,6 +33,7 @@ package tb_pkg;
   `include "tests_dmi.svh"
   `include "tests_meet.svh"
   `include "tests_hold.svh"
+  `include "tests_walk.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */
