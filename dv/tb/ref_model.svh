@@ -1455,6 +1455,8 @@ class ref_model;
       step_drop_t drop;
       if (osc_moved[r][l][k]) continue;
       drop = step_drop(r, first + k, osc_flight[r][l]);
+      // A re-measure commit in the window cycle keeps the step pending
+      if (drop == DROP_NO && pending && grant + 1 == commit_window) continue;
       if (drop == DROP_NO && pending) begin
         string why = $sformatf(
             "read code rank %0d pin %0d kept its oscillator step %0d through the window of cycle %0d (count %0d, baseline %0d, step asked in cycle %0d, distances %0d and %0d written %s, %0d steps since)",
@@ -1645,6 +1647,7 @@ class ref_model;
   longint remeasure_next_frame[MAX_RANKS];  // first frame after the rank's reads
   bit remeasure_retrain_low;  // RETRAIN was low when the re-measure began
   bit remeasure_visible;  // a window was seen after the scans
+  longint commit_window = -1;  // window after the scans, which a commit may share
   bit remeasure_new_hold;
   int remeasure_last_rank;  // last rank committed by the reference
   bit walk_unknown[MAX_RANKS][NUM_PINS];  // a nudge step or hand-over meets the walk
@@ -1852,6 +1855,26 @@ class ref_model;
     end
   endfunction
 
+  // A step applied before the commit is inside the written distances, and
+  // one after it moves them, which places the next scans one step apart
+  // (Specification, Re-measure). The live distances are the same either
+  // way. A code whose steps may fall on either side keeps them as steps
+  // since the write, and its next scans are taken from the sampled codes.
+  function void written_form(int r, int p, int left, int right, int c);
+    longint low = phy.sample_due[r];
+    longint high = (remeasure_next_frame[r] >= 0) ? remeasure_next_frame[r] : now;
+    int ahead = 0;
+    foreach (walk_steps[i]) begin
+      if (walk_steps[i].r != r || walk_steps[i].p != p) continue;
+      if (low >= 0 && walk_steps[i].cycle < low - 1) ahead += walk_steps[i].direction;
+      else if (walk_steps[i].cycle < high + 1) win_exact[r][p] = 1'b0;
+    end
+    if (ahead == 0) return;
+    win_left[r][p]  = clamp_int(c + ahead - left, 0, 127);
+    win_right[r][p] = clamp_int(right - c - ahead, 0, 127);
+    win_steps[r][p] -= ahead;
+  endfunction
+
   // Debt and hold of a code whose lane the walk took after the first
   // `moved_first` of its window steps: those moved the distances, the others were
   // still pending or owed
@@ -2027,10 +2050,13 @@ class ref_model;
       bit capped = 1'b0;
       bit agree = 1'b1;
       bit known = hold_known[r][p];
+      int scan_left = clamp_int(c - left[p], 0, 127);
+      int scan_right = clamp_int(right[p] - c, 0, 127);
       if (!remeasure_lanes[lane]) continue;
       for (int other = 0; other < lane; other++) if (remeasure_lanes[other]) k++;
       write_window(r, p, clamp_int(c - left[p], 0, 127), clamp_int(right[p] - c, 0, 127), exact);
       win_steps[r][p] = moved;
+      written_form(r, p, left[p], right[p], c);
       walk_debts[r][p].delete();
       nudge_exact[r][p] = exact && osc_known[r][2*(p/OSC_CODES)+1] && !walk_unknown[r][p];
       hold_known[r][p]  = dqo_tracked ? nudge_exact[r][p] : exact;
@@ -2047,12 +2073,12 @@ class ref_model;
 
       // every order of the window steps and the walk that the timing allows
       walk_orders(r, p, k, first, last);
-      walk_sample(r, p, win_left[r][p], win_right[r][p], owed, capped, first, debt, held);
+      walk_sample(r, p, scan_left, scan_right, owed, capped, first, debt, held);
       walk_debts[r][p].push_back(debt);
       for (int count = first + 1; count <= last; count++) begin
         int other_debt;
         bit other_held;
-        walk_sample(r, p, win_left[r][p], win_right[r][p], owed, capped, count, other_debt,
+        walk_sample(r, p, scan_left, scan_right, owed, capped, count, other_debt,
                     other_held);
         if (other_held != held) agree = 1'b0;
         if (!(other_debt inside {walk_debts[r][p]})) walk_debts[r][p].push_back(other_debt);
@@ -2165,6 +2191,7 @@ class ref_model;
         step_drop_t drop;
         if (direction == 0 || !nudge_exact[r][p] || grant < nudge_asked[r][p]) continue;
         drop = step_drop(r, p, direction);
+        if (drop == DROP_NO && grant + 1 == commit_window) continue;
         if (drop == DROP_NO && grant >= nudge_pending[r][p]) begin
           why = $sformatf(
               "read code rank %0d pin %0d kept its nudge step %0d through the window of cycle %0d (debt %0d)",

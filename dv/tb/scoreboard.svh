@@ -524,7 +524,10 @@ class scoreboard;
       // Trial codes can hide the steps of a window while the bus is held,
       // unless every scan of a followed re-measure is over.
       if (cycles_since_held <= 3 && ref_ != null) begin
-        if (ref_.window_visible()) window_seen = 1'b1;
+        if (ref_.window_visible()) begin
+          window_seen = 1'b1;
+          ref_.commit_window = cycle + 1;
+        end
         else ref_.steps_hidden();
       end
     end else if (phyupd_grant_age >= 0) begin

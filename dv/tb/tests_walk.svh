@@ -50,6 +50,24 @@ class walk_tests extends review_tests;
     tb_log::check(!env.vif.trn_req, $sformatf("%s: the bus was not released", what));
   endtask
 
+  // A re-measure sub-sequence that ends two cycles after its MRW that
+  // leaves read training, so its END would follow the last commit closely
+  // if it did not wait for the walk
+  task short_remeasure();
+    flows.remeasure = env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_TRAINING, 1), 4);
+    void'(env.table_.wait_entry(16));
+    flows.remeasure_eye = env.table_.read_eye(all_ranks, all_lanes, 0, 3, 0);
+    void'(env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_TRAINING, 0), 2));
+    void'(env.table_.end_entry());
+    env.table_.load(env.apb);
+    env.ref_.remeasure_flow = flows.remeasure;
+    env.monitor.autonomous.delete();
+    env.monitor.autonomous.push_back(flows.osc_start);
+    env.monitor.autonomous.push_back(flows.osc_read);
+    env.monitor.autonomous.push_back(flows.remeasure);
+    env.monitor.autonomous.push_back(flows.train_start);
+  endtask
+
   // Code of every pin of a lane on a narrow eye of its own, leveled
   function void narrow_lane(int r, int lane, int half_width);
     for (int p = lane * PINS_PER_LANE; p < (lane + 1) * PINS_PER_LANE; p++)
@@ -93,6 +111,7 @@ class walk_tests extends review_tests;
     end
     foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
     build_tracking_table();
+    short_remeasure();
     train_read_eye(expected);
     if (!expected.passed) return;
 
@@ -202,6 +221,7 @@ class walk_tests extends review_tests;
     narrow_lane(0, narrow, 12);
     foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
     build_tracking_table();
+    short_remeasure();
     train_read_eye(expected);
     if (!expected.passed) return;
     env.eyes.save(0, env.ctrl.trained);
@@ -355,7 +375,9 @@ class walk_tests extends review_tests;
       end
       env.drift.recompute();
       wait_osc_rounds(1);
-      wait_phyupd_request(what);
+      limit = env.cycle + 4 * osc_interval;
+      while (env.cycle < limit && !env.vif.phyupd_req) env.wait_cycles(1);
+      tb_log::check(env.vif.phyupd_req, $sformatf("%s: no PHY-update request", what));
       env.ctrl.traffic_percent = 0;
       wait_remeasure_start(4 * osc_interval, what, begun);
       if (!begun) return;
@@ -383,7 +405,7 @@ class walk_tests extends review_tests;
                              env.vif.trn_req ? "held" : "released"));
       while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
       env.wait_cycles(8);
-      tb_log::check(env.ref_.remeasures_predicted == predicted + 1, $sformatf(
+      tb_log::check(env.ref_.remeasures_predicted == predicted + build.num_ranks, $sformatf(
                     "%s: the reference did not predict the re-measure", what));
 
       // the debts paid, each code within the nudge distance of its center
