@@ -592,6 +592,11 @@ cover it. A test marked "planned" does not exist yet.
        late enough for rank 1's walk to have ended. HOLD_INFO must count
        two events and name rank 1 and its lane, and exactly one retrain
        must start. Default build only.
+
+       In this test and in walk_switch the re-measure sub-sequence ends
+       two cycles after its MRW that leaves read training, so an END that
+       did not wait for the walk would come before the last debts and
+       holds are in place.
      - ``top_walk_two_ranks``
    * - scan_mode_train
      - A read eye on every rank and lane with ``i_scan_mode`` high must
