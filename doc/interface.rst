@@ -805,13 +805,42 @@ Bus borrowing
    The block raises ``o_trn_req`` at START and issues its first frame
    once ``i_trn_gnt`` is high. It keeps the request until the sequence has
    ended, including the exit sub-sequence of an aborted or failed step.
-   STATUS.busy falls once ``i_trn_gnt`` has dropped after the request.
    The block never drops ``o_trn_req`` before its grant. A sequence
    aborted while its request waits drops the request in the cycle after
    ``i_trn_gnt`` rises, without issuing a frame. A request that has not
    been granted does not hold the bus, so controller updates are still
    acknowledged while it waits, and no frame is issued while
-   ``o_ctrlupd_ack`` is high.
+   ``o_ctrlupd_ack`` is high. The first cycle in which ``i_trn_gnt`` is
+   low after ``o_trn_req`` has fallen is the release cycle of the run, and
+   STATUS.busy is low from the next cycle.
+
+Take cycle
+   START, RESUME, a retrain and a sub-sequence request each reach the
+   sequencer in one cycle, their take cycle. When the sequencer is idle
+   and takes the request in cycle t, it leaves idle at the end of cycle t
+   and raises ``o_trn_req`` in cycle t + 2, unless the run is a retrain
+   that saves first (see Retrain). ``o_clk_en`` bit 0 is high in the take
+   cycle of START, RESUME and a retrain, and in every cycle in which a
+   sub-sequence request is up while no sequence runs.
+
+   A CTRL write has its take cycle in the cycle that begins with the
+   sixth ``i_clk`` rising edge after the ``i_pclk`` rising edge at which
+   the bridge takes the access. When the bridge is idle, that is the edge
+   that ends the setup phase (PSEL high, PENABLE low). The bridge is idle
+   again from the fourth ``i_pclk`` rising edge after the third ``i_clk``
+   rising edge that follows the rise of the previous access's PREADY, and
+   an access that starts earlier is taken at that edge. PREADY of the
+   write rises at the third ``i_pclk`` rising edge after the take cycle
+   has begun, so START and RESUME act before the write completes.
+
+   The request and its acknowledge each cross a two-stage synchronizer.
+   The counts above hold whenever the edges of the two clocks do not
+   coincide, and a testbench with a fixed clock relation therefore sees
+   one fixed take cycle for a given setup edge. In silicon an edge that
+   falls within the setup window of the other clock can be missed, and
+   each count can then be one edge longer (the take cycle begins at the
+   seventh edge). A testbench finds the take cycle from the ports as the
+   cycle two before ``o_trn_req`` rises.
 
 Entries run strictly in table order. A sequence that runs past entry 127
 without an END stops with the step error ILLEGAL.
@@ -823,11 +852,13 @@ Retrain
    the aborted flag and the error fields. When
    the live set point is valid, the live state is first saved into it as
    by SAVE, before the bus is requested, so a retrain that fails or is
-   aborted reloads the codes it started from. RESUME after an aborted
+   aborted reloads the codes it started from. With the set-point store
+   idle, ``o_trn_req`` then rises in cycle t + 38 of the retrain's take
+   cycle t with two ranks and in cycle t + 22 with one, instead of
+   t + 2. RESUME after an aborted
    retrain runs the whole retrain again from its first entry, with the
    save and with the passed-step record cleared. A retrain ends with
-   SEQ_DONE or SEQ_ERROR like a sequence. START, RESUME, a retrain and a
-   sub-sequence request that arrive together are taken in that order.
+   SEQ_DONE or SEQ_ERROR like a sequence.
 
 Exit sub-sequences
    A search step names the first entry of its exit sub-sequence. It runs
@@ -851,7 +882,9 @@ Requested sub-sequences
    Oscillator tracking asks for the oscillator start, oscillator read and
    re-measure sub-sequences at SUBSEQ's entries. A request is served when
    no sequence runs, START would be accepted and no START, RESUME or
-   retrain arrives in the same cycle, otherwise it waits. The sub-sequence
+   retrain arrives in the same cycle, otherwise it waits. The request
+   stays up until it is served, so a request that waited behind a run is
+   taken in the cycle after that run's release cycle. The sub-sequence
    borrows the bus like a sequence, leaves the passed-step record, the
    resume point and STATUS.aborted alone, and never raises SEQ_DONE. A
    step error or abort in it raises SEQ_ERROR and goes to ERR_INFO. Only END, CMD,
@@ -860,6 +893,52 @@ Requested sub-sequences
    with no dependency check, no exit sub-sequence and no reload, and the
    next entry follows its last rank. Any other kind ends the sub-sequence
    at once with the step error ILLEGAL.
+
+Requests that arrive together
+   In one take cycle, START is taken before RESUME, RESUME before a
+   retrain and a retrain before a sub-sequence request. RESUME while
+   STATUS.aborted is clear is not taken and holds nothing back. A
+   retrain is offered to the sequencer in its take cycle only, while a
+   sub-sequence request stays up until it is served.
+
+   Let t be the take cycle that a retrain or a sub-sequence request would
+   have with nothing holding it back (see Request timing), and s the take
+   cycle of START or RESUME. The outcomes are:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 14 43 43
+
+      * - s
+        - retrain
+        - sub-sequence request
+      * - t - 2 or earlier
+        - START or RESUME runs. The retrain is asked for only after the
+          run, in the second cycle after its release cycle, or later
+          behind a re-measure or round sub-sequence due then.
+        - START or RESUME runs. The request is not made while the run
+          lasts and follows the rules of its source once the run has
+          ended (a re-measure is asked for in the second cycle after the
+          release cycle, unless a read commit of the run has forgotten
+          it).
+      * - t - 1 or t
+        - START or RESUME runs, and the retrain is forgotten.
+        - START or RESUME runs. The request stays up and is taken in the
+          cycle after the run's release cycle.
+      * - t + 1 or later
+        - the retrain runs, and START or RESUME is ignored
+        - the sub-sequence runs, and START or RESUME is ignored
+
+   RETRAIN is set by the retrain event, before cycle t, whatever becomes
+   of the retrain, and a forgotten retrain comes back only with a new
+   event. STATUS.busy is high from the cycle after the take cycle of the
+   run that was taken. A test tells the runs apart by their first frame, which comes
+   from the entry the run started at (SEQ_CFG's start entry, the resume
+   point, SUBSEQ's retrain entry or the sub-sequence's entry), so these
+   entries should carry different frames. A sequence and a retrain end
+   with SEQ_DONE or SEQ_ERROR and a sub-sequence with neither. A request
+   that waited raises ``o_trn_req`` again after the first run's release
+   cycle, with the timing of its take cycle.
 
 Stopping the re-measure sub-sequence
    The re-measure sub-sequence puts the DRAM in read training mode and
@@ -1788,7 +1867,45 @@ Retrain event
    re-measure or round sub-sequence due in the same cycle, so a hold
    raised during a re-measure starts its retrain after the re-measure
    ends. Further events before the retrain starts add nothing. A switch
-   forgets a retrain not yet started.
+   forgets a retrain not yet started, and so do START and RESUME taken in
+   its take cycle or the cycle before (see Requests that arrive together).
+
+Request timing
+   A request that nothing holds back has the take cycle (see Take cycle)
+   given below. One that a running sequence or retrain holds back is
+   taken in the second cycle after that run's release cycle, and one that
+   a running sub-sequence holds back in the third.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 32 68
+
+      * - Source
+        - Take cycle
+      * - read step dropped at the guard band (re-measure), write step
+          dropped at the guard band (retrain)
+        - the fourth cycle after the grant of the PHY-update window that
+          drops it (see PHY-update window)
+      * - periodic re-measure timer
+        - I + 2 cycles after the last cycle in which the timer was 0
+          (interval I, see Periodic re-measure). After a re-measure
+          sub-sequence that cycle is the second after its release cycle
+          r, so the next request is taken in cycle r + I + 4. After a
+          write of NUDGE_CFG or TRACK_CFG that starts the timer while no
+          sequence runs, it is the cycle after the take cycle x that a
+          CTRL write with the same setup edge would have, and the request
+          is taken in cycle x + I + 3.
+      * - oscillator count past the retrain threshold
+        - The count is completed by an MRR value of the oscillator read
+          sub-sequence, so the retrain is taken in the third cycle after
+          that sub-sequence's release cycle. RETRAIN is set earlier.
+          When it is enabled, ``o_intr`` bit 2 rises in the sixth cycle
+          after the read beat that completes the count (``i_rd_valid``
+          high and ``i_rd_capture`` low on lane L of the high byte's MRR
+          entry), provided the values of the earlier MRR frames are in.
+      * - read code becoming held
+        - the walk ends inside the re-measure sub-sequence (see Walk), so
+          the retrain is taken in the third cycle after its release cycle
 
 Nudge
 ~~~~~
@@ -2259,7 +2376,8 @@ Sequencer sleep
      request from the search units, or a stray read
    * START, RESUME, a retrain or a table access
    * a sub-sequence request while no sequence runs, so a request that
-     waited behind a sequence is taken in the cycle the sequence ends
+     waited behind a sequence is taken in the cycle after its release
+     cycle (see Bus borrowing)
    * the first cycle of an abort, from CTRL.ABORT or a set-point switch
    * the rise of ``i_trn_gnt`` after ``o_trn_req``, or its fall after it
 
@@ -2440,6 +2558,11 @@ Requests that meet
        entries, then the bus is released
    * - START, RESUME or a retrain while a sequence or sub-sequence runs
      - ignored
+   * - START or RESUME in the take cycle of a retrain or of a sub-sequence
+       request, or in the cycle before
+     - START or RESUME runs. The retrain is forgotten, and the
+       sub-sequence request is taken in the cycle after the run's release
+       cycle (see Requests that arrive together).
    * - abort during a SAVE entry or the save before a retrain
      - the save completes, then the sequence stops
    * - two steps for one code before a window
