@@ -695,8 +695,11 @@ Frames
    CS bits of other ranks are 0. All addressed channels receive their
    frames in the same cycle. After a frame of a CMD or MRR entry, the next
    frame of the same entry or of the next entry leaves no earlier than
-   ``wait + 1`` cycles later. The exact spacing beyond that minimum is not
-   specified. The frames of a search step follow Measurement points.
+   ``wait + 1`` cycles later. A CMD or MRR entry without an operand that
+   directly follows another CMD or MRR entry is decoded while the wait
+   before it runs, so its first frame normally leaves at that minimum. The
+   exact spacing beyond the minimum is not specified. The frames of a
+   search step follow Measurement points.
 
 Operand deposit
    When the operand source is not 0, the operand of channel c and rank r

@@ -113,9 +113,12 @@ module thn_seq
   logic       active;
   logic       fetch;
   logic       load;
+  logic       load_next;
+  logic       shift;
   tbl_idx_t   pc;
   tbl_idx_t   fetch_idx;
   tbl_entry_t entry;
+  tbl_entry_t next_entry;
   logic       tbl_pending;
 
   thn_seq_table u_table (
@@ -133,7 +136,10 @@ module thn_seq
       .i_fetch      (fetch),
       .i_fetch_idx  (fetch_idx),
       .i_load       (load),
-      .o_entry      (entry)
+      .i_load_next  (load_next),
+      .i_shift      (shift),
+      .o_entry      (entry),
+      .o_next       (next_entry)
   );
 
   // ENTRY CONTROL
@@ -200,9 +206,12 @@ module thn_seq
       .o_active        (active),
       .o_fetch         (fetch),
       .o_load          (load),
+      .o_load_next     (load_next),
+      .o_shift         (shift),
       .o_fetch_idx     (fetch_idx),
       .o_pc            (pc),
       .i_entry         (entry),
+      .i_next          (next_entry),
       .o_trn_req       (o_trn_req),
       .i_trn_gnt       (i_trn_gnt),
       .o_issue_cmd     (issue_cmd),
@@ -291,7 +300,28 @@ module thn_seq
     end
   end
 
+  // ONE-CYCLE PULSES
+  // The frame and MRR value registers are shown only in the cycle after the
+  // edge that set them, so the clock need not open again to drop them. That
+  // cycle is found by stamping each edge with the ungated time base. A later
+  // edge always follows within a wait or read timeout, long before the stamp
+  // could wrap, and clears both registers.
+  logic [MRR_TIME_W-1:0] edge_time_r;
+  logic                  fresh;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_time_r <= '0;
+    end else begin
+      edge_time_r <= i_time;
+    end
+  end
+
+  assign fresh = edge_time_r == i_time_lag;
+
   // MODE-REGISTER READS
+  logic mrr_valid;
+
   thn_seq_mrr u_mrr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -314,7 +344,7 @@ module thn_seq
       .i_rd_valid     (i_rd_valid),
       .i_rd_capture   (i_rd_capture),
       .i_rd_ui0       (i_rd_ui0),
-      .o_mrr_valid    (o_mrr_valid),
+      .o_mrr_valid    (mrr_valid),
       .o_mrr_data     (o_mrr_data),
       .o_mrr_dst      (o_mrr_dst),
       .o_mrr_lane     (o_mrr_lane),
@@ -396,6 +426,9 @@ module thn_seq
     end
   end
 
+  logic [NUM_CHANNELS-1:0]                          ca_valid;
+  logic [NUM_CHANNELS-1:0][NUM_RANKS-1:0][CS_W-1:0] ca_cs;
+
   thn_seq_ca #(
       .NUM_RANKS(NUM_RANKS)
   ) u_ca (
@@ -414,9 +447,20 @@ module thn_seq
       .i_live_wvref (i_live_wvref),
       .i_trial_wvref(i_trial_wvref),
       .o_ca_frame   (o_ca_frame),
-      .o_ca_cs      (o_ca_cs),
-      .o_ca_valid   (o_ca_valid)
+      .o_ca_cs      (ca_cs),
+      .o_ca_valid   (ca_valid)
   );
+
+  always_comb begin
+    o_ca_valid = '0;
+    o_ca_cs    = '0;
+    if (fresh) begin
+      o_ca_valid = ca_valid;
+      o_ca_cs    = ca_cs;
+    end
+  end
+
+  assign o_mrr_valid = mrr_valid && fresh;
 
   // OUTPUTS
   assign o_bus_held = o_trn_req && i_trn_gnt;
@@ -432,7 +476,7 @@ module thn_seq
   logic other_work;
 
   assign other_work = mrr_work || tbl_pending || o_tbl_ack || pulse_busy || o_point_start
-                   || o_rd_issue_valid || line_busy || o_ca_valid != '0;
+                   || o_rd_issue_valid || line_busy;
   assign o_busy = (active && !parked && !walk_wait) || other_work;
   assign o_sleep = active && !parked && walk_wait && !other_work;
 
@@ -477,8 +521,16 @@ module thn_seq
     o_status.busy |-> o_busy || parked || o_sleep);
 
   thn_seq_no_frame_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_issue |-> o_busy && !o_sleep);
+
+  // A pulse register is cleared by an edge before the stamp can wrap.
+  logic [MRR_TIME_W-1:0] since_edge;
+
+  assign since_edge = i_time_lag - edge_time_r;
+
+  thn_seq_pulse_cleared_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (frame_issue || o_ca_valid != '0 || o_mrr_valid) |-> o_busy && !o_sleep);
+    (ca_valid != '0 || mrr_valid) |-> since_edge < MRR_TIME_W'(unsigned'(2 ** 17)));
 
   thn_seq_timer_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_timer_load && point_timer_load));

@@ -263,13 +263,14 @@ module thn_seq_mrr
   end
 
   assign o_full = count_r[PTR_W] || owed_full;
-  assign o_idle = count_r == '0 && owed == '0 && !mrr_valid_r && !timeout_r;
+  assign o_idle = count_r == '0 && owed == '0 && !timeout_r;
   assign o_timeout = timeout_r;
   assign o_owed = owed;
 
-  // Work of the clock: a value to pass on, a pulse to drop, a late head to
-  // flush and owed beats that expire. Beats wake the sequencer by themselves.
-  assign o_work = (count_r != '0 && head.got) || mrr_valid_r || timeout_r;
+  // Work of the clock: a value to pass on, a late head to flush and owed
+  // beats that expire. Beats wake the sequencer by themselves. The value
+  // pulse is dropped by thn_seq after one cycle, so it needs no edge.
+  assign o_work = (count_r != '0 && head.got) || timeout_r;
   // The due flag leaves the beat match out, so no read valid reaches the
   // clock gate through it. A beat in the deadline cycle wakes by itself.
   assign o_due = (count_r != '0 && !head.got && !head_since[TIME_W-1])

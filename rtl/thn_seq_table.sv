@@ -20,7 +20,10 @@ module thn_seq_table
     input  logic       i_fetch,
     input  tbl_idx_t   i_fetch_idx,
     input  logic       i_load,
-    output tbl_entry_t o_entry
+    input  logic       i_load_next,
+    input  logic       i_shift,      // the staged entry becomes the running one
+    output tbl_entry_t o_entry,
+    output tbl_entry_t o_next
 );
 
   // SRAM PORT
@@ -69,10 +72,11 @@ module thn_seq_table
   end
 
   // READ DATA
-  // The SRAM output is slow, so both users register it. Neither register is
-  // read before it is loaded, so neither is reset.
+  // The SRAM output is slow, so every user registers it. No register is read
+  // before it is loaded, so none is reset.
   logic       [TBL_W-1:0] rdata_r;
   tbl_entry_t             entry_r;
+  tbl_entry_t             next_r;
 
   always_ff @(posedge i_clk) begin
     if (read_pend_r) begin
@@ -80,6 +84,11 @@ module thn_seq_table
     end
     if (i_load) begin
       entry_r <= tbl_entry_t'(ram_rdata);
+    end else if (i_shift) begin
+      entry_r <= next_r;
+    end
+    if (i_load_next) begin
+      next_r <= tbl_entry_t'(ram_rdata);
     end
   end
 
@@ -88,6 +97,7 @@ module thn_seq_table
   assign o_tbl_rdata   = rdata_r;
   assign o_tbl_pending = read_pend_r;
   assign o_entry       = entry_r;
+  assign o_next        = next_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -97,8 +107,24 @@ module thn_seq_table
   thn_seq_table_one_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(window && i_fetch));
 
+  // The SRAM output holds a fetched entry until the next access, so an entry
+  // fetched ahead can be staged any number of cycles later.
+  logic fetched_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || window) begin
+      fetched_r <= 1'b0;
+    end else if (i_fetch) begin
+      fetched_r <= 1'b1;
+    end
+  end
+
   thn_seq_table_load_after_fetch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch |=> i_load && !read_pend_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_load || i_load_next) |-> fetched_r && !read_pend_r);
+
+  thn_seq_table_one_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_shift));
 
   thn_seq_table_ack_answers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_ack |-> $past(i_tbl_req));

@@ -27,9 +27,12 @@ module thn_seq_walk
     // Table fetch
     output logic       o_fetch,
     output logic       o_load,
+    output logic       o_load_next,
+    output logic       o_shift,
     output tbl_idx_t   o_fetch_idx,
     output tbl_idx_t   o_pc,
     input  tbl_entry_t i_entry,
+    input  tbl_entry_t i_next,
 
     // Command bus
     input  logic                     i_trn_req,
@@ -99,15 +102,10 @@ module thn_seq_walk
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       entry_chans[channel] = i_entry.lane_mask[2*channel] || i_entry.lane_mask[2*channel+1];
     end
-    entry_first_lane = '0;
-    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      if (i_entry.lane_mask[lane]) begin
-        entry_first_lane = lane_t'(lane);
-      end
-    end
   end
 
   assign entry_ranks = i_entry.rank_mask & RANKS_BUILT;
+  assign entry_first_lane = lowest_set(i_entry.lane_mask);
   assign entry_op_bad = i_entry.op_src > OP_TRIAL_WV_HI;
   assign entry_dep_met = (i_entry.dep_mask & ~i_passed) == '0;
 
@@ -116,13 +114,18 @@ module thn_seq_walk
   // stop it before anything is issued.
   assign entry_pattern_bad = i_entry.kind != STEP_CA_TRAIN && i_entry.pattern >= PAT_ADDRESS;
 
-  function automatic rank_t lowest_rank(input logic [MAX_RANKS-1:0] ranks);
-    lowest_rank = '0;
-    for (int rank = MAX_RANKS - 1; rank >= 0; rank--) begin
-      if (ranks[rank]) begin
-        lowest_rank = rank_t'(rank);
+  // Index of the lowest set bit, 0 when none is set
+  function automatic lane_t lowest_set(input lane_mask_t bits);
+    lowest_set = '0;
+    for (int index = NUM_LANES - 1; index >= 0; index--) begin
+      if (bits[index]) begin
+        lowest_set = lane_t'(index);
       end
     end
+  endfunction
+
+  function automatic rank_t lowest_rank(input logic [MAX_RANKS-1:0] ranks);
+    lowest_rank = rank_t'(lowest_set(lane_mask_t'(ranks)));
   endfunction
 
   function automatic logic [NUM_CHANNELS-1:0] chans_of(input lane_mask_t lanes);
@@ -144,8 +147,7 @@ module thn_seq_walk
   logic       [   MAX_RANKS-1:0] ranks_left_r;
   logic       [NUM_CHANNELS-1:0] chans_r;
   lane_t                         mrr_lane_r;
-  logic       [             1:0] prefetch_r;  // next entry fetched, then loaded
-  logic                          preloaded_r;  // entry loaded ahead, its deposit count is ready
+  logic                          early_r;  // moved on to the staged entry, the wait before it runs
   logic       [     COUNT_W-1:0] timer_r;  // drain limit
   logic       [             1:0] drain_min_r;
   step_t                         step_r;
@@ -164,8 +166,7 @@ module thn_seq_walk
   logic       [   MAX_RANKS-1:0] ranks_left_nxt;
   logic       [NUM_CHANNELS-1:0] chans_nxt;
   lane_t                         mrr_lane_nxt;
-  logic       [             1:0] prefetch_nxt;
-  logic                          preloaded_nxt;
+  logic                          early_nxt;
   logic       [     COUNT_W-1:0] timer_nxt;
   logic       [             1:0] drain_min_nxt;
   step_t                         step_nxt;
@@ -188,16 +189,51 @@ module thn_seq_walk
   logic       [             3:0] fsm_cause;
   pin_t                          fsm_pin;
 
+  logic                          prime;  // the next entry is staged and the one after fetched
+  logic                          advance;  // the last frame moves on to the staged entry
+  logic                          shift;
   logic                          stray;
   logic                          timer_load;
   logic       [     COUNT_W-1:0] timer_value;
   logic                          wait_done;
   logic                          decode_hold;
   logic                          stop_now;
+  logic                          frame_stop;
   logic                          search_stop;
   logic                          write_step;
   logic                          close_now;
   logic                          run_on;
+
+  // CMD AND MRR DECODE
+  // A Vref-set run addresses the rank of its write-eye step only.
+  rank_t                         cmd_rank;
+  logic       [   MAX_RANKS-1:0] cmd_ranks_left;
+  logic                          cmd_empty;
+
+  assign cmd_rank = vset_r ? step_r.rank : lowest_rank(entry_ranks);
+  assign cmd_ranks_left = vset_r ? '0 : entry_ranks & (entry_ranks - 1'b1);
+  assign cmd_empty = (entry_ranks == '0 && !vset_r) || entry_chans == '0;
+
+  // STAGED ENTRY
+  // While a CMD or MRR entry runs, the entry after it is staged and the one
+  // after that fetched. The last frame moves a staged CMD or MRR entry
+  // without an operand straight into its place, decoded, so its first frame
+  // leaves as soon as the wait ends, and the clock opens only for frames.
+  logic  [   MAX_RANKS-1:0] next_ranks;
+  logic  [NUM_CHANNELS-1:0] next_chans;
+  rank_t                    next_rank;
+  logic  [   MAX_RANKS-1:0] next_ranks_left;
+  lane_t                    next_first_lane;
+  logic                     next_ready;
+
+  assign next_ranks = i_next.rank_mask & RANKS_BUILT;
+  assign next_chans = chans_of(i_next.lane_mask);
+  assign next_rank = vset_r ? step_r.rank : lowest_rank(next_ranks);
+  assign next_ranks_left = vset_r ? '0 : next_ranks & (next_ranks - 1'b1);
+  assign next_first_lane = lowest_set(i_next.lane_mask);
+  assign next_ready = (i_next.kind == STEP_CMD || i_next.kind == STEP_MRR)
+      && i_next.op_src == OP_NONE && (next_ranks != '0 || vset_r) && next_chans != '0
+      && !stop_now && pc_r != LAST_ENTRY;
 
   // Frame spacing and WAIT entries are counted by the timer.
   assign wait_done = i_timer == '0;
@@ -211,6 +247,7 @@ module thn_seq_walk
                   || (i_point_idle && i_step_done && !i_step_ok))));
   assign run_on = in_exit_r || close_r || close_now;
   assign stop_now = (in_exit_r || close_r) ? i_exit_fail : i_halt;
+  assign frame_stop = ((i_halt || i_abort) && !run_on) || i_exit_fail || i_mrr_timeout;
   assign search_stop = i_state == SEQ_SEARCH && (i_halt || stray);
   assign write_step = step_r.kind == STEP_WR_EYE;
 
@@ -241,11 +278,10 @@ module thn_seq_walk
     ranks_left_nxt    = ranks_left_r;
     chans_nxt         = chans_r;
     mrr_lane_nxt      = mrr_lane_r;
+    early_nxt         = early_r && i_state == SEQ_FRAME;
     timer_load        = 1'b0;
     timer_value       = '0;
     timer_nxt         = timer_r;
-    prefetch_nxt      = prefetch_r;
-    preloaded_nxt     = preloaded_r;
     drain_min_nxt     = drain_min_r;
     step_nxt          = step_r;
     search_active_nxt = search_active_r;
@@ -254,6 +290,9 @@ module thn_seq_walk
     step_abort_nxt    = 1'b0;
     vref_done_nxt     = 1'b0;
     issue_cmd         = 1'b0;
+    prime             = 1'b0;
+    advance           = 1'b0;
+    shift             = 1'b0;
 
     entry_end         = 1'b0;
     leave             = 1'b0;
@@ -298,8 +337,7 @@ module thn_seq_walk
           vref_done_nxt = 1'b1;
           state_nxt     = SEQ_SEARCH;
         end else begin
-          preloaded_nxt = 1'b0;
-          state_nxt     = SEQ_DECODE;
+          state_nxt = SEQ_DECODE;
         end
       end
 
@@ -373,19 +411,20 @@ module thn_seq_walk
             end
 
             STEP_CMD, STEP_MRR: begin
-              // A Vref-set run addresses the rank of its write-eye step only.
-              rank_nxt       = vset_r ? step_r.rank : lowest_rank(entry_ranks);
-              ranks_left_nxt = vset_r ? '0 : entry_ranks & (entry_ranks - 1'b1);
+              rank_nxt       = cmd_rank;
+              ranks_left_nxt = cmd_ranks_left;
               chans_nxt      = entry_chans;
               mrr_lane_nxt   = entry_first_lane;
               if (entry_op_bad) begin
                 fsm_err   = 1'b1;
                 fsm_cause = CAUSE_ILLEGAL;
                 leave     = 1'b1;
-              end else if ((entry_ranks == '0 && !vset_r) || entry_chans == '0) begin
+              end else if (cmd_empty) begin
                 entry_end = 1'b1;
               end else begin
-                state_nxt = preloaded_r ? SEQ_FRAME : SEQ_PREP;
+                prime     = 1'b1;
+                // The deposit count takes two edges after the entry changes.
+                state_nxt = (i_entry.op_src == OP_NONE) ? SEQ_FRAME : SEQ_PREP;
               end
             end
 
@@ -421,29 +460,37 @@ module thn_seq_walk
 
       // An abort or MRR timeout seen here stops the entry before its next
       // frame, because the next rank's frame can be due in the same cycle.
+      // The wait after the frame before still runs to its end, because it
+      // carries DRAM timing.
       SEQ_FRAME: begin
-        if (((i_halt || i_abort) && !run_on) || i_exit_fail || i_mrr_timeout) begin
-          leave = 1'b1;
+        if (frame_stop) begin
+          leave = wait_done;
         end else if (i_trn_gnt && wait_done && !(i_entry.kind == STEP_MRR && i_mrr_full)) begin
           issue_cmd   = 1'b1;
           timer_load  = 1'b1;
           timer_value = i_entry.wait_cyc;
+          early_nxt   = 1'b0;
           if (ranks_left_r != '0) begin
             rank_nxt       = lowest_rank(ranks_left_r);
             ranks_left_nxt = ranks_left_r & (ranks_left_r - 1'b1);
+          end else if (next_ready) begin
+            advance        = 1'b1;
+            early_nxt      = 1'b1;
+            pc_nxt         = pc_r + 1'b1;
+            rank_nxt       = next_rank;
+            ranks_left_nxt = next_ranks_left;
+            chans_nxt      = next_chans;
+            mrr_lane_nxt   = next_first_lane;
           end else begin
-            prefetch_nxt = 2'd0;
-            state_nxt    = SEQ_GAP;
+            state_nxt = SEQ_GAP;
           end
         end
       end
 
       // The entry ends once its wait has run, as if nothing overlapped, and
-      // the next entry is fetched meanwhile.
+      // the staged entry takes its place.
       SEQ_GAP: begin
-        if (prefetch_r != 2'd2) begin
-          prefetch_nxt = prefetch_r + 1'b1;
-        end else if (wait_done) begin
+        if (wait_done) begin
           entry_end = 1'b1;
         end
       end
@@ -525,9 +572,9 @@ module thn_seq_walk
         fsm_cause = CAUSE_ILLEGAL;
         leave     = 1'b1;
       end else begin
-        pc_nxt        = pc_r + 1'b1;
-        preloaded_nxt = i_state == SEQ_GAP;
-        state_nxt     = (i_state == SEQ_GAP) ? SEQ_DECODE : SEQ_FETCH;
+        pc_nxt    = pc_r + 1'b1;
+        shift     = i_state == SEQ_GAP;
+        state_nxt = (i_state == SEQ_GAP) ? SEQ_DECODE : SEQ_FETCH;
       end
     end
 
@@ -563,8 +610,7 @@ module thn_seq_walk
       ranks_left_r    <= '0;
       chans_r         <= '0;
       mrr_lane_r      <= '0;
-      prefetch_r      <= '0;
-      preloaded_r     <= 1'b0;
+      early_r         <= 1'b0;
       timer_r         <= '0;
       drain_min_r     <= '0;
       step_r          <= '0;
@@ -585,8 +631,7 @@ module thn_seq_walk
       ranks_left_r    <= ranks_left_nxt;
       chans_r         <= chans_nxt;
       mrr_lane_r      <= mrr_lane_nxt;
-      prefetch_r      <= prefetch_nxt;
-      preloaded_r     <= preloaded_nxt;
+      early_r         <= early_nxt;
       timer_r         <= timer_nxt;
       drain_min_r     <= drain_min_nxt;
       step_r          <= step_nxt;
@@ -600,17 +645,15 @@ module thn_seq_walk
   // SLEEP
   // States that wait only for the timer, an MRR beat, the search unit or an
   // abort, each of which wakes the sequencer.
-  logic frame_stop;
   logic search_event;
 
-  assign frame_stop = ((i_halt || i_abort) && !run_on) || i_exit_fail || i_mrr_timeout;
   assign search_event = i_halt || stray || i_point_timeout
                      || (i_point_idle && (i_step_done || (i_vref_set_req && !vref_done_r && write_step)));
 
   always_comb begin
     case (i_state)
-      SEQ_GAP:    o_wait = prefetch_r == 2'd2 && !wait_done;
-      SEQ_FRAME:  o_wait = !wait_done && !frame_stop;
+      SEQ_GAP:    o_wait = !wait_done;
+      SEQ_FRAME:  o_wait = !wait_done;
       SEQ_DECODE: o_wait = decode_hold && !(i_halt && !run_on);
       SEQ_WAIT:   o_wait = !wait_done;
       SEQ_SEARCH: o_wait = i_point_wait && !search_event;
@@ -626,10 +669,31 @@ module thn_seq_walk
   assign o_state_nxt = state_nxt;
   assign o_timer_load = timer_load;
   assign o_timer_value = timer_value;
-  assign o_fetch = i_state == SEQ_FETCH || (i_state == SEQ_GAP && prefetch_r == 2'd0);
-  assign o_load = i_state == SEQ_LOAD || (i_state == SEQ_GAP && prefetch_r == 2'd1);
-  assign o_fetch_idx = (i_state == SEQ_GAP) ? pc_r + 1'b1 : pc_r;
-  assign o_pc = pc_r;
+  // Fetches: the entry itself, then the one after it with its load, and one
+  // further ahead each time an entry is staged.
+  assign o_fetch = i_state == SEQ_FETCH || i_state == SEQ_LOAD || prime || advance;
+  assign o_load = i_state == SEQ_LOAD;
+  assign o_load_next = prime || advance;
+  assign o_shift = shift || advance;
+
+  always_comb begin
+    if (i_state == SEQ_FETCH) begin
+      o_fetch_idx = pc_r;
+    end else if (i_state == SEQ_LOAD) begin
+      o_fetch_idx = pc_r + 1'b1;
+    end else if (advance) begin
+      o_fetch_idx = pc_r + tbl_idx_t'(3);
+    end else begin
+      o_fetch_idx = pc_r + tbl_idx_t'(2);
+    end
+  end
+
+  // Until its first frame leaves, the staged entry is not yet the current
+  // one, so a stop in the wait before it names the entry of that wait.
+  tbl_idx_t pc_shown;
+
+  assign pc_shown = early_r ? pc_r - 1'b1 : pc_r;
+  assign o_pc = pc_shown;
   assign o_issue_cmd = issue_cmd;
   assign o_rank = rank_r;
   assign o_chans = chans_r;
@@ -642,7 +706,15 @@ module thn_seq_walk
   assign o_vref_set_done = vref_done_r;
   assign o_mrr_issue = issue_cmd && i_entry.kind == STEP_MRR;
   assign o_mrr_lane = mrr_lane_r;
-  assign o_entry_now = (in_exit_r || vset_r) ? search_entry_r : pc_r;
+  always_comb begin
+    if (in_exit_r || vset_r) begin
+      o_entry_now = search_entry_r;
+    end else if (issue_cmd) begin
+      o_entry_now = pc_r;
+    end else begin
+      o_entry_now = pc_shown;
+    end
+  end
   assign o_err = fsm_err;
   assign o_cause = fsm_cause;
   assign o_pin = fsm_pin;
@@ -652,12 +724,6 @@ module thn_seq_walk
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  thn_seq_walk_deposit_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_state == SEQ_DECODE && preloaded_r) |-> $past(
-      i_state
-  ) inside {SEQ_GAP, SEQ_DECODE});
-
   thn_seq_walk_frame_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_cmd |-> wait_done);
 
@@ -667,6 +733,29 @@ module thn_seq_walk
   thn_seq_walk_still_asleep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wait |-> state_nxt == i_state && pc_nxt == pc_r && !entry_end && !leave && !timer_load);
+
+  // The staged entry is the one after the running entry, and the SRAM
+  // output holds the one after that.
+  logic staged_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_state == SEQ_IDLE) begin
+      staged_r <= 1'b0;
+    end else if (prime || advance) begin
+      staged_r <= 1'b1;
+    end else if (shift || i_state == SEQ_FETCH) begin
+      staged_r <= 1'b0;
+    end
+  end
+
+  thn_seq_walk_staged_before_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_cmd |-> staged_r);
+
+  thn_seq_walk_staged_before_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shift |-> staged_r);
+
+  thn_seq_walk_advance_leaves_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> state_nxt == SEQ_FRAME);
 
   thn_seq_walk_mrr_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrr_issue |-> !i_mrr_full);

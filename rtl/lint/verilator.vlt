@@ -7,9 +7,11 @@ lint_off -rule UNUSEDPARAM -file "*thn_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*thn_apply.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_seq_walk.sv" -match "*'i_cfg'*"
 
-// The table walk reads the fields that steer it. The frame, aux, latency and
-// reserved fields go to the frame and issue stages.
+// The table walk reads the fields that steer it, of the running and of the
+// staged entry. The frame, aux, latency and reserved fields go to the frame
+// and issue stages.
 lint_off -rule UNUSEDSIGNAL -file "*thn_seq_walk.sv" -match "*'i_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*thn_seq_walk.sv" -match "*'i_next'*"
 
 // The power manager reads only the collapse threshold of the configuration.
 lint_off -rule UNUSEDSIGNAL -file "*thn_pm.sv" -match "*'i_cfg'*"

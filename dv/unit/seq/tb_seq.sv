@@ -995,8 +995,11 @@ module tb_seq
         decoy.at      = at + 1;
         decoy.capture = 1'b0;
         // Only on a lane that owes no beat, since beats return in command order.
+        // With a wait of 0 the next frame may leave in the decoy's cycle and
+        // make its lane owe a beat, which the block then takes by its count
+        // (Specification, Frames and Mode-register reads).
         other         = (cmd.mrr_lane + 1 + $urandom_range(0, 6)) % NUM_LANES;
-        if (beats[other].size() == 0) void'(add_beat(other, decoy));
+        if (beats[other].size() == 0 && cmd.wait_cyc != 0) void'(add_beat(other, decoy));
       end
     end
     if (cmd.abort_here) begin
@@ -1068,8 +1071,11 @@ module tb_seq
           expect_eq(o_mrr_rank, result.rank, "MRR rank");
         end
       end
+      // The MRR value pulse is dropped without a clock edge, so it may show
+      // while the sequencer sleeps (Specification, Sequencer sleep). The
+      // comparison with the ungated copy checks that it lasts one cycle.
       if ((o_done || o_error || o_sub_done || o_step_start || o_step_abort || o_point_start
-           || o_mrr_valid || o_tbl_ack || o_rd_issue_valid) && !o_busy) begin
+           || o_tbl_ack || o_rd_issue_valid) && !o_busy) begin
         fail("output pulse without o_busy");
       end
       if ((o_step_start || o_step_abort || o_point_start || o_rd_issue_valid)
@@ -2214,6 +2220,8 @@ module tb_seq
     begin
       longint round_open;
       longint round_cycles;
+      longint start_open;
+      longint start_cycles;
       base = 20;
       for (int step = 0; step < 2; step++) begin
         entry        = make(STEP_CMD, 2'b11, 8'hFF, 2);
@@ -2224,6 +2232,8 @@ module tb_seq
       run("budget oscillator start", RUN_SUB, base);
       round_open   = last_run_open;
       round_cycles = last_run_cycles;
+      start_open   = last_run_open;
+      start_cycles = last_run_cycles;
       base         = 30;
       for (int step = 0; step < 16; step++) begin
         entry = make(STEP_MRR, 2'b11, lane_mask_t'(1 << (2 * (step / 4) + (step % 4) / 2)), 2);
@@ -2247,8 +2257,8 @@ module tb_seq
       for (int rank = 0; rank < NUM_RANKS; rank++) model.eye_plans.push_back(plan_pass(30));
       run("budget re-measure", RUN_REMEASURE, base);
       $display(
-          "sleep budget: oscillator round %0d of %0d cycles with the clock open, re-measure %0d of %0d",
-          round_open, round_cycles, last_run_open, last_run_cycles);
+          "sleep budget: oscillator round %0d of %0d cycles with the clock open (start %0d of %0d), re-measure %0d of %0d",
+          round_open, round_cycles, start_open, start_cycles, last_run_open, last_run_cycles);
     end
 
     // Search entries naming only ranks this build lacks run no step. A
