@@ -2304,6 +2304,13 @@ is released, because it carries DRAM timing, and the sequencer clock stays
 closed meanwhile (see Sequencer sleep). An abort while an exit
 sub-sequence runs lets it finish. An abort when nothing runs is ignored.
 
+An abort in a CMD or MRR entry, or in the wait after one of its frames,
+is taken by that entry. Once the wait after the entry's last frame has
+ended, the next entry may already run, because the spacing beyond the
+minimum is not specified (see Frames). An abort that arrives after that
+wait and before the next entry's first frame or wait can therefore be
+taken by either entry, and ERR_INFO names the entry that took it.
+
 After an abort, STATUS.aborted is set. RESUME restarts the sequence at
 the entry after the last search entry that passed (its exit sub-sequence
 included), or at the start entry when none has passed, keeping the

@@ -2025,6 +2025,11 @@ module tb_seq
     run("sub-sequence", RUN_SUB, base, 1'b1);
     put(base + 10, make(STEP_END, 2'b00, 8'h00, 0));
     run("start and sub together", RUN_START, base, 1'b0, base + 10);
+    // The abort reaches the block two cycles after the frame shows, so the
+    // aborted frame has a wait of 2 and the abort meets the wait of its own
+    // entry. After a shorter wait the next entry may already run, and the
+    // specification leaves open which of the two is named.
+    put(base + 1, make(STEP_MRR, 2'b11, random_lanes(), 2));
     model.abort_after_cmd = 2;
     run("sub-sequence abort", RUN_SUB, base);
     put(base + 2, search_entry(2'b01, EXIT_BASE));
