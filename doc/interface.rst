@@ -876,8 +876,11 @@ Stopping the re-measure sub-sequence
    after it (ILLEGAL or MRR_TIMEOUT) ends the sub-sequence at once. A
    switch that aborts the sub-sequence is therefore acknowledged after
    these entries have run. Its END also waits for the walk of the nudge
-   debts (see Nudge), with the sequencer asleep, and the sub-sequence ends
-   in the cycle after no walk is in progress.
+   debts (see Nudge), with the sequencer asleep, also after a failure or
+   an abort. The END is taken in the first cycle in which no walk is in
+   progress and every retrain event of the walks is raised, and
+   ``o_trn_req`` drops two cycles later. Only this END waits for the
+   walk, and a step error that ends the sub-sequence at once does not.
 
 SAVE
    A SAVE entry waits until the live state is written, then the next
@@ -2264,6 +2267,8 @@ Sequencer sleep
    * a sub-sequence request while no sequence runs, so a request that
      waited behind a sequence is taken in the cycle the sequence ends
    * the first cycle of an abort, from CTRL.ABORT or a set-point switch
+   * the end of a nudge walk (see Walk), in the first cycle in which the
+     END of the re-measure sub-sequence may be taken
    * the rise of ``i_trn_gnt`` after ``o_trn_req``, or its fall after it
 
    An abort does not shorten a wait that is already counting. The wait

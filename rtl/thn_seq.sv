@@ -24,6 +24,7 @@ module thn_seq
     input  logic     i_sub_req,
     input  tbl_idx_t i_sub_idx,
     input  logic     i_sub_remeasure,
+    input  logic     i_nudge_walk,
     output logic     o_sub_done,
     input  logic     i_retrain_start,
 
@@ -199,6 +200,7 @@ module thn_seq
       .i_sub_req       (i_sub_req),
       .i_sub_idx       (i_sub_idx),
       .i_sub_remeasure (i_sub_remeasure),
+      .i_nudge_walk    (i_nudge_walk),
       .i_lp_active     (i_lp_active),
       .o_done          (o_done),
       .o_error         (o_error),

@@ -13,6 +13,7 @@ module thn_seq_wake
     input  logic       i_busy,        // the sequencer has work of its own
     input  logic       i_event,       // a search unit or the compare asks for it
     input  logic       i_mrr_due,     // an MRR value or owed beat reached its deadline
+    input  logic       i_nudge_walk,  // the nudge debt walk is in progress
     input  lane_mask_t i_mrr_owed,
     input  lane_mask_t i_rd_valid,
     input  lane_mask_t i_rd_capture,
@@ -56,6 +57,7 @@ module thn_seq_wake
   logic [MRR_TIME_W-1:0] time_r;
   logic [MRR_TIME_W-1:0] time_lag_r;
   logic                  abort_q_r;
+  logic                  walk_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,12 +66,14 @@ module thn_seq_wake
       time_r     <= '0;
       time_lag_r <= '0;
       abort_q_r  <= 1'b0;
+      walk_q_r   <= 1'b0;
     end else begin
       timer_r    <= timer_nxt;
       expired_r  <= timer_r == TIMER_LAST && timer_nxt == '0;
       time_r     <= time_r + 1'b1;
       time_lag_r <= time_r;
       abort_q_r  <= i_abort;
+      walk_q_r   <= i_nudge_walk;
     end
   end
 
@@ -80,13 +84,16 @@ module thn_seq_wake
   // cycles.
   logic answer;
   logic abort_rise;
+  logic walk_end;  // the re-measure END may now release the bus
 
-  assign answer     = (i_rd_valid & ~i_rd_capture & i_mrr_owed) != '0;
+  assign answer = (i_rd_valid & ~i_rd_capture & i_mrr_owed) != '0;
   assign abort_rise = i_abort && !abort_q_r;
-  assign o_enable   = i_wake || abort_rise || i_busy || i_event || i_mrr_due || answer || expired_r;
+  assign walk_end = walk_q_r && !i_nudge_walk;
+  assign o_enable   = i_wake || abort_rise || walk_end || i_busy || i_event || i_mrr_due || answer
+                   || expired_r;
 
-  assign o_timer    = timer_r;
-  assign o_time     = time_r;
+  assign o_timer = timer_r;
+  assign o_time = time_r;
   assign o_time_lag = time_lag_r;
 
   // ASSERTIONS
@@ -103,7 +110,8 @@ module thn_seq_wake
 
   thn_seq_wake_woken_by_reason :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    asleep_r && i_busy |-> expired_r || answer || i_mrr_due || i_event || abort_rise || i_wake)
+    asleep_r && i_busy |-> expired_r || answer || i_mrr_due || i_event || abort_rise || walk_end
+                           || i_wake)
   else $error("thn_seq_wake: the sequencer woke without a wake reason");
 
   thn_seq_wake_sleep_not_busy :

@@ -19,6 +19,7 @@ module thn_seq_walk
     output tbl_idx_t               o_search_entry,
     input  logic                   i_sub_mode,
     input  logic                   i_remeasure,
+    input  logic                   i_nudge_walk,    // the nudge debt walk is in progress
     input  logic                   i_presave,
     input  logic                   i_abort,
     input  logic                   i_halt,
@@ -197,6 +198,7 @@ module thn_seq_walk
   logic       [     COUNT_W-1:0] timer_value;
   logic                          wait_done;
   logic                          decode_hold;
+  logic                          walk_hold;
   logic                          stop_now;
   logic                          frame_stop;
   logic                          search_stop;
@@ -251,6 +253,10 @@ module thn_seq_walk
   assign search_stop = i_state == SEQ_SEARCH && (i_halt || stray);
   assign write_step = step_r.kind == STEP_WR_EYE;
 
+  // The END of the re-measure sub-sequence keeps the bus until every debt and
+  // hold of the nudge walk is in place.
+  assign walk_hold = i_sub_mode && i_remeasure && i_entry.kind == STEP_END && i_nudge_walk;
+
   // Frames and MRR values of the entries before are complete before the bus
   // carries anything else.
   always_comb begin
@@ -259,7 +265,7 @@ module thn_seq_walk
     end else if (i_entry.kind == STEP_WAIT) begin
       decode_hold = !wait_done;
     end else begin
-      decode_hold = !wait_done || !i_mrr_idle;
+      decode_hold = !wait_done || !i_mrr_idle || walk_hold;
     end
   end
 
@@ -756,6 +762,10 @@ module thn_seq_walk
 
   thn_seq_walk_advance_leaves_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> state_nxt == SEQ_FRAME);
+
+  thn_seq_walk_remeasure_end_after_nudge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_state == SEQ_DECODE && walk_hold && !(i_halt && !run_on)) |-> state_nxt == SEQ_DECODE && o_wait);
 
   thn_seq_walk_mrr_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrr_issue |-> !i_mrr_full);

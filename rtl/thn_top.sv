@@ -209,6 +209,7 @@ module thn_top
   tbl_idx_t                                       sub_idx;
   logic                                           sub_remeasure;
   logic                                           sub_done;
+  logic                                           nudge_walk;  // the re-measure END waits for it
   logic                                           retrain_start;
   logic                                           drift_retrain;
   logic                                           drift_busy;
@@ -355,6 +356,7 @@ module thn_top
       .i_seq_abort(fw_abort | switch_abort),
       .i_seq_event(point_req | point_valid | step_done | vref_set_req | stray_read),
       .i_seq_mrr_due(seq_mrr_due),
+      .i_nudge_walk(nudge_walk),
       .i_seq_mrr_owed(seq_mrr_owed),
       .i_rd_valid(i_rd_valid),
       .i_rd_capture(i_rd_capture),
@@ -410,6 +412,7 @@ module thn_top
       .i_sub_req       (sub_req),
       .i_sub_idx       (sub_idx),
       .i_sub_remeasure (sub_remeasure),
+      .i_nudge_walk    (nudge_walk),
       .o_sub_done      (sub_done),
       .i_retrain_start (retrain_start),
       .i_tbl_req       (tbl_req),
@@ -660,6 +663,9 @@ module thn_top
       .i_base_valid       (base_valid),
       .o_busy             (drift_busy)
   );
+
+  // Nudge walk, not yet driven by the drift unit
+  assign nudge_walk = 1'b0;
 
   // LIVE CODES AND UPDATES
   thn_apply #(

@@ -115,6 +115,8 @@ package seq_ref_pkg;
     int saves;  // set-point saves asked for, the one before a retrain included
     bit presave;  // the run begins with a save
     int reloads;
+    int end_entry;  // the END that ends the run, -1 when a stop ends it
+    bit walk_end;  // that END waits until no nudge walk is in progress
 
     function new(int num_ranks, int rd_timeout);
       this.num_ranks  = num_ranks;
@@ -265,6 +267,8 @@ package seq_ref_pkg;
       frame_count  = 0;
       saves        = 0;
       reloads      = 0;
+      end_entry    = -1;
+      walk_end     = 1'b0;
       presave      = retrain && live_valid;
       if (presave) begin
         saves++;
@@ -280,8 +284,14 @@ package seq_ref_pkg;
         entry = table_copy[pc];
         here  = in_exit ? search : pc;
 
+        // Only the END of the re-measure sub-sequence waits for the nudge
+        // walk, whether or not the sub-sequence was stopped before it.
         if (entry.kind == STEP_END) begin
-          if (!in_exit) break;
+          if (!in_exit) begin
+            end_entry = pc;
+            walk_end  = sub && remeasure;
+            break;
+          end
           in_exit = 1'b0;
           if (failed || abort_noted) break;
           if (search == TBL_DEPTH - 1) begin

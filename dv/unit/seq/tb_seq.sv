@@ -83,6 +83,7 @@ module tb_seq
   logic                                                    i_reload_done;
   logic                                                    i_fsp_live_valid;
   logic                                                    i_sub_remeasure;
+  logic                                                    i_nudge_walk;
   logic                                                    i_retrain_start;
   logic                                                    i_vref_set_req;
   lane_t                                                   o_mrr_lane;
@@ -112,6 +113,7 @@ module tb_seq
       .i_busy       (o_busy),
       .i_event      (search_event),
       .i_mrr_due    (o_mrr_due),
+      .i_nudge_walk (i_nudge_walk),
       .i_mrr_owed   (o_mrr_owed),
       .i_rd_valid   (i_rd_valid),
       .i_rd_capture (i_rd_capture),
@@ -159,6 +161,7 @@ module tb_seq
       .i_sub_req       (i_sub_req),
       .i_sub_idx       (i_sub_idx),
       .i_sub_remeasure (i_sub_remeasure),
+      .i_nudge_walk    (i_nudge_walk),
       .o_sub_done      (o_sub_done),
       .i_retrain_start (i_retrain_start),
       .i_tbl_req       (i_tbl_req),
@@ -273,6 +276,7 @@ module tb_seq
       .i_busy       (1'b1),
       .i_event      (1'b0),
       .i_mrr_due    (1'b0),
+      .i_nudge_walk (i_nudge_walk),
       .i_mrr_owed   ('0),
       .i_rd_valid   ('0),
       .i_rd_capture ('0),
@@ -304,6 +308,7 @@ module tb_seq
       .i_sub_req       (i_sub_req),
       .i_sub_idx       (i_sub_idx),
       .i_sub_remeasure (i_sub_remeasure),
+      .i_nudge_walk    (i_nudge_walk),
       .o_sub_done      (ref_sub_done),
       .i_retrain_start (i_retrain_start),
       .i_tbl_req       (i_tbl_req),
@@ -1244,8 +1249,84 @@ module tb_seq
     end
   endfunction
 
+  // NUDGE WALK
+  // A walk case raises i_nudge_walk in the cycle after every step done of
+  // the run, or with the request, and drops it walk_length cycles later.
+  int     walk_length = 0;  // 0 outside the walk cases
+  bit     walk_from_request;
+  int     walk_left = 0;
+  bit     walk_taken;
+  longint walk_fall_at;  // first cycle with the walk low again
+  longint walk_release_at;  // first cycle with o_trn_req low again
+  bit     walk_held;  // the sequencer was at the END when the walk fell
+  bit     walk_asleep;  // the sequencer clock closed at the END during the walk
+  bit     walk_woken;  // the clock was open in the cycle the walk fell
+  int     walk_open;  // cycles at the END during the walk with the clock open
+  bit     walk_trn_req_q;
+
+  always @(posedge clk) begin
+    if (walk_length != 0 && (walk_from_request ? (i_sub_req && !walk_taken) : i_step_done)) begin
+      i_nudge_walk <= 1'b1;
+      walk_taken = 1'b1;
+      walk_left  = walk_length;
+    end else if (walk_left != 0) begin
+      walk_left--;
+      if (walk_left == 0) begin
+        i_nudge_walk <= 1'b0;
+        walk_fall_at = now + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_length != 0) begin
+      if (i_nudge_walk && o_trn_req && o_status.busy && o_status.entry == model.end_entry) begin
+        if (!seq_enable) walk_asleep = 1'b1;
+        else if (walk_asleep) fail("sequencer clock open again at the END during the walk");
+        else walk_open++;
+      end
+      if (now == walk_fall_at) begin
+        walk_held  = o_trn_req && o_status.busy && o_status.entry == model.end_entry;
+        walk_woken = seq_enable;
+      end
+      if (walk_trn_req_q && !o_trn_req && walk_release_at < 0) walk_release_at = now;
+    end
+    walk_trn_req_q = o_trn_req;
+  end
+
   int     last_run_cycles;  // cycles of the last run, start to end pulse
   longint last_run_open;  // cycles of the same run with the sequencer clock open
+
+  // A run during a nudge walk. The END of a re-measure sub-sequence is taken
+  // in the first cycle the walk is low, so the request drops two cycles
+  // later, and the sequencer sleeps until then (Specification, Stopping the
+  // re-measure sub-sequence). Any other run ends while the walk is high.
+  task automatic walk_run(string name, run_kind_e kind, int index, bit from_request);
+    walk_length       = from_request ? 300 + $urandom_range(0, 100) : 120 + $urandom_range(0, 80);
+    walk_from_request = from_request;
+    walk_taken        = 1'b0;
+    walk_fall_at      = -1;
+    walk_release_at   = -1;
+    walk_held         = 1'b0;
+    walk_asleep       = 1'b0;
+    walk_woken        = 1'b0;
+    walk_open         = 0;
+    run(name, kind, index);
+    if (model.walk_end) begin
+      expect_eq(walk_held, 1, {name, ": END still waiting when the walk fell"});
+      expect_eq(walk_asleep, 1, {name, ": sequencer asleep at the END"});
+      expect_eq(walk_woken, 1, {name, ": sequencer woken as the walk fell"});
+      expect_eq(walk_release_at, walk_fall_at + 2, {name, ": request drop after the walk"});
+      if (walk_open > 3) begin
+        fail($sformatf("%s: clock open %0d cycles at the END before sleeping", name, walk_open));
+      end
+    end else begin
+      expect_eq(i_nudge_walk, 1, {name, ": ended during the walk"});
+    end
+    while (i_nudge_walk) @(posedge clk);
+    @(posedge clk);
+    walk_length = 0;
+  endtask
 
   // Start a run, predict it with the model, wait for its end and check the outcome.
   task automatic run(string name, run_kind_e kind, int index, bit poke_table = 1'b0,
@@ -1598,6 +1679,7 @@ module tb_seq
     i_tbl_wdata      = '0;
     i_lp_active      = 1'b0;
     i_retrain_start  = 1'b0;
+    i_nudge_walk     = 1'b0;
     i_sub_remeasure  = 1'b0;
     i_fsp_live_valid = 1'b0;
     retrain_now      = 1'b0;
@@ -2217,6 +2299,25 @@ module tb_seq
     run("re-measure with a gate entry", RUN_REMEASURE, base);
     put(base + 3, make(STEP_SAVE, 2'b11, random_lanes(), 0));
     run("re-measure with a save", RUN_REMEASURE, base);
+
+    // Nudge walk at the END. Only the END of the re-measure sub-sequence
+    // waits, asleep, also after an abort. A stop and any other END do not.
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 2));
+    put(base + 1, search_of(STEP_RD_EYE, 2'b11, 127));
+    put(base + 2, make(STEP_CMD, 2'b11, random_lanes(), 3));
+    put(base + 3, make(STEP_WAIT, 2'b00, 8'h00, 8));
+    put(base + 4, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 2; trial++) begin
+      walk_run($sformatf("re-measure walk %0d", trial), RUN_REMEASURE, base, 1'b0);
+    end
+    eye             = plan_pass(3);
+    eye.abort_point = 1;
+    model.eye_plans.push_back(eye);
+    walk_run("re-measure abort walk", RUN_REMEASURE, base, 1'b1);
+    put(base + 1, search_of(STEP_GATE, 2'b11, 127));
+    walk_run("re-measure illegal walk", RUN_REMEASURE, base, 1'b1);
+    put(base + 1, make(STEP_MRR, 2'b11, random_lanes(), 1));
+    walk_run("sub-sequence walk", RUN_SUB, base, 1'b1);
 
     // Sequencer clock of an oscillator round and of a re-measure of every
     // rank, with tables shaped like a tracking setup: two commands to start
