@@ -695,8 +695,11 @@ Frames
    CS bits of other ranks are 0. All addressed channels receive their
    frames in the same cycle. After a frame of a CMD or MRR entry, the next
    frame of the same entry or of the next entry leaves no earlier than
-   ``wait + 1`` cycles later. The exact spacing beyond that minimum is not
-   specified. The frames of a search step follow Measurement points.
+   ``wait + 1`` cycles later. A CMD or MRR entry without an operand that
+   directly follows another CMD or MRR entry is decoded while the wait
+   before it runs, so its first frame normally leaves at that minimum. The
+   exact spacing beyond the minimum is not specified. The frames of a
+   search step follow Measurement points.
 
 Operand deposit
    When the operand source is not 0, the operand of channel c and rank r
@@ -952,8 +955,11 @@ Stopping the re-measure sub-sequence
    after it (ILLEGAL or MRR_TIMEOUT) ends the sub-sequence at once. A
    switch that aborts the sub-sequence is therefore acknowledged after
    these entries have run. Its END also waits for the walk of the nudge
-   debts (see Nudge), with the sequencer asleep, and the sub-sequence ends
-   in the cycle after no walk is in progress.
+   debts (see Nudge), with the sequencer asleep, also after a failure or
+   an abort. The END is taken in the first cycle in which no walk is in
+   progress and every retrain event of the walks is raised, and
+   ``o_trn_req`` drops two cycles later. Only this END waits for the
+   walk, and a step error that ends the sub-sequence at once does not.
 
 SAVE
    A SAVE entry waits until the live state is written, then the next
@@ -2380,6 +2386,8 @@ Sequencer sleep
      waited behind a sequence is taken in the cycle after its release
      cycle (see Bus borrowing)
    * the first cycle of an abort, from CTRL.ABORT or a set-point switch
+   * the end of a nudge walk (see Walk), in the first cycle in which the
+     END of the re-measure sub-sequence may be taken
    * the rise of ``i_trn_gnt`` after ``o_trn_req``, or its fall after it
 
    An abort does not shorten a wait that is already counting. The wait
@@ -2419,6 +2427,13 @@ the frame, or the wait of the WAIT entry, runs to its end before the bus
 is released, because it carries DRAM timing, and the sequencer clock stays
 closed meanwhile (see Sequencer sleep). An abort while an exit
 sub-sequence runs lets it finish. An abort when nothing runs is ignored.
+
+An abort in a CMD or MRR entry, or in the wait after one of its frames,
+is taken by that entry. Once the wait after the entry's last frame has
+ended, the next entry may already run, because the spacing beyond the
+minimum is not specified (see Frames). An abort that arrives after that
+wait and before the next entry's first frame or wait can therefore be
+taken by either entry, and ERR_INFO names the entry that took it.
 
 After an abort, STATUS.aborted is set. RESUME restarts the sequence at
 the entry after the last search entry that passed (its exit sub-sequence

@@ -83,6 +83,7 @@ module tb_seq
   logic                                                    i_reload_done;
   logic                                                    i_fsp_live_valid;
   logic                                                    i_sub_remeasure;
+  logic                                                    i_nudge_walk;
   logic                                                    i_retrain_start;
   logic                                                    i_vref_set_req;
   lane_t                                                   o_mrr_lane;
@@ -112,6 +113,7 @@ module tb_seq
       .i_busy       (o_busy),
       .i_event      (search_event),
       .i_mrr_due    (o_mrr_due),
+      .i_nudge_walk (i_nudge_walk),
       .i_mrr_owed   (o_mrr_owed),
       .i_rd_valid   (i_rd_valid),
       .i_rd_capture (i_rd_capture),
@@ -159,6 +161,7 @@ module tb_seq
       .i_sub_req       (i_sub_req),
       .i_sub_idx       (i_sub_idx),
       .i_sub_remeasure (i_sub_remeasure),
+      .i_nudge_walk    (i_nudge_walk),
       .o_sub_done      (o_sub_done),
       .i_retrain_start (i_retrain_start),
       .i_tbl_req       (i_tbl_req),
@@ -273,6 +276,7 @@ module tb_seq
       .i_busy       (1'b1),
       .i_event      (1'b0),
       .i_mrr_due    (1'b0),
+      .i_nudge_walk (i_nudge_walk),
       .i_mrr_owed   ('0),
       .i_rd_valid   ('0),
       .i_rd_capture ('0),
@@ -304,6 +308,7 @@ module tb_seq
       .i_sub_req       (i_sub_req),
       .i_sub_idx       (i_sub_idx),
       .i_sub_remeasure (i_sub_remeasure),
+      .i_nudge_walk    (i_nudge_walk),
       .o_sub_done      (ref_sub_done),
       .i_retrain_start (i_retrain_start),
       .i_tbl_req       (i_tbl_req),
@@ -995,8 +1000,11 @@ module tb_seq
         decoy.at      = at + 1;
         decoy.capture = 1'b0;
         // Only on a lane that owes no beat, since beats return in command order.
+        // With a wait of 0 the next frame may leave in the decoy's cycle and
+        // make its lane owe a beat, which the block then takes by its count
+        // (Specification, Frames and Mode-register reads).
         other         = (cmd.mrr_lane + 1 + $urandom_range(0, 6)) % NUM_LANES;
-        if (beats[other].size() == 0) void'(add_beat(other, decoy));
+        if (beats[other].size() == 0 && cmd.wait_cyc != 0) void'(add_beat(other, decoy));
       end
     end
     if (cmd.abort_here) begin
@@ -1068,8 +1076,11 @@ module tb_seq
           expect_eq(o_mrr_rank, result.rank, "MRR rank");
         end
       end
+      // The MRR value pulse is dropped without a clock edge, so it may show
+      // while the sequencer sleeps (Specification, Sequencer sleep). The
+      // comparison with the ungated copy checks that it lasts one cycle.
       if ((o_done || o_error || o_sub_done || o_step_start || o_step_abort || o_point_start
-           || o_mrr_valid || o_tbl_ack || o_rd_issue_valid) && !o_busy) begin
+           || o_tbl_ack || o_rd_issue_valid) && !o_busy) begin
         fail("output pulse without o_busy");
       end
       if ((o_step_start || o_step_abort || o_point_start || o_rd_issue_valid)
@@ -1238,8 +1249,84 @@ module tb_seq
     end
   endfunction
 
+  // NUDGE WALK
+  // A walk case raises i_nudge_walk in the cycle after every step done of
+  // the run, or with the request, and drops it walk_length cycles later.
+  int     walk_length = 0;  // 0 outside the walk cases
+  bit     walk_from_request;
+  int     walk_left = 0;
+  bit     walk_taken;
+  longint walk_fall_at;  // first cycle with the walk low again
+  longint walk_release_at;  // first cycle with o_trn_req low again
+  bit     walk_held;  // the sequencer was at the END when the walk fell
+  bit     walk_asleep;  // the sequencer clock closed at the END during the walk
+  bit     walk_woken;  // the clock was open in the cycle the walk fell
+  int     walk_open;  // cycles at the END during the walk with the clock open
+  bit     walk_trn_req_q;
+
+  always @(posedge clk) begin
+    if (walk_length != 0 && (walk_from_request ? (i_sub_req && !walk_taken) : i_step_done)) begin
+      i_nudge_walk <= 1'b1;
+      walk_taken = 1'b1;
+      walk_left  = walk_length;
+    end else if (walk_left != 0) begin
+      walk_left--;
+      if (walk_left == 0) begin
+        i_nudge_walk <= 1'b0;
+        walk_fall_at = now + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_length != 0) begin
+      if (i_nudge_walk && o_trn_req && o_status.busy && o_status.entry == model.end_entry) begin
+        if (!seq_enable) walk_asleep = 1'b1;
+        else if (walk_asleep) fail("sequencer clock open again at the END during the walk");
+        else walk_open++;
+      end
+      if (now == walk_fall_at) begin
+        walk_held  = o_trn_req && o_status.busy && o_status.entry == model.end_entry;
+        walk_woken = seq_enable;
+      end
+      if (walk_trn_req_q && !o_trn_req && walk_release_at < 0) walk_release_at = now;
+    end
+    walk_trn_req_q = o_trn_req;
+  end
+
   int     last_run_cycles;  // cycles of the last run, start to end pulse
   longint last_run_open;  // cycles of the same run with the sequencer clock open
+
+  // A run during a nudge walk. The END of a re-measure sub-sequence is taken
+  // in the first cycle the walk is low, so the request drops two cycles
+  // later, and the sequencer sleeps until then (Specification, Stopping the
+  // re-measure sub-sequence). Any other run ends while the walk is high.
+  task automatic walk_run(string name, run_kind_e kind, int index, bit from_request);
+    walk_length       = from_request ? 300 + $urandom_range(0, 100) : 120 + $urandom_range(0, 80);
+    walk_from_request = from_request;
+    walk_taken        = 1'b0;
+    walk_fall_at      = -1;
+    walk_release_at   = -1;
+    walk_held         = 1'b0;
+    walk_asleep       = 1'b0;
+    walk_woken        = 1'b0;
+    walk_open         = 0;
+    run(name, kind, index);
+    if (model.walk_end) begin
+      expect_eq(walk_held, 1, {name, ": END still waiting when the walk fell"});
+      expect_eq(walk_asleep, 1, {name, ": sequencer asleep at the END"});
+      expect_eq(walk_woken, 1, {name, ": sequencer woken as the walk fell"});
+      expect_eq(walk_release_at, walk_fall_at + 2, {name, ": request drop after the walk"});
+      if (walk_open > 3) begin
+        fail($sformatf("%s: clock open %0d cycles at the END before sleeping", name, walk_open));
+      end
+    end else begin
+      expect_eq(i_nudge_walk, 1, {name, ": ended during the walk"});
+    end
+    while (i_nudge_walk) @(posedge clk);
+    @(posedge clk);
+    walk_length = 0;
+  endtask
 
   // Start a run, predict it with the model, wait for its end and check the outcome.
   task automatic run(string name, run_kind_e kind, int index, bit poke_table = 1'b0,
@@ -1592,6 +1679,7 @@ module tb_seq
     i_tbl_wdata      = '0;
     i_lp_active      = 1'b0;
     i_retrain_start  = 1'b0;
+    i_nudge_walk     = 1'b0;
     i_sub_remeasure  = 1'b0;
     i_fsp_live_valid = 1'b0;
     retrain_now      = 1'b0;
@@ -2019,6 +2107,11 @@ module tb_seq
     run("sub-sequence", RUN_SUB, base, 1'b1);
     put(base + 10, make(STEP_END, 2'b00, 8'h00, 0));
     run("start and sub together", RUN_START, base, 1'b0, base + 10);
+    // The abort reaches the block two cycles after the frame shows, so the
+    // aborted frame has a wait of 2 and the abort meets the wait of its own
+    // entry. After a shorter wait the next entry may already run, and the
+    // specification leaves open which of the two is named.
+    put(base + 1, make(STEP_MRR, 2'b11, random_lanes(), 2));
     model.abort_after_cmd = 2;
     run("sub-sequence abort", RUN_SUB, base);
     put(base + 2, search_entry(2'b01, EXIT_BASE));
@@ -2207,6 +2300,25 @@ module tb_seq
     put(base + 3, make(STEP_SAVE, 2'b11, random_lanes(), 0));
     run("re-measure with a save", RUN_REMEASURE, base);
 
+    // Nudge walk at the END. Only the END of the re-measure sub-sequence
+    // waits, asleep, also after an abort. A stop and any other END do not.
+    put(base, make(STEP_CMD, 2'b11, random_lanes(), 2));
+    put(base + 1, search_of(STEP_RD_EYE, 2'b11, 127));
+    put(base + 2, make(STEP_CMD, 2'b11, random_lanes(), 3));
+    put(base + 3, make(STEP_WAIT, 2'b00, 8'h00, 8));
+    put(base + 4, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 2; trial++) begin
+      walk_run($sformatf("re-measure walk %0d", trial), RUN_REMEASURE, base, 1'b0);
+    end
+    eye             = plan_pass(3);
+    eye.abort_point = 1;
+    model.eye_plans.push_back(eye);
+    walk_run("re-measure abort walk", RUN_REMEASURE, base, 1'b1);
+    put(base + 1, search_of(STEP_GATE, 2'b11, 127));
+    walk_run("re-measure illegal walk", RUN_REMEASURE, base, 1'b1);
+    put(base + 1, make(STEP_MRR, 2'b11, random_lanes(), 1));
+    walk_run("sub-sequence walk", RUN_SUB, base, 1'b1);
+
     // Sequencer clock of an oscillator round and of a re-measure of every
     // rank, with tables shaped like a tracking setup: two commands to start
     // the oscillators, 16 MRR entries of one lane each, and a re-measure of
@@ -2214,6 +2326,8 @@ module tb_seq
     begin
       longint round_open;
       longint round_cycles;
+      longint start_open;
+      longint start_cycles;
       base = 20;
       for (int step = 0; step < 2; step++) begin
         entry        = make(STEP_CMD, 2'b11, 8'hFF, 2);
@@ -2224,6 +2338,8 @@ module tb_seq
       run("budget oscillator start", RUN_SUB, base);
       round_open   = last_run_open;
       round_cycles = last_run_cycles;
+      start_open   = last_run_open;
+      start_cycles = last_run_cycles;
       base         = 30;
       for (int step = 0; step < 16; step++) begin
         entry = make(STEP_MRR, 2'b11, lane_mask_t'(1 << (2 * (step / 4) + (step % 4) / 2)), 2);
@@ -2247,8 +2363,8 @@ module tb_seq
       for (int rank = 0; rank < NUM_RANKS; rank++) model.eye_plans.push_back(plan_pass(30));
       run("budget re-measure", RUN_REMEASURE, base);
       $display(
-          "sleep budget: oscillator round %0d of %0d cycles with the clock open, re-measure %0d of %0d",
-          round_open, round_cycles, last_run_open, last_run_cycles);
+          "sleep budget: oscillator round %0d of %0d cycles with the clock open (start %0d of %0d), re-measure %0d of %0d",
+          round_open, round_cycles, start_open, start_cycles, last_run_open, last_run_cycles);
     end
 
     // Search entries naming only ranks this build lacks run no step. A
