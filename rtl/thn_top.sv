@@ -213,7 +213,6 @@ module thn_top
   logic                                           retrain_start;
   logic                                           drift_retrain;
   logic                                           drift_busy;
-  logic                                           nudge_walk;
   logic                                           trk_valid;
   rank_t                                          trk_rank;
   logic                                           trk_wr;
@@ -665,9 +664,6 @@ module thn_top
       .i_base_valid       (base_valid),
       .o_busy             (drift_busy)
   );
-
-  // Nudge walk, not yet driven by the drift unit
-  assign nudge_walk = 1'b0;
 
   // LIVE CODES AND UPDATES
   thn_apply #(

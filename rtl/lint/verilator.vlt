@@ -22,5 +22,3 @@ lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_commit_data'*"
 lint_off -rule UNUSEDSIGNAL -file "*thn_drift.sv" -match "*'i_rd_*"
 
-// The nudge walk flag is wired for the sequencer and the power manager, whose inputs for it are added separately.
-lint_off -rule UNUSEDSIGNAL -file "*thn_top.sv" -match "*'nudge_walk'*"
