@@ -250,10 +250,11 @@ cover it. A test marked "planned" does not exist yet.
        of a CA-training, WCK-leveling, gate, read-latency and read-eye
        step, ``o_clk_en`` bit 4 must be high exactly in the first two and
        bit 5 exactly in the next two, and every bit must be low once the
-       sequence has ended. Scan mode is not driven at the top level.
+       sequence has ended. Under scan mode ``o_clk_en`` must still show
+       the functional enables (see scan_mode_train).
      - ``pm_unit``, ``top_track_drift`` (enables of thn_seq, thn_patgen,
        thn_cmp and thn_eye over the 5 million cycles),
-       ``top_clock_enables``
+       ``top_clock_enables``, ``top_scan_mode_train``
    * - stress_all
      - Chain all sequences above in random order with random resets
        between them. Every sequence finishes and is checked.
@@ -551,8 +552,19 @@ cover it. A test marked "planned" does not exist yet.
    * - scan_mode_train
      - A read eye on every rank and lane with ``i_scan_mode`` high must
        match the reference frame for frame and commit its codes, and so
-       must the next one with it low. ``o_clk_en`` under scan mode is only
-       reported, since the specification does not give it.
+       must the same read eye with it low. Under scan mode ``o_clk_en``
+       must show the functional enables. Every bit must be low in 64 idle
+       cycles after reset and after each sequence. In the read eye bits 0
+       to 3 must each be high in some cycle and bits 4 and 5 in none. In a
+       sequence of one WAIT of 2,000 cycles bit 0 must be low for at least
+       1,996 cycles in a row and high before and after them, with bits 1
+       to 5 low throughout. A WCK-leveling and a gate step then check bits
+       4 and 5 as in clock_gating. Scan mode must not change ``o_clk_en``
+       either, so the read eye's enables under scan mode must equal those
+       of the read eye with it low, cycle for cycle from the bus grant to
+       the release. The specification gives no cycle-exact rule for bits
+       1 to 3, nor for bit 0 outside a WAIT, so these are checked only
+       through that comparison.
      - ``top_scan_mode_train``
    * - errcnt_saturate
      - One read eye with 15 bursts per point, 32 coarse delays 32 codes

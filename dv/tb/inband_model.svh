@@ -12,13 +12,35 @@ typedef struct {
   int unsigned number;
 } inband_step_t;
 
+// What became of a step, once for every step of every code
+typedef enum int {
+  FATE_EXACT,  // applied, every choice predicted the move
+  FATE_BAND,  // applied, other choices had it not yet pending
+  FATE_GUARD_APPLIED,  // applied where the reference cannot decide the guard band
+  FATE_ABSORBED,  // met a pending step of its own direction
+  FATE_CANCELLED,  // met a step against it before its window
+  FATE_DROPPED,  // dropped at the guard band or the code range as predicted
+  FATE_GUARD_DROPPED,  // dropped where the reference cannot decide the guard band
+  FATE_UNDECIDED,  // choices that agree on every move differ on its fate
+  FATE_DISCARDED,  // cleared by a switch, a read commit, a row load or a core reset
+  FATE_UNFOLLOWED,  // made or outstanding for a code the reference does not follow
+  FATE_OUTSTANDING,  // in flight or pending at the end
+  NUM_FATES
+} inband_fate_e;
+
+typedef bit [NUM_FATES-1:0][31:0] inband_fates_t;
+
 // One pending value a code can have: the value and the first step not
-// folded into it. During a window, allowed holds the moves (bit 0 down,
-// bit 1 none, bit 2 up) of the choices that lead to it.
+// folded into it, with the fates of the steps folded since the last
+// count. During a window, allowed holds the moves (bit 0 down, bit 1 none,
+// bit 2 up) of the choices that lead to it, and at_window the value the
+// window found.
 typedef struct {
   int pending;
   int unsigned next;
   bit [2:0] allowed;
+  int at_window;
+  inband_fates_t fates;
 } inband_choice_t;
 
 typedef struct {
@@ -69,6 +91,10 @@ class inband_model;
   int unsigned steps_exact;  // applied steps that every choice predicted
   int unsigned steps_chosen;  // applied steps that some choices predicted
   int unsigned codes_lost;
+  int unsigned code_steps;  // steps of single codes, nine per lane step without per-bit deskew
+  int unsigned fate_count[NUM_FATES];
+  int unsigned accounted[MAX_RANKS][NUM_PINS];  // steps of the code in fate_count
+  int unsigned fates_inconsistent;
   int unsigned age_applied[16];  // lone steps by their age at the grant
   int unsigned age_kept[16];
 
@@ -104,21 +130,22 @@ class inband_model;
 
   function void clear_code(int r, int p);
     inband_choice_t choice;
+    close_fates(r, p, FATE_DISCARDED);
     code_known[r][p] = 1'b1;
     flight[r][p].delete();
     choices[r][p].delete();
-    choice.pending = 0;
-    choice.next = made[r][p];
-    choice.allowed = 3'b111;
+    choice = '{pending: 0, next: made[r][p], allowed: 3'b111, at_window: 0, fates: '0};
     choices[r][p].push_back(choice);
   endfunction
 
   function void lose_code(int r, int p);
     if (code_known[r][p]) codes_lost++;
+    close_fates(r, p, FATE_UNFOLLOWED);
     forget_code(r, p);
   endfunction
 
   function void forget_code(int r, int p);
+    close_fates(r, p, FATE_DISCARDED);
     code_known[r][p] = 1'b0;
     flight[r][p].delete();
     choices[r][p].delete();
@@ -272,9 +299,14 @@ class inband_model;
   function void make_step(int r, int p, int direction, longint since);
     inband_step_t step;
     inband_due_t entry;
-    if (!code_known[r][p]) return;
+    code_steps++;
+    if (!code_known[r][p]) begin
+      fate_count[FATE_UNFOLLOWED]++;
+      return;
+    end
     if (since <= 6 + 2 * build.num_ranks) begin
       lose_code(r, p);
+      fate_count[FATE_UNFOLLOWED]++;
       return;
     end
     step.direction = direction;
@@ -289,9 +321,19 @@ class inband_model;
     due.push_back(entry);
   endfunction
 
-  static function int fold(int pending, int direction);
-    if (pending == 0) return direction;
-    return (pending == direction) ? pending : 0;
+  // A step becomes pending, meets a pending step of its direction, or
+  // cancels one against it
+  static function inband_choice_t fold(inband_choice_t choice, int direction);
+    inband_choice_t folded = choice;
+    if (choice.pending == 0) begin
+      folded.pending = direction;
+    end else if (choice.pending == direction) begin
+      folded.fates[FATE_ABSORBED] += 1;
+    end else begin
+      folded.pending = 0;
+      folded.fates[FATE_CANCELLED] += 2;
+    end
+    return folded;
   endfunction
 
   // Steps whose band has passed are pending in every choice
@@ -303,7 +345,7 @@ class inband_model;
       if (flight[r][p].size() == 0 || flight[r][p][0].number != entry.number) continue;
       foreach (choices[r][p][i]) begin
         if (choices[r][p][i].next != entry.number) continue;
-        choices[r][p][i].pending = fold(choices[r][p][i].pending, flight[r][p][0].direction);
+        choices[r][p][i] = fold(choices[r][p][i], flight[r][p][0].direction);
         choices[r][p][i].next++;
       end
       void'(flight[r][p].pop_front());
@@ -316,15 +358,82 @@ class inband_model;
     foreach (choices[r][p][i]) begin
       bit found = 1'b0;
       foreach (kept[k]) begin
-        if (kept[k].pending == choices[r][p][i].pending && kept[k].next == choices[r][p][i].next)
-        begin
+        if (kept[k].pending == choices[r][p][i].pending && kept[k].next == choices[r][p][i].next
+            && kept[k].at_window == choices[r][p][i].at_window) begin
           kept[k].allowed |= choices[r][p][i].allowed;
+          kept[k].fates = common_fates(kept[k].fates, choices[r][p][i].fates);
           found = 1'b1;
         end
       end
       if (!found) kept.push_back(choices[r][p][i]);
     end
     choices[r][p] = kept;
+    if (choices[r][p].size() == 1 && choices[r][p][0].at_window == 0) begin
+      count_fates(r, p, choices[r][p][0].fates);
+      choices[r][p][0].fates = '0;
+    end
+  endfunction
+
+  // FATES
+  // Two choices that lead to one pending value have folded the same steps.
+  // What they agree on is kept, and the rest is undecided.
+  function inband_fates_t common_fates(inband_fates_t a, inband_fates_t b);
+    inband_fates_t common;
+    int unsigned total_a = 0;
+    int unsigned total_b = 0;
+    int unsigned total = 0;
+    for (int f = 0; f < NUM_FATES; f++) begin
+      common[f] = (a[f] < b[f]) ? a[f] : b[f];
+      total_a += a[f];
+      total_b += b[f];
+      total += common[f];
+    end
+    if (total_a != total_b) fates_inconsistent++;
+    common[FATE_UNDECIDED] += total_a - total;
+    return common;
+  endfunction
+
+  function void count_fates(int r, int p, inband_fates_t fates);
+    for (int f = 0; f < NUM_FATES; f++) begin
+      fate_count[f] += fates[f];
+      accounted[r][p] += fates[f];
+    end
+  endfunction
+
+  // Every step of the code not yet counted: what the choices agree on, and
+  // the steps still in flight or pending as `rest`
+  function void close_fates(int r, int p, inband_fate_e rest);
+    inband_fates_t common;
+    if (!code_known[r][p] || choices[r][p].size() == 0) begin
+      fate_count[rest] += made[r][p] - accounted[r][p];
+      accounted[r][p] = made[r][p];
+      return;
+    end
+    foreach (choices[r][p][i]) begin
+      inband_fates_t fates = choices[r][p][i].fates;
+      fates[FATE_OUTSTANDING] += (made[r][p] - choices[r][p][i].next)
+          + ((choices[r][p][i].pending != 0) ? 1 : 0) + ((choices[r][p][i].at_window != 0) ? 1 : 0);
+      common = (i == 0) ? fates : common_fates(common, fates);
+    end
+    common[rest] += common[FATE_OUTSTANDING];
+    common[FATE_OUTSTANDING] = 0;
+    count_fates(r, p, common);
+    if (accounted[r][p] != made[r][p]) fates_inconsistent++;
+    choices[r][p].delete();
+    flight[r][p].delete();
+  endfunction
+
+  // Steps still in flight or pending at the end of a run
+  function void close_all();
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) if (code_known[r][p]) close_fates(r, p, FATE_OUTSTANDING);
+    end
+  endfunction
+
+  function int unsigned fates_total();
+    int unsigned total = 0;
+    for (int f = 0; f < NUM_FATES; f++) total += fate_count[f];
+    return total;
   endfunction
 
   // WINDOWS
@@ -347,17 +456,17 @@ class inband_model;
         if (!code_known[r][p]) continue;
         foreach (choices[r][p][i]) begin
           inband_choice_t choice = choices[r][p][i];
-          int pending = choice.pending;
           int first = (flight[r][p].size() == 0) ? choice.next : flight[r][p][0].number;
           int index = choice.next - first;
           forever begin
-            inband_choice_t next;
+            inband_choice_t next = choice;
             next.pending = 0;
             next.next = first + index;
-            next.allowed = window_moves(r, p, pending);
+            next.allowed = window_moves(r, p, choice.pending);
+            next.at_window = choice.pending;
             after.push_back(next);
             if (index >= flight[r][p].size() || flight[r][p][index].first > reach) break;
-            pending = fold(pending, flight[r][p][index].direction);
+            choice = fold(choice, flight[r][p][index].direction);
             index++;
           end
         end
@@ -434,11 +543,14 @@ class inband_model;
           continue;
         end
         seen = 3'b001 << (moved[r][p] + 1);
+        foreach (choices[r][p][i]) any |= choices[r][p][i].allowed;
         foreach (choices[r][p][i]) begin
-          any |= choices[r][p][i].allowed;
-          if ((choices[r][p][i].allowed & seen) == '0) continue;
-          kept.push_back(choices[r][p][i]);
-          kept[$].allowed = 3'b111;
+          inband_choice_t choice = choices[r][p][i];
+          if ((choice.allowed & seen) == '0) continue;
+          if (choice.at_window != 0) choice.fates[window_fate(choice.allowed, seen, any)] += 1;
+          choice.allowed = 3'b111;
+          choice.at_window = 0;
+          kept.push_back(choice);
         end
         if (kept.size() == 0) begin
           tb_log::error($sformatf(
@@ -455,6 +567,14 @@ class inband_model;
     end
   endfunction
 
+  // The fate of the step a choice had pending in a window with the moves
+  // allowed by that choice, the move seen, and the moves of every choice
+  static function inband_fate_e window_fate(bit [2:0] allowed, bit [2:0] seen, bit [2:0] any);
+    if (seen == 3'b010) return (allowed == 3'b010) ? FATE_DROPPED : FATE_GUARD_DROPPED;
+    if (allowed != seen) return FATE_GUARD_APPLIED;
+    return (any == seen) ? FATE_EXACT : FATE_BAND;
+  endfunction
+
   static function string moves_text(bit [2:0] moves);
     string text = "";
     if (moves[0]) text = {text, " down"};
@@ -464,6 +584,19 @@ class inband_model;
   endfunction
 
   function void report();
+    static string fate_text[NUM_FATES] = '{
+        "applied as every choice predicted",
+        "applied, arrival band undecided at the grant",
+        "applied, guard band undecided",
+        "met a pending step of its direction",
+        "cancelled against a step before its window",
+        "dropped at the guard band or code range as predicted",
+        "dropped, guard band undecided",
+        "fate differs between the choices left",
+        "cleared by a switch, read commit, row load or reset",
+        "made or outstanding while the code was not followed",
+        "in flight or pending at the end"
+    };
     int known = 0;
     for (int r = 0; r < build.num_ranks; r++)
     for (int p = 0; p < NUM_PINS; p++) if (code_known[r][p]) known++;
@@ -475,5 +608,9 @@ class inband_model;
       $display("FOLLOW in-band lone steps %0d cycles from their beat to the grant: %0d applied, %0d kept pending",
                age, age_applied[age], age_kept[age]);
     end
+    $display("FOLLOW in-band code steps %0d, in a class %0d, fates inconsistent %0d", code_steps,
+             fates_total(), fates_inconsistent);
+    for (int f = 0; f < NUM_FATES; f++)
+    $display("FOLLOW in-band steps %-55s %0d", fate_text[f], fate_count[f]);
   endfunction
 endclass

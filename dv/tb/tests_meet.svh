@@ -384,39 +384,208 @@ class meet_tests extends error_tests;
   endtask
 
   // SCAN MODE
-  // i_scan_mode opens every clock gate (Specification, Clock gating), and
-  // sleeping moves nothing by a cycle, so a read eye trained with scan
-  // mode high must match the reference frame for frame and commit the
-  // same results. The specification does not say what o_clk_en shows under
-  // scan mode, so its value is only reported.
+  // i_scan_mode opens every clock gate and sleeping moves nothing by a
+  // cycle, so a read eye trained with scan mode high must match the
+  // reference frame for frame and commit the same results. o_clk_en must
+  // still show the functional enables (Specification, Clock gating). They
+  // are not given cycle by cycle for thn_patgen, thn_cmp and thn_eye, nor
+  // for thn_seq outside a WAIT, so those bits are checked by the rules that
+  // are given: low while nothing runs, each high in a read eye, bit 0 low
+  // through a WAIT and woken at both ends of it, bits 4 and 5 by their step
+  // kinds. On top of that, scan mode must not change o_clk_en at all, so
+  // the trace of a read eye under scan mode must equal that of the same read
+  // eye with scan mode low, from the bus grant to the release.
+  bit scan_watching;
+  logic [5:0] scan_trace[$];
+  int scan_grant;  // index of the first granted cycle in scan_trace
+  int scan_release;  // index of the first cycle without o_trn_req
+
+  task watch_scan_enables();
+    bit prev_gnt = 1'b0;
+    bit prev_req = 1'b0;
+    scan_trace.delete();
+    scan_grant   = -1;
+    scan_release = -1;
+    while (scan_watching) begin
+      @(negedge env.vif.clk);
+      scan_trace.push_back(env.vif.clk_en);
+      if (scan_grant < 0 && env.vif.trn_gnt && !prev_gnt) scan_grant = scan_trace.size() - 1;
+      if (scan_release < 0 && prev_req && !env.vif.trn_req) scan_release = scan_trace.size() - 1;
+      prev_gnt = env.vif.trn_gnt;
+      prev_req = env.vif.trn_req;
+    end
+  endtask
+
+  task start_scan_watch();
+    scan_watching = 1'b1;
+    fork
+      watch_scan_enables();
+    join_none
+    @(negedge env.vif.clk);
+  endtask
+
+  task stop_scan_watch();
+    scan_watching = 1'b0;
+    env.wait_cycles(2);
+  endtask
+
+  // Nothing runs and nothing is accessed, so every enable must be low
+  task check_enables_idle(string when);
+    int high = 0;
+    logic [5:0] seen = '0;
+    for (int count = 0; count < 64; count++) begin
+      if (env.vif.clk_en != '0) high++;
+      seen |= env.vif.clk_en;
+      env.wait_cycles(1);
+    end
+    tb_log::check(high == 0, $sformatf(
+                  "%s: o_clk_en %06b in %0d of 64 idle cycles with scan mode %0b",
+                  when,
+                  seen,
+                  high,
+                  env.vif.scan_mode
+                  ));
+  endtask
+
+  // Every enable bit that was high in some cycle of the trace
+  function logic [5:0] trace_union(int first, int last);
+    logic [5:0] seen = '0;
+    for (int i = first; i <= last && i < scan_trace.size(); i++) seen |= scan_trace[i];
+    return seen;
+  endfunction
+
+  // thn_seq, thn_patgen, thn_cmp and thn_eye each have work in a read eye,
+  // and thn_lvl and thn_gate have none
+  function void check_read_eye_enables(string when);
+    logic [5:0] seen = trace_union(0, scan_trace.size() - 1);
+    int lvl_gate = 0;
+    foreach (scan_trace[i]) if (scan_trace[i][5:4] != 2'b00) lvl_gate++;
+    tb_log::check(seen[3:0] == 4'hF, $sformatf(
+                  "%s: o_clk_en bits 3:0 seen %04b, each unit has work in a read eye", when, seen[3:0]
+                  ));
+    tb_log::check(lvl_gate == 0, $sformatf(
+                  "%s: o_clk_en bit 4 or 5 high in %0d cycles of a read eye", when, lvl_gate));
+    $display("SCAN MODE %s: %0d cycles, enables seen %06b", when, scan_trace.size(), seen);
+  endfunction
+
+  // A sequence of one WAIT: bit 0 must stay low while the WAIT counts and
+  // rise again at its end, and no other unit has work
+  task wait_sequence_enables(int length);
+    frame_item_t none[$];
+    bit done;
+    bit failed;
+    int run = 0;
+    int longest = 0;
+    int longest_end = -1;
+    int others = 0;
+    int flow;
+    env.table_.clear();
+    flow = env.table_.wait_entry(length);
+    void'(env.table_.end_entry());
+    env.table_.load(env.apb);
+    env.sb.expect_frames(none);
+    env.wait_cycles(8);
+    start_scan_watch();
+    env.start_sequence(flow);
+    env.wait_sequence_end(done, failed, length + 5000);
+    stop_scan_watch();
+    tb_log::check(done && !failed, $sformatf(
+                  "WAIT of %0d cycles under scan mode ended with done %0b error %0b",
+                  length,
+                  done,
+                  failed
+                  ));
+    foreach (scan_trace[i]) begin
+      if (scan_trace[i][5:1] != '0) others++;
+      run = scan_trace[i][0] ? 0 : run + 1;
+      if (run > longest) begin
+        longest = run;
+        longest_end = i;
+      end
+    end
+    $display("SCAN MODE WAIT of %0d cycles: bit 0 low for %0d cycles in a row, %0d cycles traced",
+             length, longest, scan_trace.size());
+    tb_log::check(longest >= length - 4, $sformatf(
+                  "WAIT of %0d cycles under scan mode: o_clk_en bit 0 low for at most %0d cycles in a row",
+                  length,
+                  longest
+                  ));
+    tb_log::check(longest_end >= 0 && trace_union(0, longest_end - longest) != '0
+                  && trace_union(longest_end + 1, scan_trace.size() - 1) != '0, $sformatf(
+                  "WAIT of %0d cycles under scan mode: o_clk_en bit 0 not high both before and after the WAIT",
+                  length
+                  ));
+    tb_log::check(others == 0, $sformatf(
+                  "WAIT of %0d cycles under scan mode: o_clk_en bits 5:1 high in %0d cycles",
+                  length,
+                  others
+                  ));
+  endtask
+
   task test_scan_mode_train();
     eye_result_t expected;
-    logic [5:0] idle_enables;
-    logic [5:0] seen_enables = '0;
-    setup_block();
+    logic [5:0] scan_eye[$];
+    int scan_eye_grant;
+    int scan_eye_release;
+    int compared = 0;
+    int differ = 0;
+    setup_training(0);
     quiet_controller();
-    default_eyes(0);
     env.vif.scan_mode = 1'b1;
     env.wait_cycles(8);
-    idle_enables = env.vif.clk_en;
-    fork
-      while (env.vif.scan_mode) begin
-        seen_enables |= env.vif.clk_en;
-        env.wait_cycles(1);
-      end
-    join_none
+    check_enables_idle("after reset");
+    wait_sequence_enables(2000);
+    check_enables_idle("after the WAIT");
+
+    // read eye under scan mode
+    start_scan_watch();
     run_read_eye(all_ranks, all_lanes, 3, expected);
+    stop_scan_watch();
     tb_log::check(expected.passed, "the reference expected the read eye under scan mode to pass");
     check_ports_committed("after the read eye under scan mode");
-    tb_log::info($sformatf(
-                 "o_clk_en under scan mode: %06b while idle, %06b seen in the read eye",
-                 idle_enables,
-                 seen_enables
-                 ));
+    check_read_eye_enables("read eye");
+    scan_eye = scan_trace;
+    scan_eye_grant = scan_grant;
+    scan_eye_release = scan_release;
+    check_enables_idle("after the read eye");
+
+    // the same table and read eye with scan mode low
     env.vif.scan_mode = 1'b0;
     env.wait_cycles(8);
-    run_read_eye(all_ranks, all_lanes, 3, expected);
+    start_scan_watch();
+    run_read_eye(all_ranks, all_lanes, 3, expected, 1'b0);
+    stop_scan_watch();
     check_ports_committed("after the read eye that follows scan mode");
+    tb_log::check(scan_eye_grant >= 0 && scan_eye_release > scan_eye_grant && scan_grant >= 0
+                  && scan_release > scan_grant, "read eye: bus grant or release not seen");
+    tb_log::check(scan_eye_release - scan_eye_grant == scan_release - scan_grant, $sformatf(
+                  "read eye held the bus %0d cycles under scan mode and %0d without",
+                  scan_eye_release - scan_eye_grant,
+                  scan_release - scan_grant
+                  ));
+    for (int i = 0; i <= scan_release - scan_grant && scan_eye_grant + i < scan_eye.size(); i++) begin
+      if (scan_grant + i >= scan_trace.size()) break;
+      compared++;
+      if (scan_eye[scan_eye_grant+i] == scan_trace[scan_grant+i]) continue;
+      if (differ == 0)
+        tb_log::error($sformatf(
+                      "read eye: o_clk_en %06b under scan mode and %06b without, %0d cycles after the grant",
+                      scan_eye[scan_eye_grant+i],
+                      scan_trace[scan_grant+i],
+                      i
+                      ));
+      differ++;
+    end
+    $display("SCAN MODE read eye traces: %0d cycles compared, %0d differ", compared, differ);
+    tb_log::check(compared > 1000, $sformatf("read eye: only %0d cycles of o_clk_en compared", compared
+                  ));
+
+    // leveling and gate steps under scan mode
+    env.vif.scan_mode = 1'b1;
+    env.wait_cycles(8);
+    enables_of_step(STEP_WCK_LVL);
+    enables_of_step(STEP_GATE);
+    env.vif.scan_mode = 1'b0;
   endtask
 
   // ERROR COUNTER SATURATION

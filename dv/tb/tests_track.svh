@@ -590,8 +590,43 @@ class track_tests extends tb_train_tests;
                     checked,
                     env.ref_.inband.codes_lost
                     ));
+      check_step_fates();
     end
   endtask
+
+  // Every in-band step must end in one class. Nothing here clears a filter
+  // or loses a code, and a code can have at most one step pending and one
+  // on its way at the end.
+  function void check_step_fates();
+    inband_model inband = env.ref_.inband;
+    int codes = build.num_ranks * NUM_PINS;
+    inband.close_all();
+    $display("STEP CLASSES exact %0d, band %0d, guard applied %0d, absorbed %0d, cancelled %0d, dropped %0d, guard dropped %0d, undecided %0d, cleared %0d, unfollowed %0d, outstanding %0d, of %0d",
+             inband.fate_count[FATE_EXACT], inband.fate_count[FATE_BAND],
+             inband.fate_count[FATE_GUARD_APPLIED], inband.fate_count[FATE_ABSORBED],
+             inband.fate_count[FATE_CANCELLED], inband.fate_count[FATE_DROPPED],
+             inband.fate_count[FATE_GUARD_DROPPED], inband.fate_count[FATE_UNDECIDED],
+             inband.fate_count[FATE_DISCARDED], inband.fate_count[FATE_UNFOLLOWED],
+             inband.fate_count[FATE_OUTSTANDING], inband.code_steps);
+    tb_log::check(inband.fates_total() == inband.code_steps && inband.fates_inconsistent == 0,
+                  $sformatf(
+                  "in-band steps: %0d made, %0d in a class, %0d counts inconsistent",
+                  inband.code_steps,
+                  inband.fates_total(),
+                  inband.fates_inconsistent
+                  ));
+    tb_log::check(inband.fate_count[FATE_DISCARDED] == 0 && inband.fate_count[FATE_UNFOLLOWED] == 0,
+                  $sformatf(
+                  "in-band steps: %0d cleared and %0d not followed without a switch, commit or loss",
+                  inband.fate_count[FATE_DISCARDED],
+                  inband.fate_count[FATE_UNFOLLOWED]
+                  ));
+    tb_log::check(inband.fate_count[FATE_OUTSTANDING] <= 2 * codes, $sformatf(
+                  "in-band steps: %0d outstanding at the end for %0d codes",
+                  inband.fate_count[FATE_OUTSTANDING],
+                  codes
+                  ));
+  endfunction
 
   // UI BOUNDARY
   // Eyes centered just below code 64 drift up by 10 fine steps, so codes
