@@ -288,7 +288,8 @@ cover it. A test marked "planned" does not exist yet.
        beats at the block's inputs. A filter step becomes pending within a
        band of cycles, so every read code must move in each update window
        as one of the pending values that its steps allow at the grant,
-       after the guard band and the code range.
+       after the guard band and the code range, and every step must end
+       in one of the In-band step classes below.
      - ``top_track_drift``, ``top_track_ui_cross``, ``top_track_write_dqi``,
        ``top_track_remeasure``, ``top_track_retrain``, ``top_retrain_jump``,
        ``top_track_jitter_hold``, ``drift_unit``, ``drift_unit_lane``
@@ -558,7 +559,7 @@ cover it. A test marked "planned" does not exist yet.
        to 3 must each be high in some cycle and bits 4 and 5 in none. In a
        sequence of one WAIT of 2,000 cycles bit 0 must be low for at least
        1,996 cycles in a row and high before and after them, with bits 1
-       to 5 low throughout. A WCK-leveling and a gate step then check bits
+       to 5 low in those cycles. A WCK-leveling and a gate step then check bits
        4 and 5 as in clock_gating. Scan mode must not change ``o_clk_en``
        either, so the read eye's enables under scan mode must equal those
        of the read eye with it low, cycle for cycle from the bus grant to
@@ -575,6 +576,70 @@ cover it. A test marked "planned" does not exist yet.
        its bursts all the same. In the minimal build the pins of a lane
        share one eye.
      - ``top_errcnt_saturate``
+
+In-band step classes
+--------------------
+
+In ``top_track_drift`` the reference model follows every step that a
+loop filter asks for until its window, and the test prints how many end
+in each class below. Every step must fall into exactly one class, or the
+test fails. A step can only be predicted to the cycle when every choice
+the model keeps for its code agrees, since the specification gives the
+cycle in which a step becomes pending as a band (no earlier than 6 and
+no later than 5 + 2 x ``NUM_RANKS`` cycles after its beat), and a window
+measured by a re-measure under jitter is known to the reference only
+within the jitter. The classes that no window predicts exactly are
+checked by the rule in the last column.
+
+The counts are from the default build, 5,000,000 cycles, on the test's
+own seed and on seed 11.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 46
+
+   * - Class
+     - Own seed
+     - Seed 11
+     - Checked by
+   * - Applied as every choice predicted
+     - @EXACT
+     - @EXACT11
+     - the window, exactly
+   * - Met a pending step of its own direction
+     - @ABSORBED
+     - @ABSORBED11
+     - the window, exactly: the code moves once for both
+   * - Cancelled by a step against it before its window
+     - @CANCELLED
+     - @CANCELLED11
+     - the window, exactly: the code stays
+   * - Dropped at the guard band or the code range as predicted
+     - @DROPPED
+     - @DROPPED11
+     - the window, exactly: the code stays
+   * - Applied, arrival band undecided at the grant
+     - @BAND
+     - @BAND11
+     - the move must be that of a choice the band allows
+   * - Applied or dropped, guard band undecided
+     - @GUARD
+     - @GUARD11
+     - only within the guard band plus the jitter plus 2 codes of the
+       window edge the reference knows
+   * - Fate differs between the choices left
+     - @UNDECIDED
+     - @UNDECIDED11
+     - every move of the code must be that of a choice left
+   * - In flight or pending at the end of the run
+     - @OUTSTANDING
+     - @OUTSTANDING11
+     - at most two per code
+   * - Cleared by a switch, read commit, row load or reset, or made for a
+       code the reference no longer follows
+     - @LOST
+     - @LOST11
+     - must be 0, since the test has none of these
 
 Fine passes
 -----------

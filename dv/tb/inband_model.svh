@@ -415,8 +415,10 @@ class inband_model;
           + ((choices[r][p][i].pending != 0) ? 1 : 0) + ((choices[r][p][i].at_window != 0) ? 1 : 0);
       common = (i == 0) ? fates : common_fates(common, fates);
     end
-    common[rest] += common[FATE_OUTSTANDING];
-    common[FATE_OUTSTANDING] = 0;
+    if (rest != FATE_OUTSTANDING) begin
+      common[rest] += common[FATE_OUTSTANDING];
+      common[FATE_OUTSTANDING] = 0;
+    end
     count_fates(r, p, common);
     if (accounted[r][p] != made[r][p]) fates_inconsistent++;
     choices[r][p].delete();

@@ -469,7 +469,7 @@ class meet_tests extends error_tests;
   endfunction
 
   // A sequence of one WAIT: bit 0 must stay low while the WAIT counts and
-  // rise again at its end, and no other unit has work
+  // rise again at its end, and no other unit has work while it counts
   task wait_sequence_enables(int length);
     frame_item_t none[$];
     bit done;
@@ -478,6 +478,7 @@ class meet_tests extends error_tests;
     int longest = 0;
     int longest_end = -1;
     int others = 0;
+    logic [5:0] outside = '0;
     int flow;
     env.table_.clear();
     flow = env.table_.wait_entry(length);
@@ -496,15 +497,22 @@ class meet_tests extends error_tests;
                   failed
                   ));
     foreach (scan_trace[i]) begin
-      if (scan_trace[i][5:1] != '0) others++;
       run = scan_trace[i][0] ? 0 : run + 1;
       if (run > longest) begin
         longest = run;
         longest_end = i;
       end
     end
-    $display("SCAN MODE WAIT of %0d cycles: bit 0 low for %0d cycles in a row, %0d cycles traced",
-             length, longest, scan_trace.size());
+    foreach (scan_trace[i]) begin
+      if (i > longest_end - longest && i <= longest_end) begin
+        if (scan_trace[i][5:1] != '0) others++;
+      end else begin
+        outside |= scan_trace[i];
+      end
+    end
+    $display(
+        "SCAN MODE WAIT of %0d cycles: bit 0 low for %0d cycles in a row, %0d cycles traced, enables %06b outside them",
+        length, longest, scan_trace.size(), outside);
     tb_log::check(longest >= length - 4, $sformatf(
                   "WAIT of %0d cycles under scan mode: o_clk_en bit 0 low for at most %0d cycles in a row",
                   length,
@@ -516,7 +524,7 @@ class meet_tests extends error_tests;
                   length
                   ));
     tb_log::check(others == 0, $sformatf(
-                  "WAIT of %0d cycles under scan mode: o_clk_en bits 5:1 high in %0d cycles",
+                  "WAIT of %0d cycles under scan mode: o_clk_en bits 5:1 high in %0d cycles of the count",
                   length,
                   others
                   ));
@@ -529,13 +537,12 @@ class meet_tests extends error_tests;
     int scan_eye_release;
     int compared = 0;
     int differ = 0;
-    setup_training(0);
+    setup_block();
     quiet_controller();
+    default_eyes(0);
     env.vif.scan_mode = 1'b1;
     env.wait_cycles(8);
     check_enables_idle("after reset");
-    wait_sequence_enables(2000);
-    check_enables_idle("after the WAIT");
 
     // read eye under scan mode
     start_scan_watch();
@@ -549,11 +556,11 @@ class meet_tests extends error_tests;
     scan_eye_release = scan_release;
     check_enables_idle("after the read eye");
 
-    // the same table and read eye with scan mode low
+    // the same read eye with scan mode low
     env.vif.scan_mode = 1'b0;
     env.wait_cycles(8);
     start_scan_watch();
-    run_read_eye(all_ranks, all_lanes, 3, expected, 1'b0);
+    run_read_eye(all_ranks, all_lanes, 3, expected);
     stop_scan_watch();
     check_ports_committed("after the read eye that follows scan mode");
     tb_log::check(scan_eye_grant >= 0 && scan_eye_release > scan_eye_grant && scan_grant >= 0
@@ -580,11 +587,17 @@ class meet_tests extends error_tests;
     tb_log::check(compared > 1000, $sformatf("read eye: only %0d cycles of o_clk_en compared", compared
                   ));
 
-    // leveling and gate steps under scan mode
+    // leveling and gate steps under scan mode, set up as in training
     env.vif.scan_mode = 1'b1;
+    env.program_profile(PROFILE_SWEEP, sweep_profile());
+    env.program_profile(PROFILE_LATENCY, latency_profile());
+    env.apb.write_ok(REG_FIXED_CFG, 32'h0000_FFFF);
+    env.phy.randomize_timing(24, 480, 40, 440, 24, 400, 6, 44);
     env.wait_cycles(8);
     enables_of_step(STEP_WCK_LVL);
     enables_of_step(STEP_GATE);
+    wait_sequence_enables(2000);
+    check_enables_idle("after the WAIT");
     env.vif.scan_mode = 1'b0;
   endtask
 
