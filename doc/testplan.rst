@@ -603,42 +603,42 @@ own seed and on seed 11.
      - Seed 11
      - Checked by
    * - Applied as every choice predicted
-     - @EXACT
-     - @EXACT11
+     - 68,425
+     - 68,264
      - the window, exactly
    * - Met a pending step of its own direction
-     - @ABSORBED
-     - @ABSORBED11
+     - 1,446
+     - 1,447
      - the window, exactly: the code moves once for both
    * - Cancelled by a step against it before its window
-     - @CANCELLED
-     - @CANCELLED11
+     - 0
+     - 0
      - the window, exactly: the code stays
    * - Dropped at the guard band or the code range as predicted
-     - @DROPPED
-     - @DROPPED11
+     - 34
+     - 33
      - the window, exactly: the code stays
    * - Applied, arrival band undecided at the grant
-     - @BAND
-     - @BAND11
+     - 6
+     - 8
      - the move must be that of a choice the band allows
    * - Applied or dropped, guard band undecided
-     - @GUARD
-     - @GUARD11
+     - 0
+     - 0
      - only within the guard band plus the jitter plus 2 codes of the
        window edge the reference knows
    * - Fate differs between the choices left
-     - @UNDECIDED
-     - @UNDECIDED11
+     - 0
+     - 0
      - every move of the code must be that of a choice left
    * - In flight or pending at the end of the run
-     - @OUTSTANDING
-     - @OUTSTANDING11
+     - 24
+     - 17
      - at most two per code
    * - Cleared by a switch, read commit, row load or reset, or made for a
        code the reference no longer follows
-     - @LOST
-     - @LOST11
+     - 0
+     - 0
      - must be 0, since the test has none of these
 
 Fine passes
