@@ -357,7 +357,7 @@ class tb_train_tests extends tb_tests;
           end
           env.ref_.live_wr_code[r][index] = code;
         end
-        env.ref_.live_wvref[r][lane] = vref;
+        env.ref_.live_wvref[r][lane]   = vref;
         env.phy.write_trained[r][lane] = 1'b1;
       end
 
@@ -609,6 +609,14 @@ class tb_train_tests extends tb_tests;
     int gate[MAX_RANKS][NUM_LANES] = env.ref_.live_gate;
     int latency[MAX_RANKS][NUM_LANES] = env.ref_.live_lat;
     env.ref_.reload();
+    forget_moved_lanes(code, write_code, vref, gate, latency);
+  endfunction
+
+  // Lanes whose codes differ from the ones given, which a reload has moved
+  function void forget_moved_lanes(int code[MAX_RANKS][NUM_PINS],
+                                   int write_code[MAX_RANKS][NUM_PINS],
+                                   int vref[MAX_RANKS][NUM_LANES], int gate[MAX_RANKS][NUM_LANES],
+                                   int latency[MAX_RANKS][NUM_LANES]);
     for (int r = 0; r < build.num_ranks; r++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         bit read_moved = vref[r][lane] != env.ref_.live_vref[r][lane]
@@ -793,8 +801,9 @@ class tb_train_tests extends tb_tests;
         int r = rand_range(0, build.num_ranks - 1);
         int bank = rand_range(0, 7);
         int column = rand_range(0, 63);
-        if (env.ctrl.trained[r][2*channel] && env.ctrl.trained[r][2*channel+1]
-            && env.phy.writable(r, channel) && !env.dram[r].in_training(
+        if (env.ctrl.trained[r][2*channel] && env.ctrl.trained[r][2*channel+1] && env.phy.writable(
+                r, channel
+            ) && !env.dram[r].in_training(
                 channel
             )) begin
           env.live_write(r, channel, bank, column);
@@ -861,9 +870,18 @@ class tb_train_tests extends tb_tests;
           resume_after_abort();
         end
         2: begin
+          // A failed step reloads the live set point (Specification,
+          // Reload), whose rows may have been trained on earlier eyes, so
+          // the lanes it moves are no longer read.
+          int code[MAX_RANKS][NUM_PINS] = env.ref_.live_code;
+          int write_code[MAX_RANKS][NUM_PINS] = env.ref_.live_wr_code;
+          int vref[MAX_RANKS][NUM_LANES] = env.ref_.live_vref;
+          int gate[MAX_RANKS][NUM_LANES] = env.ref_.live_gate;
+          int latency[MAX_RANKS][NUM_LANES] = env.ref_.live_lat;
           env.phy.randomize_timing(24, 480, 40, 440, 24, 400, 6, 44);
           env.phy.jitter = rand_range(0, 2);
           run_step(rand_range(STEP_CA_TRAIN, STEP_RD_LAT), all_ranks, rand_range(1, 255), outcome);
+          if (!outcome.passed) forget_moved_lanes(code, write_code, vref, gate, latency);
           // Gate and latency are not trained for the new timing on every lane
           env.phy.gate_check = 1'b0;
           env.phy.latency_check = 1'b0;
