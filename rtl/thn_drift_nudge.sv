@@ -52,8 +52,6 @@ module thn_drift_nudge
   localparam int NUM_SLOTS = PINS_PER_LANE / STRIDE;
   localparam int NUM_CODES = NUM_LANES * NUM_SLOTS;
   localparam int DEBT_W = 6;
-  localparam int BASE_W = 7;
-  localparam int SUM_W = BASE_W;
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = 6'sd31;
   localparam logic signed [DEBT_W-1:0] DEBT_MIN = -6'sd31;
 
@@ -78,7 +76,10 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] walk_take;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] walk_form;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] walk_place;
-  logic [NUM_SLOTS-1:0][BASE_W-1:0] walk_base;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][DEBT_W-1:0] debt_r;
+  logic [NUM_SLOTS-1:0][DEBT_W-1:0] walk_sum;  // new debt of a placed code
+  logic [NUM_SLOTS-1:0] walk_sum_high;
+  logic [NUM_SLOTS-1:0] walk_sum_low;
   logic [NUM_SLOTS-1:0] walk_no_room;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] new_hold;
 
@@ -105,11 +106,14 @@ module thn_drift_nudge
       .i_further_full   (i_further_full),
       .i_outstanding    (outstanding_r),
       .i_up             (up_r),
+      .i_debt           (debt_r),
       .o_wait           (walk_wait),
       .o_take           (walk_take),
       .o_form           (walk_form),
       .o_place          (walk_place),
-      .o_base           (walk_base),
+      .o_sum            (walk_sum),
+      .o_sum_high       (walk_sum_high),
+      .o_sum_low        (walk_sum_low),
       .o_no_room        (walk_no_room),
       .i_new_hold       (new_hold),
       .o_hold_event     (o_hold_event),
@@ -118,7 +122,6 @@ module thn_drift_nudge
   );
 
   // DEBT AND STEPS
-  logic [NUM_RANKS-1:0][NUM_CODES-1:0][DEBT_W-1:0] debt_r;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DEBT_W-1:0] debt_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] outstanding_nxt;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] up_nxt;
@@ -170,16 +173,14 @@ module thn_drift_nudge
         automatic logic take_down = i_missed_down[rank][pin] && !held_r[rank][code] && !take_up;
         automatic logic gain_up;  // one step added to the debt
         automatic logic gain_down;
-        automatic logic [SUM_W-1:0] sum;
-        automatic logic [DEBT_W-1:0] sum_up;
-        automatic logic [DEBT_W-1:0] sum_keep;
-        automatic logic [DEBT_W-1:0] sum_down;
-        automatic logic above_31;  // the sum before the gain against the debt range
-        automatic logic above_32;
-        automatic logic above_33;
-        automatic logic below_31;
-        automatic logic below_32;
-        automatic logic below_33;
+        automatic logic joined;  // the placement adds the path's result
+        automatic logic [DEBT_W-1:0] base;  // debt before the gain
+        automatic logic base_max;
+        automatic logic base_low;
+        automatic logic base_min;
+        automatic logic [DEBT_W-1:0] base_up;
+        automatic logic [DEBT_W-1:0] base_keep;
+        automatic logic [DEBT_W-1:0] base_down;
 
         // Outstanding step through the queue, the port and the window
         case (stage_r[rank][code])
@@ -204,24 +205,31 @@ module thn_drift_nudge
         // From its sampling on, the debt register gathers the gains for the
         // new debt, which the placement adds to the path's result. A drop in
         // that time leaves only the later gains. The handed-over steps come
-        // late through the commit decode, so each sum is formed both ways
-        // and the gain only picks one. The sum fits 7 bits, because at a
-        // placement the debt holds at most four gains and the path's result
-        // is kept within -48 to +48.
-        sum = $unsigned(SUM_W'($signed(dropped ? '0 : debt_r[rank][code])));
-        if (settle && !cut_r[rank][code] && !dropped) begin
-          sum = sum + walk_base[slot];
+        // late through the commit decode, so each debt is formed both ways
+        // and the gain only picks one.
+        joined = settle && !cut_r[rank][code] && !dropped;
+        if (joined) begin
+          base = walk_sum[slot];
+        end else begin
+          base = dropped ? '0 : debt_r[rank][code];
         end
-        above_31 = !sum[SUM_W-1] && (sum[DEBT_W-1] || sum[DEBT_W-2:0] == '1);
-        above_32 = !sum[SUM_W-1] && sum[DEBT_W-1];
-        above_33 = !sum[SUM_W-1] && sum[DEBT_W-1] && sum[DEBT_W-2:0] != '0;
-        below_31 = sum[SUM_W-1] && (!sum[DEBT_W-1] || sum[DEBT_W-2:1] == '0);
-        below_32 = sum[SUM_W-1] && (!sum[DEBT_W-1] || sum[DEBT_W-2:0] == '0);
-        below_33 = sum[SUM_W-1] && !sum[DEBT_W-1];
-        sum_up = above_31 ? DEBT_MAX : (below_33 ? DEBT_MIN : sum[DEBT_W-1:0] + 1'b1);
-        sum_keep = above_32 ? DEBT_MAX : (below_32 ? DEBT_MIN : sum[DEBT_W-1:0]);
-        sum_down = above_33 ? DEBT_MAX : (below_31 ? DEBT_MIN : sum[DEBT_W-1:0] - 1'b1);
-        debt_nxt[rank][code] = gain_up ? sum_up : (gain_down ? sum_down : sum_keep);
+
+        // A placed sum past the debt range stays saturated after a gain
+        // back into it. The debt -32 is never reached, and every gain leaves
+        // it at -31, as it does a sum of -32 at a placement.
+        base_max  = !base[DEBT_W-1] && base[DEBT_W-2:0] == '1;
+        base_min  = base[DEBT_W-1] && base[DEBT_W-2:0] == '0;
+        base_low  = base[DEBT_W-1] && base[DEBT_W-2:1] == '0;
+        base_up   = joined && walk_sum_low[slot] ? DEBT_MIN : (base_max ? DEBT_MAX : base + 1'b1);
+        base_keep = base_min ? DEBT_MIN : base;
+        base_down = joined && walk_sum_high[slot] ? DEBT_MAX : (base_low ? DEBT_MIN : base - 1'b1);
+        if (gain_up) begin
+          debt_nxt[rank][code] = base_up;
+        end else if (gain_down) begin
+          debt_nxt[rank][code] = base_down;
+        end else begin
+          debt_nxt[rank][code] = base_keep;
+        end
         if (take || (dropped && !form && !settle) || (settle && walk_no_room[slot])) begin
           debt_nxt[rank][code] = '0;
         end

@@ -7,7 +7,7 @@ module thn_drift_walk
     localparam int STRIDE = PER_BIT_DESKEW ? 1 : PINS_PER_LANE,
     localparam int NUM_SLOTS = PINS_PER_LANE / STRIDE,  // codes per lane
     localparam int NUM_CODES = NUM_LANES * NUM_SLOTS,
-    localparam int BASE_W = 7
+    localparam int DEBT_W = 6
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -22,16 +22,17 @@ module thn_drift_walk
     input logic       [NUM_RANKS-1:0][NUM_LANES-1:0] i_clear,
 
     // Live read state, owed steps and the nudge steps of every code
-    input span_t    [NUM_RANKS-1:0][    NUM_PINS-1:0] i_left,
-    input span_t    [NUM_RANKS-1:0][    NUM_PINS-1:0] i_right,
-    input logic     [NUM_RANKS-1:0][    NUM_PINS-1:0] i_pend_up,
-    input logic     [NUM_RANKS-1:0][    NUM_PINS-1:0] i_pend_down,
-    input logic     [NUM_RANKS-1:0][    NUM_PINS-1:0] i_owe_up,
-    input logic     [NUM_RANKS-1:0][    NUM_PINS-1:0] i_owe_down,
-    input further_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] i_further,       // four cycles late
-    input logic     [NUM_RANKS-1:0][NUM_CHANNELS-1:0] i_further_full,
-    input logic     [NUM_RANKS-1:0][   NUM_CODES-1:0] i_outstanding,
-    input logic     [NUM_RANKS-1:0][   NUM_CODES-1:0] i_up,
+    input span_t [NUM_RANKS-1:0][NUM_PINS-1:0] i_left,
+    input span_t [NUM_RANKS-1:0][NUM_PINS-1:0] i_right,
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_pend_up,
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_pend_down,
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_up,
+    input logic [NUM_RANKS-1:0][NUM_PINS-1:0] i_owe_down,
+    input further_t [NUM_RANKS-1:0][NUM_CHANNELS-1:0] i_further,  // four cycles late
+    input logic [NUM_RANKS-1:0][NUM_CHANNELS-1:0] i_further_full,
+    input logic [NUM_RANKS-1:0][NUM_CODES-1:0] i_outstanding,
+    input logic [NUM_RANKS-1:0][NUM_CODES-1:0] i_up,
+    input logic [NUM_RANKS-1:0][NUM_CODES-1:0][DEBT_W-1:0] i_debt,
 
     // Lane state for the codes
     output logic [NUM_RANKS-1:0][NUM_LANES-1:0] o_wait,  // in the set or in the path
@@ -39,8 +40,11 @@ module thn_drift_walk
     output logic [NUM_RANKS-1:0][NUM_LANES-1:0] o_form,  // sampled one to five cycles ago
     output logic [NUM_RANKS-1:0][NUM_LANES-1:0] o_place, // sampled five cycles ago
 
-    // Result of the lane placed this cycle, one slot per code of the lane
-    output logic [NUM_SLOTS-1:0][BASE_W-1:0] o_base,
+    // New debt of each code of the lane placed this cycle, saturated, and
+    // whether the sum was past either end of the debt range
+    output logic [NUM_SLOTS-1:0][DEBT_W-1:0] o_sum,
+    output logic [NUM_SLOTS-1:0]             o_sum_high,  // 32 or more
+    output logic [NUM_SLOTS-1:0]             o_sum_low,   // -32 or less
     output logic [NUM_SLOTS-1:0]             o_no_room,
 
     // Lanes with a code newly held by the placement, and the hold events
@@ -52,6 +56,10 @@ module thn_drift_walk
 );
 
   localparam int DIFF_W = SPAN_W + 1;
+  localparam int BASE_W = 7;
+  localparam int SUM_W = BASE_W;
+  localparam logic signed [DEBT_W-1:0] DEBT_MAX = 6'sd31;
+  localparam logic signed [DEBT_W-1:0] DEBT_MIN = -6'sd31;
   localparam int LAST = 5;  // stage that places
   localparam int FURTHER_STAGE = 4;
   localparam logic signed [DIFF_W-1:0] BASE_MAX = DIFF_W'(48);
@@ -266,8 +274,33 @@ module thn_drift_walk
   // would not be 0, and otherwise the distances alone decide
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      o_base[slot]    = base_r[slot];
       o_no_room[slot] = held_r[slot] && (!i_enable || !zero_r[slot]);
+    end
+  end
+
+  // PLACEMENT SUMS
+  // Only the lane in the last stage places, so the sum of the gathered debt
+  // and the result is formed once per slot rather than in every code. The
+  // sum fits 7 bits, because at a placement the debt holds at most four
+  // gains and the result is kept within -48 to +48.
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      automatic logic [NUM_LANES-1:0][DEBT_W-1:0] lane_debt;
+      automatic logic [SUM_W-1:0] sum;
+      // Rank, then lane of the last stage
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_debt[lane] = i_debt[0][lane*NUM_SLOTS+slot];
+        for (int rank = 1; rank < NUM_RANKS; rank++) begin
+          if (stage_rank_r[LAST] == rank_t'(rank)) begin
+            lane_debt[lane] = i_debt[rank][lane*NUM_SLOTS+slot];
+          end
+        end
+      end
+      sum = $unsigned(SUM_W'($signed(lane_debt[stage_lane_r[LAST]]))) + base_r[slot];
+
+      o_sum_high[slot] = !sum[SUM_W-1] && sum[DEBT_W-1];
+      o_sum_low[slot] = sum[SUM_W-1] && (!sum[DEBT_W-1] || sum[DEBT_W-2:0] == '0);
+      o_sum[slot] = o_sum_high[slot] ? DEBT_MAX : (o_sum_low[slot] ? DEBT_MIN : sum[DEBT_W-1:0]);
     end
   end
 
