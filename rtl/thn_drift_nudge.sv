@@ -52,6 +52,7 @@ module thn_drift_nudge
   localparam int NUM_SLOTS = PINS_PER_LANE / STRIDE;
   localparam int NUM_CODES = NUM_LANES * NUM_SLOTS;
   localparam int DEBT_W = 6;
+  localparam int GATHER_W = 4;  // debt gathered before a placement
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = 6'sd31;
   localparam logic signed [DEBT_W-1:0] DEBT_MIN = -6'sd31;
 
@@ -77,11 +78,20 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] walk_form;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] walk_place;
   logic [NUM_RANKS-1:0][NUM_CODES-1:0][DEBT_W-1:0] debt_r;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0][GATHER_W-1:0] gathered;
   logic [NUM_SLOTS-1:0][DEBT_W-1:0] walk_sum;  // new debt of a placed code
   logic [NUM_SLOTS-1:0] walk_sum_high;
   logic [NUM_SLOTS-1:0] walk_sum_low;
   logic [NUM_SLOTS-1:0] walk_no_room;
   logic [NUM_RANKS-1:0][NUM_LANES-1:0] new_hold;
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int code = 0; code < NUM_CODES; code++) begin
+        gathered[rank][code] = debt_r[rank][code][GATHER_W-1:0];
+      end
+    end
+  end
 
   thn_drift_walk #(
       .NUM_RANKS     (NUM_RANKS),
@@ -106,7 +116,7 @@ module thn_drift_nudge
       .i_further_full   (i_further_full),
       .i_outstanding    (outstanding_r),
       .i_up             (up_r),
-      .i_debt           (debt_r),
+      .i_gathered       (gathered),
       .o_wait           (walk_wait),
       .o_take           (walk_take),
       .o_form           (walk_form),
@@ -135,6 +145,7 @@ module thn_drift_nudge
   logic [NUM_RANKS-1:0][NUM_CODES-1:0] cut_nxt;
   pin_mask_t [NUM_RANKS-1:0] set_up_nxt;
   pin_mask_t [NUM_RANKS-1:0] set_down_nxt;
+  logic [NUM_RANKS-1:0][NUM_CODES-1:0] owing;  // debt not zero
 
   always_comb begin
     debt_nxt        = debt_r;
@@ -147,6 +158,7 @@ module thn_drift_nudge
     new_hold        = '0;
     set_up_nxt      = '0;
     set_down_nxt    = '0;
+    owing           = '0;
 
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       for (int code = 0; code < NUM_CODES; code++) begin
@@ -251,7 +263,8 @@ module thn_drift_nudge
         end
 
         // A step toward the center when the code is free of other steps
-        if (debt_r[rank][code] != '0 && !outstanding_r[rank][code] && !pending
+        owing[rank][code] = debt_r[rank][code] != '0;
+        if (owing[rank][code] && !outstanding_r[rank][code] && !pending
             && !i_osc_busy[rank][pin] && !walk_wait[rank][lane]) begin
           outstanding_nxt[rank][code] = 1'b1;
           up_nxt[rank][code]          = !debt_r[rank][code][DEBT_W-1];
@@ -313,7 +326,8 @@ module thn_drift_nudge
     end
   end
 
-  assign o_busy = (|outstanding_r) || (|debt_r) || o_walk;
+  // The busy flag reuses the debt test of each code, so the OR is shared
+  assign o_busy = (|outstanding_r) || (|owing) || o_walk;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

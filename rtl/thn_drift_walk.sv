@@ -7,7 +7,8 @@ module thn_drift_walk
     localparam int STRIDE = PER_BIT_DESKEW ? 1 : PINS_PER_LANE,
     localparam int NUM_SLOTS = PINS_PER_LANE / STRIDE,  // codes per lane
     localparam int NUM_CODES = NUM_LANES * NUM_SLOTS,
-    localparam int DEBT_W = 6
+    localparam int DEBT_W = 6,
+    localparam int GATHER_W = 4
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -32,7 +33,7 @@ module thn_drift_walk
     input logic [NUM_RANKS-1:0][NUM_CHANNELS-1:0] i_further_full,
     input logic [NUM_RANKS-1:0][NUM_CODES-1:0] i_outstanding,
     input logic [NUM_RANKS-1:0][NUM_CODES-1:0] i_up,
-    input logic [NUM_RANKS-1:0][NUM_CODES-1:0][DEBT_W-1:0] i_debt,
+    input logic [NUM_RANKS-1:0][NUM_CODES-1:0][GATHER_W-1:0] i_gathered,  // low debt bits
 
     // Lane state for the codes
     output logic [NUM_RANKS-1:0][NUM_LANES-1:0] o_wait,  // in the set or in the path
@@ -168,14 +169,14 @@ module thn_drift_walk
   // The live distances, pending and owed steps of the taken lane. A nudge
   // step that is already pending counts in the pending step only.
   logic signed [   DIFF_W-1:0]             distance_r;
+  logic signed [   DIFF_W-1:0]             distance_late_r;
   span_t                                   guard_r;
 
   logic        [NUM_SLOTS-1:0][DIFF_W-1:0] width_diff_r;  // right minus left
   logic        [NUM_SLOTS-1:0][       2:0] made_r;  // pending plus owed
   logic        [NUM_SLOTS-1:0][DIFF_W-1:0] offset_r;
   logic        [NUM_SLOTS-1:0][DIFF_W-1:0] offset_late_r;
-  logic        [NUM_SLOTS-1:0][DIFF_W-1:0] above_r;  // offset minus the distance
-  logic        [NUM_SLOTS-1:0][DIFF_W-1:0] below_r;  // offset plus the distance
+  logic        [NUM_SLOTS-1:0][DIFF_W-1:0] offset_last_r;
   logic        [NUM_SLOTS-1:0][  LAST-1:1] tight_r;  // both written distances in the guard band
   logic        [NUM_SLOTS-1:0][BASE_W-1:0] base_r;
   logic        [NUM_SLOTS-1:0]             zero_r;  // new debt from the gains alone
@@ -183,20 +184,21 @@ module thn_drift_walk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      distance_r    <= '0;
-      guard_r       <= '0;
-      width_diff_r  <= '0;
-      made_r        <= '0;
-      offset_r      <= '0;
-      offset_late_r <= '0;
-      above_r       <= '0;
-      below_r       <= '0;
-      tight_r       <= '0;
-      base_r        <= '0;
-      zero_r        <= '0;
-      held_r        <= '0;
+      distance_r      <= '0;
+      distance_late_r <= '0;
+      guard_r         <= '0;
+      width_diff_r    <= '0;
+      made_r          <= '0;
+      offset_r        <= '0;
+      offset_late_r   <= '0;
+      offset_last_r   <= '0;
+      tight_r         <= '0;
+      base_r          <= '0;
+      zero_r          <= '0;
+      held_r          <= '0;
     end else begin
       distance_r <= $signed(DIFF_W'(i_distance));
+      distance_late_r <= distance_r;
       guard_r    <= SPAN_W'(i_guard);
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         automatic span_t left = '0;
@@ -207,6 +209,7 @@ module thn_drift_walk
         automatic logic signed [DIFF_W-1:0] diff = $signed(width_diff_r[slot]);
         automatic logic signed [DIFF_W-1:0] half;
         automatic logic signed [DIFF_W-1:0] further;
+        automatic logic signed [DIFF_W-1:0] shifted;  // offset less the further steps
         automatic logic signed [DIFF_W-1:0] above;
         automatic logic signed [DIFF_W-1:0] below;
         automatic logic signed [DIFF_W-1:0] value;
@@ -240,8 +243,7 @@ module thn_drift_walk
 
         // Stages 2 and 3
         offset_late_r[slot] <= offset_r[slot];
-        above_r[slot] <= $unsigned($signed(offset_late_r[slot]) - distance_r);
-        below_r[slot] <= $unsigned($signed(offset_late_r[slot]) + distance_r);
+        offset_last_r[slot] <= offset_late_r[slot];
         for (int stage = 2; stage < LAST; stage++) begin
           tight_r[slot][stage] <= tight_r[slot][stage-1];
         end
@@ -259,10 +261,13 @@ module thn_drift_walk
             end
           end
         end
-        above = $signed(above_r[slot]) - further;
-        below = $signed(below_r[slot]) - further;
-        value = above > 0 ? above : below;
-        value = value > BASE_MAX ? BASE_MAX : (value < BASE_MIN ? BASE_MIN : value);
+        // The distance is applied after the further steps, so that one
+        // subtraction of them serves both edges
+        shifted = $signed(offset_last_r[slot]) - further;
+        above   = shifted - distance_late_r;
+        below   = shifted + distance_late_r;
+        value   = above > 0 ? above : below;
+        value   = value > BASE_MAX ? BASE_MAX : (value < BASE_MIN ? BASE_MIN : value);
         zero_r[slot] <= full || (above <= 0 && below >= 0);
         base_r[slot] <= (full || (above <= 0 && below >= 0)) ? '0 : $unsigned(BASE_W'(value));
         held_r[slot] <= tight_r[slot][FURTHER_STAGE];
@@ -281,18 +286,21 @@ module thn_drift_walk
   // PLACEMENT SUMS
   // Only the lane in the last stage places, so the sum of the gathered debt
   // and the result is formed once per slot rather than in every code. The
-  // sum fits 7 bits, because at a placement the debt holds at most four
-  // gains and the result is kept within -48 to +48.
+  // take zeroed the debt five cycles before, and at most one gain a cycle
+  // followed, so a debt that is placed lies within -4 to +4 and its low four
+  // bits are read. The sum fits 7 bits, because the result is kept within
+  // -48 to +48.
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      automatic logic [NUM_LANES-1:0][DEBT_W-1:0] lane_debt;
+      automatic logic [NUM_LANES-1:0][GATHER_W-1:0] lane_debt;
       automatic logic [SUM_W-1:0] sum;
+
       // Rank, then lane of the last stage
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        lane_debt[lane] = i_debt[0][lane*NUM_SLOTS+slot];
+        lane_debt[lane] = i_gathered[0][lane*NUM_SLOTS+slot];
         for (int rank = 1; rank < NUM_RANKS; rank++) begin
           if (stage_rank_r[LAST] == rank_t'(rank)) begin
-            lane_debt[lane] = i_debt[rank][lane*NUM_SLOTS+slot];
+            lane_debt[lane] = i_gathered[rank][lane*NUM_SLOTS+slot];
           end
         end
       end
