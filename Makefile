@@ -77,9 +77,25 @@ synth pnr: $(FLOW_HOME)/Makefile
 	  | tee $(BUILD_ROOT)/sta_synth.txt | grep -A3 -E "^(worst slack|tns)")
 
 # Gate-level runs take the netlist of make synth on the default build.
+# GLS_UNITS puts the flat netlist of each named module in place of its RTL,
+# and GLS_PARENTS the netlist of each named parent's own logic, its children
+# left as RTL. Each is synthesized into a build root of its own
+# (BUILD_ROOT_<module>, or BUILD_ROOT_<parent>_own) unless its netlist is there.
 GLS_NETLIST ?= $(BUILD_ROOT)/results/asap7/thn_top_default/base/1_2_yosys.v
+GLS_UNITS ?=
+GLS_PARENTS ?=
+GLS_ROOTS := $(foreach unit,$(GLS_UNITS),$(unit):$(BUILD_ROOT)_$(unit):0) \
+             $(foreach unit,$(GLS_PARENTS),$(unit):$(BUILD_ROOT)_$(unit)_own:1)
+gls_netlist = $(word 2,$(1))/results/asap7/$(word 1,$(1))_default/base/1_2_yosys.v
 gls: $(FLOW_HOME)/Makefile
+ifeq ($(strip $(GLS_ROOTS)),)
 	dv/gls/run $(GLS_NETLIST) $(BUILD_DIR)
+else
+	$(foreach root,$(GLS_ROOTS),$(let unit dir macros,$(subst :, ,$(root)),\
+	  [ -f $(call gls_netlist,$(unit) $(dir)) ] || $(MAKE) synth THN_BUILD=default \
+	  THN_UNIT=$(unit) THN_MACROS=$(macros) BUILD_ROOT=$(dir) || exit 1;))
+	dv/gls/run --units $(BUILD_DIR) $(foreach root,$(GLS_ROOTS),$(call gls_netlist,$(subst :, ,$(root))))
+endif
 
 $(FLOW_HOME)/Makefile:
 	@echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1

@@ -9,6 +9,8 @@ typedef struct {
 } pending_write_t;
 
 class tb_env;
+  localparam int PROGRESS_CYCLES = 10_000;
+
   build_t build;
   virtual tb_apb_if apb_vif;
   virtual tb_dut_if vif;
@@ -27,6 +29,7 @@ class tb_env;
 
   longint cycle;
   longint watchdog_limit;
+  string phase = "power-up";  // printed with the progress line
   pending_write_t pending_writes[NUM_CHANNELS][$];
   int step_points[int];  // points of a search entry and rank, index * MAX_RANKS + rank
   row_log_t write_rows[MAX_RANKS][$];  // rows of the predicted write eye, when exact
@@ -114,8 +117,14 @@ class tb_env;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (valid[lane] && leaving[lane].live) sb.check_live(leaving[lane], lane);
       end
+      // Progress is flushed, because a slow gate-level run would otherwise
+      // keep it in the output buffer until the end.
+      if (cycle % PROGRESS_CYCLES == 0) begin
+        tb_log::info($sformatf("cycle %0d, %s", cycle, phase));
+        $fflush;
+      end
       if (cycle >= watchdog_limit) begin
-        tb_log::error($sformatf("watchdog: %0d cycles", cycle));
+        tb_log::error($sformatf("watchdog: %0d cycles, %s", cycle, phase));
         finish();
       end
     end

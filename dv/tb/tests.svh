@@ -339,19 +339,23 @@ class tb_tests;
   task test_smoke();
     eye_result_t expected;
     env.power_up();
+    env.phase = "register access";
     check_reset_values("after power-up");
     env.init_block();
     check_register_access();
     check_table_window();
     default_eyes(0);
+    env.phase = "read eye of lane 0";
     run_read_eye(1, 8'h01, 3, expected);
     check_ports_committed("after smoke");
     if (build.num_ranks < MAX_RANKS) absent_rank_reads_zero();
 
+    env.phase = "mode register read";
     mode_register_read();
 
     // START clears the error counters, also of a lane that another step
     // measured at its live code because it shares the channel
+    env.phase = "read eyes of lanes 1 and 0";
     run_read_eye(1, 8'h02, 3, expected);
     run_read_eye(1, 8'h01, 3, expected);
     check_ports_committed("after the second lane");
