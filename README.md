@@ -110,7 +110,7 @@ ranks, per-bit deskew, in-band tracking) and the minimal build
 | `make mutant-proofs` | the eqy proofs of the planted test bugs marked equivalent (outside CI) |
 | `make model` | the Murphi handshake models (needs the `rumur` package, outside CI) |
 | `make synth`, `make pnr` | the OpenROAD flow on ASAP7 (outside CI), see Synthesis and layout partition |
-| `make gls` | the synthesized netlist of the default build (`GLS_NETLIST`), reset from X in Icarus and `top_smoke` in Verilator against the netlist, in which units with the same netlist are merged and each kept unit is verilated alone as a library, children first (outside CI) |
+| `make gls` | the synthesized netlist of the default build (`GLS_NETLIST`), reset from X in Icarus and `top_smoke` in Verilator against the netlist, in which units with the same netlist are merged and each kept unit is verilated alone as a library, children first. With `GLS_UNITS="a b"` each named module is synthesized flat and `top_smoke` runs on the RTL with those netlists in place, and `GLS_PARENTS` does the same with a parent's own logic (see Gate-level simulation, outside CI) |
 
 The test command is `make test`. CI runs `.ci/run`, which checks the tools
 and starts `make lint`, `make elab` and `make formal` in the background,
@@ -371,6 +371,72 @@ since (the fine pass count, the wider spans and the lane choice) and was
 not laid out again. Every layout in the table met hold at both corners
 with no hold buffer.
 
+## Gate-level simulation
+
+`make gls` checks the netlist of the whole block from `make synth`: a reset
+from X in Icarus and `top_smoke` in Verilator. With `GLS_UNITS` it runs
+`top_smoke` on the RTL instead, with the flat netlist of each named module
+in place of its RTL at every instance and the RTL below it left out.
+`GLS_PARENTS` does the same with the netlist of a parent's own logic
+(`THN_MACROS=1`), whose children stay RTL. Each named module is first
+synthesized by `make synth` into a build root of its own,
+`<BUILD_ROOT>_<module>` or `<BUILD_ROOT>_<parent>_own`, unless its netlist
+is already there.
+
+- A netlist keeps no parameters, so only the default build can take it,
+  and a module with several instances (`thn_patgen_lane`, `thn_apply_lane`,
+  `thn_eye_pin`) takes one netlist at all of them. Every replaced module
+  has the default build's values as its own defaults.
+- The cell models are the platform's without their specify blocks, and
+  the SRAMs are the models in `dv/gls/`. Verilator has no X and starts
+  every flop at a random value, so the reset from X is checked only in
+  Icarus. Verilator takes the flop primitive of the models as a blocking
+  update, which lets a value pass two flops in one edge, so its builds
+  replace the primitive with a nonblocking process.
+- A net of the coverage probe that lies inside a netlist is tied to zero.
+  It feeds only the covergroups, and the testbench has no bind statement.
+- `top_smoke` runs on its seed from `make test` with a watchdog of
+  1,000,000 cycles (`GLS_WATCHDOG`), which ends the run with TEST FAILED,
+  and a wall-clock limit of four hours (`GLS_TIME_LIMIT` in seconds). The
+  testbench prints and flushes the cycle and the test phase every 10,000
+  cycles.
+
+Every partition below was synthesized flat on the present tree by
+`make gls` (cells from its `synth_stat.txt`), on a machine shared with
+layouts and other builds.
+
+| Run | Netlists in place | Cells | `top_smoke` | Time | Command |
+|---|---|---:|---|---|---|
+| 1 | `thn_cmp`, `thn_regs`, `thn_lvl`, `thn_gate`, `thn_patgen_lane` | 71,244 | not run: the build stopped on the parameter overrides of the RTL parents, which the netlists do not have. The script now waives that warning, as the whole-block run does | 9 min to the error | `make gls GLS_UNITS="thn_cmp thn_regs thn_lvl thn_gate thn_patgen_lane"` |
+| 2 | the 13 modules whose RTL is not changing: `thn_cmp`, `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_gate`, `thn_patgen_lane`, `thn_apply_res`, `thn_apply_lane`, `thn_apply_ovr`, `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_pm` | 164,975 | not run: Verilator was killed by the kernel at 6.4 GB of memory, with the machine out of memory, before it wrote any C++ | 19 min | `make gls GLS_UNITS="thn_cmp thn_regs thn_fsp thn_lvl thn_gate thn_patgen_lane thn_apply_res thn_apply_lane thn_apply_ovr thn_eye_span thn_eye_center thn_eye_ctrl thn_pm"` |
+| 3 | `thn_cmp` | 27,072 | failed, traced to the flop models: the first read eye ended with RD_TIMEOUT (ERR_INFO 0x601) where the reference passed, and the compare counted 3 errors per pin where the reference counted 873 to 1,062. Verilator ran the flop primitive of the cell models as a blocking update, and a three-flop chain of `DFFHQx4_ASAP7_75t_R` alone passed each new value through in one edge (20 of 35 cycles wrong, none with nonblocking flops). The flops are now nonblocking processes in the Verilator builds | build 7.4 min, run 3.4 min to cycle 31,971 | `make gls GLS_UNITS=thn_cmp` |
+| 4 | `thn_cmp`, with the flop models fixed | 27,072 | passed: 91,301 cycles, 194,091 checks, no error | build 4.5 min, run 3.1 min | `make gls GLS_UNITS=thn_cmp` |
+
+The netlists by partition, each from `make synth THN_UNIT=<module>`
+(`THN_MACROS=1` for the own logic of `thn_patgen`):
+
+| Module | Cells | Run as a netlist |
+|---|---:|---|
+| `thn_cmp` | 27,072 | run 3 failed on the flop models, run 4 passed |
+| `thn_regs` | 16,545 | not run, the builds of runs 1 and 2 stopped |
+| `thn_fsp` (with the 256x256 SRAM) | 13,465 | not run, the build of run 2 stopped |
+| `thn_lvl` | 12,760 | not run, the builds of runs 1 and 2 stopped |
+| `thn_gate` | 7,058 | not run, the builds of runs 1 and 2 stopped |
+| `thn_patgen_lane` (one for all 8) | 7,809 | not run, the builds of runs 1 and 2 stopped |
+| `thn_apply_res` | 14,971 | not run, the build of run 2 stopped |
+| `thn_apply_lane` (one for all 8) | 16,775 | not run, the build of run 2 stopped |
+| `thn_apply_ovr` | 1,807 | not run, the build of run 2 stopped |
+| `thn_eye_span` | 19,927 | not run, the build of run 2 stopped |
+| `thn_eye_center` | 21,418 | not run, the build of run 2 stopped |
+| `thn_eye_ctrl` | 5,001 | not run, the build of run 2 stopped |
+| `thn_pm` | 367 | not run, the build of run 2 stopped |
+| `thn_apply_row` | 15,900 | not run |
+| `thn_drift_filter` | 33,847 | not run |
+| `thn_drift_osc` | 25,621 | not run |
+| `thn_drift_queue` | 6,108 | not run |
+| `thn_patgen`, own logic (`THN_MACROS=1`) | 696 | not run |
+| `thn_seq`, `thn_eye_pin`, `thn_drift`, `thn_apply`, `thn_eye` and `thn_top` (own logic) | | not synthesized for this, because their RTL is being changed or, for `thn_eye` and `thn_top`, was not reached |
+
 ## Known issues
 
 Every failing test is listed with its reason in `dv/known_issues.list`.
@@ -397,7 +463,9 @@ Targets missed (each after two attempts, with its best figure):
   the present RTL and four more on earlier RTL, `thn_fsp` was still in
   detailed routing, and no parent has been laid out (see Layout below).
 - `top_smoke` has not run to its end on the whole-block netlist after two
-  attempts (see the gate-level bullets under Other limits).
+  attempts. Of the partition netlists only `thn_cmp` has been run in
+  place of its RTL, and it passed (see Gate-level simulation and the
+  gate-level bullets under Other limits).
 
 No release is named, because the layout of every partition, the
 gate-level `top_smoke` and a whole-block synthesis of the final RTL are
@@ -559,6 +627,16 @@ Other limits:
   after 453 s of run time (282 s of CPU) and was stopped, so it has
   neither passed nor failed. A second run of the same build was stopped
   after 33 minutes (26 minutes of CPU), again with nothing in its log.
-  The simulator's output may have stayed in its buffer, so how far it got
-  is not known. The same test takes about 2 minutes on the
-  RTL.
+  Those runs predate the progress line, which is now flushed every 10,000
+  cycles, and the watchdog and time limit of `make gls`. They also ran
+  the flop models with the blocking update that failed the `thn_cmp` run,
+  so they could not have passed. The whole-block run has not been
+  repeated with the fixed models.
+- Of the partition netlists, only `thn_cmp` has been run in place of its
+  RTL, and `top_smoke` passed with it. `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_gate`, `thn_patgen_lane`,
+  `thn_apply_res`, `thn_apply_lane`, `thn_apply_ovr`, `thn_eye_span`,
+  `thn_eye_center`, `thn_eye_ctrl`, `thn_pm`, `thn_apply_row` and the three
+  children of `thn_drift` are synthesized but have not reached a run, and
+  `thn_seq`, `thn_eye_pin` and the own logic of `thn_drift`, `thn_apply`,
+  `thn_eye`, `thn_patgen` and `thn_top` have not been run as netlists. A
+  build of the 13 unchanging modules together needed 6.4 GB in Verilator.
