@@ -396,10 +396,11 @@ is already there.
 - A net of the coverage probe that lies inside a netlist is tied to zero.
   It feeds only the covergroups, and the testbench has no bind statement.
 - `top_smoke` runs on its seed from `make test` with a watchdog of
-  1,000,000 cycles (`GLS_WATCHDOG`), which ends the run with TEST FAILED,
+  300,000 cycles (`GLS_WATCHDOG`), about three times the test's length,
   and a wall-clock limit of four hours (`GLS_TIME_LIMIT` in seconds). The
   testbench prints and flushes the cycle and the test phase every 10,000
-  cycles.
+  cycles. The `thn_cmp` build of run 4 below, given a watchdog of 15,000
+  cycles, stopped there with TEST FAILED.
 
 Every partition below was synthesized flat on the present tree by
 `make gls` (cells from its `synth_stat.txt`), on a machine shared with
@@ -410,7 +411,7 @@ layouts and other builds.
 | 1 | `thn_cmp`, `thn_regs`, `thn_lvl`, `thn_gate`, `thn_patgen_lane` | 71,244 | not run: the build stopped on the parameter overrides of the RTL parents, which the netlists do not have. The script now waives that warning, as the whole-block run does | 9 min to the error | `make gls GLS_UNITS="thn_cmp thn_regs thn_lvl thn_gate thn_patgen_lane"` |
 | 2 | the 13 modules whose RTL is not changing: `thn_cmp`, `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_gate`, `thn_patgen_lane`, `thn_apply_res`, `thn_apply_lane`, `thn_apply_ovr`, `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_pm` | 164,975 | not run: Verilator was killed by the kernel at 6.4 GB of memory, with the machine out of memory, before it wrote any C++ | 19 min | `make gls GLS_UNITS="thn_cmp thn_regs thn_fsp thn_lvl thn_gate thn_patgen_lane thn_apply_res thn_apply_lane thn_apply_ovr thn_eye_span thn_eye_center thn_eye_ctrl thn_pm"` |
 | 3 | `thn_cmp` | 27,072 | failed, traced to the flop models: the first read eye ended with RD_TIMEOUT (ERR_INFO 0x601) where the reference passed, and the compare counted 3 errors per pin where the reference counted 873 to 1,062. Verilator ran the flop primitive of the cell models as a blocking update, and a three-flop chain of `DFFHQx4_ASAP7_75t_R` alone passed each new value through in one edge (20 of 35 cycles wrong, none with nonblocking flops). The flops are now nonblocking processes in the Verilator builds | build 7.4 min, run 3.4 min to cycle 31,971 | `make gls GLS_UNITS=thn_cmp` |
-| 4 | `thn_cmp`, with the flop models fixed | 27,072 | passed: 91,301 cycles, 194,091 checks, no error | build 4.5 min, run 3.1 min | `make gls GLS_UNITS=thn_cmp` |
+| 4 | `thn_cmp`, with the flop models fixed | 27,072 | passed: 91,301 cycles and 194,091 checks with no error, the same counts as the RTL in `make test TESTS=top_smoke` (21 s) | build 4.5 min, run 3.1 min | `make gls GLS_UNITS=thn_cmp` |
 
 The netlists by partition, each from `make synth THN_UNIT=<module>`
 (`THN_MACROS=1` for the own logic of `thn_patgen`):
