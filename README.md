@@ -412,6 +412,8 @@ layouts and other builds.
 | 2 | the 13 modules whose RTL is not changing: `thn_cmp`, `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_gate`, `thn_patgen_lane`, `thn_apply_res`, `thn_apply_lane`, `thn_apply_ovr`, `thn_eye_span`, `thn_eye_center`, `thn_eye_ctrl`, `thn_pm` | 164,975 | not run: Verilator was killed by the kernel at 6.4 GB of memory, with the machine out of memory, before it wrote any C++ | 19 min | `make gls GLS_UNITS="thn_cmp thn_regs thn_fsp thn_lvl thn_gate thn_patgen_lane thn_apply_res thn_apply_lane thn_apply_ovr thn_eye_span thn_eye_center thn_eye_ctrl thn_pm"` |
 | 3 | `thn_cmp` | 27,072 | failed, traced to the flop models: the first read eye ended with RD_TIMEOUT (ERR_INFO 0x601) where the reference passed, and the compare counted 3 errors per pin where the reference counted 873 to 1,062. Verilator ran the flop primitive of the cell models as a blocking update, and a three-flop chain of `DFFHQx4_ASAP7_75t_R` alone passed each new value through in one edge (20 of 35 cycles wrong, none with nonblocking flops). The flops are now nonblocking processes in the Verilator builds | build 7.4 min, run 3.4 min to cycle 31,971 | `make gls GLS_UNITS=thn_cmp` |
 | 4 | `thn_cmp`, with the flop models fixed | 27,072 | passed: 91,301 cycles and 194,091 checks with no error, the same counts as the RTL in `make test TESTS=top_smoke` (21 s) | build 4.5 min, run 3.1 min | `make gls GLS_UNITS=thn_cmp` |
+| 5 | `thn_regs`, `thn_lvl`, `thn_gate`, `thn_patgen_lane`, `thn_apply_ovr`, `thn_eye_ctrl`, `thn_pm` | 51,347 | passed, same counts | build 6.5 min (2.1 GB), run 3.7 min | `make gls GLS_UNITS="thn_regs thn_lvl thn_gate thn_patgen_lane thn_apply_ovr thn_eye_ctrl thn_pm"` |
+| 6 | `thn_fsp`, `thn_apply_res`, `thn_apply_lane`, `thn_eye_span`, `thn_eye_center` | 86,556 | passed, same counts | build 10.9 min (3.5 GB), run 4.0 min | `make gls GLS_UNITS="thn_fsp thn_apply_res thn_apply_lane thn_eye_span thn_eye_center"` |
 
 The netlists by partition, each from `make synth THN_UNIT=<module>`
 (`THN_MACROS=1` for the own logic of `thn_patgen`):
@@ -419,18 +421,18 @@ The netlists by partition, each from `make synth THN_UNIT=<module>`
 | Module | Cells | Run as a netlist |
 |---|---:|---|
 | `thn_cmp` | 27,072 | run 3 failed on the flop models, run 4 passed |
-| `thn_regs` | 16,545 | not run, the builds of runs 1 and 2 stopped |
-| `thn_fsp` (with the 256x256 SRAM) | 13,465 | not run, the build of run 2 stopped |
-| `thn_lvl` | 12,760 | not run, the builds of runs 1 and 2 stopped |
-| `thn_gate` | 7,058 | not run, the builds of runs 1 and 2 stopped |
-| `thn_patgen_lane` (one for all 8) | 7,809 | not run, the builds of runs 1 and 2 stopped |
-| `thn_apply_res` | 14,971 | not run, the build of run 2 stopped |
-| `thn_apply_lane` (one for all 8) | 16,775 | not run, the build of run 2 stopped |
-| `thn_apply_ovr` | 1,807 | not run, the build of run 2 stopped |
-| `thn_eye_span` | 19,927 | not run, the build of run 2 stopped |
-| `thn_eye_center` | 21,418 | not run, the build of run 2 stopped |
-| `thn_eye_ctrl` | 5,001 | not run, the build of run 2 stopped |
-| `thn_pm` | 367 | not run, the build of run 2 stopped |
+| `thn_regs` | 16,545 | run 5 passed |
+| `thn_fsp` (with the 256x256 SRAM) | 13,465 | run 6 passed |
+| `thn_lvl` | 12,760 | run 5 passed |
+| `thn_gate` | 7,058 | run 5 passed |
+| `thn_patgen_lane` (one for all 8) | 7,809 | run 5 passed |
+| `thn_apply_res` | 14,971 | run 6 passed |
+| `thn_apply_lane` (one for all 8) | 16,775 | run 6 passed |
+| `thn_apply_ovr` | 1,807 | run 5 passed |
+| `thn_eye_span` | 19,927 | run 6 passed |
+| `thn_eye_center` | 21,418 | run 6 passed |
+| `thn_eye_ctrl` | 5,001 | run 5 passed |
+| `thn_pm` | 367 | run 5 passed |
 | `thn_apply_row` | 15,900 | not run |
 | `thn_drift_filter` | 33,847 | not run |
 | `thn_drift_osc` | 25,621 | not run |
@@ -464,9 +466,10 @@ Targets missed (each after two attempts, with its best figure):
   the present RTL and four more on earlier RTL, `thn_fsp` was still in
   detailed routing, and no parent has been laid out (see Layout below).
 - `top_smoke` has not run to its end on the whole-block netlist after two
-  attempts. Of the partition netlists only `thn_cmp` has been run in
-  place of its RTL, and it passed (see Gate-level simulation and the
-  gate-level bullets under Other limits).
+  attempts. Of the partition netlists, the 13 modules whose RTL is not
+  changing have been run in place of their RTL, and `top_smoke` passed
+  with each of them (see Gate-level simulation and the gate-level bullets
+  under Other limits).
 
 No release is named, because the layout of every partition, the
 gate-level `top_smoke` and a whole-block synthesis of the final RTL are
@@ -633,11 +636,11 @@ Other limits:
   the flop models with the blocking update that failed the `thn_cmp` run,
   so they could not have passed. The whole-block run has not been
   repeated with the fixed models.
-- Of the partition netlists, only `thn_cmp` has been run in place of its
-  RTL, and `top_smoke` passed with it. `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_gate`, `thn_patgen_lane`,
-  `thn_apply_res`, `thn_apply_lane`, `thn_apply_ovr`, `thn_eye_span`,
-  `thn_eye_center`, `thn_eye_ctrl`, `thn_pm`, `thn_apply_row` and the three
-  children of `thn_drift` are synthesized but have not reached a run, and
+- Of the partition netlists, the 13 modules whose RTL is not changing
+  passed `top_smoke` in place of their RTL, in three groups. `thn_apply_row`,
+  `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` and the own logic
+  of `thn_patgen` are synthesized but have not been run, and
   `thn_seq`, `thn_eye_pin` and the own logic of `thn_drift`, `thn_apply`,
-  `thn_eye`, `thn_patgen` and `thn_top` have not been run as netlists. A
-  build of the 13 unchanging modules together needed 6.4 GB in Verilator.
+  `thn_eye` and `thn_top` have not been synthesized or run as netlists. A
+  build of the 13 unchanging modules together needed 6.4 GB in Verilator
+  and was killed, so they were run in smaller groups.
