@@ -572,8 +572,8 @@ below. The unit cases named here are those of the drift unit testbench.
        the distances the commit wrote moved by the steps applied since, and
        the pending and owed steps of cycle s. A step then counts once,
        either in the distances or in p and o.
-     - ``drift_walk_late_step``, ``top_walk_late_window``,
-       ``top_walk_late_window_min``
+     - ``drift_walk_late_step``, ``top_walk_late_window`` and
+       ``top_walk_late_window_min`` (both on the known-issues list)
    * - N2
      - A switch acknowledged after the re-measure's END zeroed every debt
        and hold. A walk still running then formed debts and holds from the
@@ -598,4 +598,5 @@ below. The unit cases named here are those of the drift unit testbench.
        hold and its event are in place before the bus is released, and
        the one retrain follows the END.
      - ``drift_walk_same_rank``, ``drift_walk_other_rank``,
-       ``top_walk_two_ranks``
+       ``drift_walk_hold_ranks``, ``seq_unit`` (re-measure END under a
+       walk), ``top_walk_two_ranks``

@@ -74,7 +74,8 @@ header for software is `sw/thn_regs.h`.
   with per-set-point baselines, guard-band and periodic re-measures of the
   read windows, a nudge that moves untracked read codes toward their
   re-measured centers with one debt per code shared with the oscillators,
-  codes held with a retrain event when their window leaves no room for a
+  the new debts and holds of a re-measure formed by one shared path that
+  walks the re-measured lanes one per cycle, codes held with a retrain event when their window leaves no room for a
   step (HOLD_INFO), and the retrain interrupt and sub-sequence. An error
   budget with the recommended tracking settings is part of the
   specification.
@@ -89,8 +90,10 @@ header for software is `sw/thn_regs.h`.
 - Clock gating of the sequencer, pattern, compare and search units, the
   low-power handshake, and tracking that continues with the APB clock
   stopped. The sequencer sleeps through frame spacing, WAIT entries,
-  settle times and answer latency, and is woken by a timer on the ungated
-  clock, its MRR beats, its search units or an abort.
+  settle times and answer latency, stages the next command or MRR entry
+  while the one before it runs, and is woken by a timer on the ungated
+  clock, its MRR beats, its search units, the end of a nudge walk or an
+  abort.
 
 Three parameters trim the build: `NUM_RANKS`, `PER_BIT_DESKEW` and
 `INBAND_TRACKING`. The shipped builds are the default (`rtl/thn.f`, two
@@ -203,6 +206,9 @@ counts above are upper bounds.
 | `thn_top`, minimal, units kept, before the nudge change | +244.1 ps | +3,834.5 ps | `make synth THN_BUILD=min` |
 | `thn_drift_nudge` alone, default, with the nudge change (123,886 cells, 14,883 um2) | +320.8 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift` flat, default, with the nudge change (183,952 cells, 22,426 um2) | +353.9 ps | | `make synth THN_UNIT=thn_drift` |
+| `thn_drift_nudge` with the shared walk, first version (34,347 cells) | +544.7 ps | | `make synth THN_UNIT=thn_drift_nudge` |
+| `thn_drift_nudge` with the shared walk, present RTL (31,946 cells) | +523.3 ps | | `make synth THN_UNIT=thn_drift_nudge` |
+| `thn_drift` own logic, with the first version of the walk (38,595 cells) | +618.0 ps | | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
 
 In both builds every path under 300 ps ended in the debt register of
 `thn_drift_nudge` and came through the oscillator steps that `thn_drift`
@@ -304,12 +310,12 @@ with `THN_MACROS=1` for a parent's own logic, at the slow corner before
 placement. Ports are counted in the netlist. The utilization is the
 estimate above, and for a parent it counts the area of its children too,
 since they sit inside its die. Every measured partition but the own
-logic of `thn_apply` is under the 40,000 cells of a leaf. The rows of
-`thn_drift` have not been measured on the new nudge, which replaces
-`thn_drift_nudge` with a state per code and one shared walk that forms
-the debts, at an expected 31,000 cells at most. With a few thousand cells
-of its own logic besides, `thn_drift` is then expected at about 35,000
-cells without its children.
+logic of `thn_apply` is under the 40,000 cells of a leaf. The own logic
+of `thn_drift` was measured with the first version of the nudge walk
+(a 34,347-cell nudge), and the children of `thn_drift` give only their
+cells, from the flat netlists that `make gls` synthesized. The `thn_seq`
+row was measured before the sequencer staged its next entry, and
+`thn_seq` has not been synthesized since.
 
 | Partition | Cells | um2 | Worst setup slack | Ports | Utilization needed |
 |---|---:|---:|---:|---:|---:|
@@ -326,10 +332,10 @@ cells without its children.
 | `thn_apply`, own logic with `thn_apply_row` and `thn_apply_res` | 41,546 | 4,596 | +837.3 ps | 13,254 | 22.0% |
 | `thn_apply_ovr` | 1,807 | 621 | +1,293.2 ps | 1,663 | 38.9% |
 | `thn_apply_lane` (one of 8) | 16,775 | 2,134 | +833.4 ps | 2,620 | over 40% |
-| `thn_drift`, own logic with `thn_drift_nudge` | not measured on the new nudge | | | | |
-| `thn_drift_filter` | not measured on the new nudge | | | | |
-| `thn_drift_osc` | not measured on the new nudge | | | | |
-| `thn_drift_queue` | not measured on the new nudge | | | | |
+| `thn_drift`, own logic with `thn_drift_nudge` (first version of the walk) | 38,595 | | +618.0 ps | | |
+| `thn_drift_filter` | 33,847 | | | | |
+| `thn_drift_osc` | 25,621 | | | | |
+| `thn_drift_queue` | 6,108 | | | | |
 | `thn_patgen`, own logic | 696 | 91 | +1,155.3 ps | 4,458 | over 40% |
 | `thn_patgen_lane` (one of 8) | 7,809 | 1,009 | +555.8 ps | 926 | over 40% |
 
@@ -493,6 +499,15 @@ Targets missed (each after two attempts, with its best figure):
   the loop has left behind gets one step per window at most, and none
   during a re-measure. `top_track_ui_cross` passes (1.89).
 
+- `thn_drift_nudge` synthesizes to 31,946 cells (+523.3 ps) against at
+  most 31,000, after two attempts (`make synth THN_UNIT=thn_drift_nudge`).
+  The first, which shares one debt-forming path walked over the lanes,
+  took it from 123,886 to 34,347 cells. The second formed the placement
+  sum once per lane slot in that path, and a Yosys sequential equivalence
+  check found it equal to the first at both shipped parameter sets. About
+  200 cells per code remain (the debt, the outstanding step and its stage,
+  the hold, and the step up, none and down formed ahead of the late
+  oscillator gain).
 - The layout sign-off (`make pnr`) is missed after two attempts. Of the
   16 leaves of the default build, three are laid out to the end on
   earlier RTL, `thn_fsp` was still in detailed routing, and no parent has
@@ -515,22 +530,25 @@ Design limits:
   during a WAIT entry is therefore acknowledged only after the rest of the
   wait (up to 65,535 cycles) and the exit sub-sequence; its 200-cycle
   limit counts from the acknowledge.
-- An oscillator round keeps the sequencer clock open for 155 of 199
-  cycles in the unit testbench (116 of 139 at one rank), against about 60
-  in the plan's budget, after two attempts. The first took each MRR value
-  in the cycle of its beat (from 174 of 199). The second staged the next
-  CMD or MRR entry while the one before it ran and dropped the frame and
-  value pulses without a clock edge, which reached 63 of 162. It was taken
-  out again because `top_stress_all` then read wrong data on one lane
-  after a firmware abort of a write-eye step. The same failure was later
-  seen on new seeds without the staging and traced to the testbench,
-  whose controller model kept reading lanes that the abort's reload had
-  moved (now fixed), so the staging was probably not its cause. It has
-  not been tried again. A
-  two-rank MRR entry with a wait of 2 keeps the clock open in 7 of its 8
-  cycles (the decode, the two frames, the cycle after the first, the
-  fetch and load of the next entry and the end of the wait). A re-measure
-  of both ranks keeps the clock open for about 580 cycles.
+- An oscillator round keeps the sequencer clock open for 65 of 161
+  cycles in the unit testbench (45 of 111 at one rank), against about 60
+  in the plan's budget. The sequencer stages the next CMD or MRR entry
+  while the one before it runs and drops the frame and value pulses
+  without a clock edge. The staging had been taken out once, when
+  `top_stress_all` read wrong data after a firmware abort. That failure
+  was traced to the stress test's controller model, which kept reading
+  lanes that the abort's reload had moved, and a second such fault, after
+  the reload that follows a failed step, was found on seed 104 and fixed
+  in the testbench. A re-measure of both ranks keeps the clock open for
+  575 of 1,596 cycles in the unit testbench.
+- A retrain asked for in the cycle in which a firmware START or RESUME
+  reaches the sequencer, or in the cycle after it, is forgotten: the
+  sequence runs, no retrain follows, and RETRAIN stays set until firmware
+  clears it. A retrain asked for two or more cycles after the START waits
+  and runs after the sequence, and a re-measure request is kept in every
+  case. The specification gives these outcomes under Requests that arrive
+  together. No top-level test lines the two up to the cycle yet; the
+  outcomes were seen in simulation with internal probes.
 - A lane filter (in-band tracking without per-bit deskew, which no shipped
   build uses) moved a code away from its center in 801 of 52,983 steps of
   the jitter case of `drift_unit_lane`. No code got more than 1.5 fine
@@ -609,7 +627,9 @@ Other limits:
   proves it for `thn_lvl` and `thn_gate` by induction. For `thn_eye` the
   proof is bounded to 24 cycles (421 s alone on this machine), because its
   induction does not close from the ports.
-- The whole block was last synthesized just before the nudge change, which
+- The whole block has not been synthesized on the present RTL (the nudge
+  walk, the sequencer staging and the partition tree). It was last
+  synthesized just before an earlier nudge change, which
   moves the handed-over oscillator step after the sums in
   `thn_drift_nudge`. Its paths to the nudge's debt were then the only ones
   under 300 ps (+35.7 ps default, +244.1 ps minimal), and no path missed.
@@ -620,17 +640,26 @@ Other limits:
   the change.
 - The own logic of `thn_apply` (41,546 cells with `thn_apply_row` and
   `thn_apply_res`) is above the 40,000 cells of a layout leaf (see
-  Partition). The own logic of `thn_drift` fits only once the new nudge
-  is in place, and it has not been measured with it.
+  Partition). A cut that keeps the first readout stage of the row and
+  result muxes in `thn_apply_lane` would bring it under, and has not been
+  made.
+- The own logic of `thn_drift` with the nudge inside it measured 38,595
+  cells (+618.0 ps, `make synth THN_UNIT=thn_drift THN_MACROS=1`) with the
+  first version of the walk. The final nudge, proved equal to it, has
+  2,401 fewer cells in its own synthesis, and `thn_drift` was not
+  synthesized again.
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
   assertion checks it, but no proof does.
-- A code becomes held in the sixth cycle after its re-measure commit. A
+- A code becomes held six cycles after the nudge walk takes its lane. A
   step of that code dropped in the cycles before still asks for a
-  re-measure, and the hold's retrain event reaches RETRAIN two to three
-  cycles after the new debt is placed, which the specification does not
-  time.
+  re-measure.
+- `top_scan_mode_train` checks the clock enables under scan mode against
+  the same read eye run without scan mode, cycle for cycle, and against
+  the rules the specification states for idle and WAIT cycles. The
+  specification gives no per-cycle rule for the enables of the pattern,
+  compare and search units, so those are checked only by that equality.
 - A drain after an abort counts the read timeout from its own start, not
   from the last read request, so an abort while a point waits for its
   result can hold the drain for up to about twice the read timeout after
