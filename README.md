@@ -152,12 +152,12 @@ specification's.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests | 203 tests in the last full run (41 unit and 162 top-level on both builds): 200 passed and 3 failed on the known-issues list. The 13 top-level tests added after that run passed on their own seeds and on seed 11, and on the final tree with the four set-point collapse tests whose testbench changed after it (17 of 17). New seeds from 101 up of the stress, abort, switch, set-point, PHY-update and reset tests found five testbench faults, since fixed, and no block fault | every test passes | `make test`; the seeds with `make test TESTS=<tests> SEED=n` |
-| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 319,549 core cycles on the default build (both ranks), 159,970 on the minimal build, with the read and write eyes at the recommended 32 fine passes | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
+| Tests | 227 tests in the last full run (47 unit and 180 top-level on both builds): 222 passed and 5 failed on the known-issues list. `top_stress_all` also passed on seeds 101 to 110 with the sequencer staging, after a testbench fault found on seed 104 was fixed | every test passes | `make test`; the seeds with `make test TESTS=<tests> SEED=n` |
+| Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 319,563 core cycles on the default build (both ranks), 159,961 on the minimal build, with the read and write eyes at the recommended 32 fine passes | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.180, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
-| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.92 fine steps on the default build (9,198,144 checks), where the reference model checked 68,425 of the 69,935 in-band steps window by window, and 1.80 on the minimal build (4,455,432 checks), with 17,928 oscillator steps checked. No read data error. On seeds 11, 22, 33, 44 and 55, run on the RTL before the nudge's sum change, which a Yosys equivalence check found to be the same logic: default 1.97, 1.78, 1.90, 1.78, 1.88, minimal 1.81, 1.91, 1.87, 1.84, 1.80 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
-| Clock enables low in steady traffic with tracking, same runs (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 97.82%, 98.34%, 98.06%, 98.34% (556 oscillator rounds, 29 re-measures), minimal build 97.13%, 98.89%, 98.37%, 98.89% (1,041 oscillator rounds, 40 re-measures, at the recommended interval of 4,096 cycles). Lowest thn_seq figure on the five more seeds: 97.76% default, 97.14% minimal | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.82 fine steps on the default build (9,219,744 checks), where every one of the 69,657 in-band steps falls in a class that the loop-filter model checks (68,191 applied as predicted, 1,410 merged with a pending step of their direction, 34 dropped as predicted, 11 applied where the arrival band left the window open, the rest still in flight at the end; see the test plan), and 1.79 on the minimal build (4,485,096 checks), with 17,928 oscillator steps checked. No read data error. Seeds 11, 22, 33, 44 and 55 were last run on the RTL before the nudge walk and the sequencer staging: default 1.97, 1.78, 1.90, 1.78, 1.88, minimal 1.81, 1.91, 1.87, 1.84, 1.80 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
+| Clock enables low in steady traffic with tracking, same runs (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 98.59%, 98.28%, 98.00%, 98.28% (558 oscillator rounds, 30 re-measures), minimal build 98.34%, 98.89%, 98.38%, 98.89% (1,047 oscillator rounds, 40 re-measures, at the recommended interval of 4,096 cycles). The five more seeds were last run before the sequencer staging (lowest thn_seq figure 97.76% default, 97.14% minimal) | at least 97% each | `top_track_drift`, `top_track_drift_min` |
 | Coverage of the RTL, both builds, unit and top-level tests merged | 98.8% of lines (929 of 940), 99.3% of branches (1,172 of 1,180), 14 exclusions with reasons. Covergroups: 295 of 316 bins hit, every unhit bin listed with its reason and none of them marked as reachable | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
@@ -510,8 +510,8 @@ Targets missed (each after two attempts, with its best figure):
   oscillator gain).
 - The layout sign-off (`make pnr`) is missed after two attempts. Of the
   16 leaves of the default build, three are laid out to the end on
-  earlier RTL, `thn_fsp` was still in detailed routing, and no parent has
-  been laid out (see Layout below).
+  earlier RTL, `thn_fsp` and `thn_regs` were still in detailed routing,
+  and no parent has been laid out (see Layout below).
 - `top_smoke` has not run to its end on the whole-block netlist after two
   attempts. Of the partition netlists, the 13 modules whose RTL is not
   changing have been run in place of their RTL, and `top_smoke` passed
@@ -581,7 +581,14 @@ Layout:
   25.5 ps after clock tree synthesis and by 17.8 ps after global routing
   with no hold buffer, with +688.9 ps of setup slack and no routing
   overflow, and had 4,300 violations after its first detailed routing
-  pass, with the second pass under way when these results were taken.
+  pass. It was stopped in the second pass. A fourth run of the same
+  floorplan on the present RTL again had 4,300 violations after the first
+  pass and 3,372 halfway through the second when these results were
+  taken, on a machine loaded by simulations, and had not finished.
+- `thn_regs` needs a die perimeter of 400 um for its 4,164 ports, which
+  the default 40% utilization did not give (the pin placer stopped). At
+  20% its layout on the present RTL reached detailed routing and was in
+  its first pass when these results were taken.
 - The layout of the parent `thn_drift` (`THN_MACROS=1`) was stopped in
   the first detailed routing pass of its first child, `thn_drift_filter`
   (33,847 cells in synthesis, 4,640 violations at 90% of the pass, no
@@ -591,8 +598,8 @@ Layout:
   out, so the step where a parent reads its children's abstracts is
   still untested, and the nets that join the children are timed only in a
   flat or whole-block synthesis.
-- `thn_regs`, `thn_apply_lane`, `thn_eye_span`, `thn_patgen_lane` and
-  `thn_seq` have not been laid out, and `thn_cmp` has not been laid out
+- `thn_apply_lane`, `thn_eye_span`, `thn_patgen_lane` and `thn_seq`
+  have not been laid out, and `thn_cmp` has not been laid out
   under the present port constraints. Its earlier run under a single
   90 ps figure needed 3,224 hold buffers at the read-data inputs.
   `thn_apply_row` (8,866 ports at 3%) spent over two hours in placement in
