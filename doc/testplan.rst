@@ -497,7 +497,10 @@ cover it. A test marked "planned" does not exist yet.
        must clear when the request drops without a core reset. A request
        held high through a core reset must not be acknowledged in the next
        1,000 cycles, and once it has been low it is acknowledged again.
-     - ``top_lp_rules``
+       A request raised while a read eye runs must not be acknowledged
+       before the bus is released, and must be acknowledged within 200
+       cycles after the sequence ends.
+     - ``top_lp_rules``, ``top_lp_rules_min``
    * - remeasure_stop
      - Periodic re-measures after a jitter-free training. Firmware aborts
        one in its reads, and in the next one pin of rank 0 has moved 40

@@ -460,6 +460,37 @@ class error_tests extends tb_train_tests;
     tb_log::check(waited > 0 && waited <= 8, $sformatf(
                   "a light request after the reset and a low i_lp_req took %0d cycles", waited));
     lp_release();
+    lp_during_training(light);
+  endtask
+
+  // A request raised while a read eye runs is acknowledged only after the
+  // sequence has ended and released the bus
+  task lp_during_training(int depth);
+    eye_result_t expected;
+    bit done;
+    bit failed;
+    longint limit;
+    env.init_block();
+    quiet_controller();
+    build_read_eye(1, 8'h01, 3);
+    expected = env.ref_.read_eye(1, 8'h01, env.profiles[0], 3);
+    plan_read_eye(expected, 1'b0, flow_start);
+    env.start_sequence(flow_start);
+    env.wait_cycles(rand_range(200, 1000));
+    tb_log::check(env.vif.trn_req, "the read eye ended before the low-power request");
+    env.vif.lp_req = 1'b1;
+    env.vif.lp_wakeup = 4'(depth);
+    while (env.vif.trn_req || env.vif.trn_gnt) begin
+      tb_log::check(!env.vif.lp_ack, "low power acknowledged while a training sequence runs");
+      env.wait_cycles(1);
+    end
+    env.wait_sequence_end(done, failed);
+    check_outcome(expected, done, failed);
+    if (expected.passed) env.adopt_codes(expected, 8'h01);
+    limit = env.cycle + 200;
+    while (env.cycle < limit && !env.vif.lp_ack) env.wait_cycles(1);
+    tb_log::check(env.vif.lp_ack, "low power not acknowledged after the read eye ended");
+    lp_release();
   endtask
   // VREF-SET RUN ERRORS
   // A write eye on every lane whose Vref-set run meets a step kind that is
