@@ -158,7 +158,7 @@ specification's.
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.82 fine steps on the default build (9,219,744 checks), where every one of the 69,657 in-band steps falls in a class that the loop-filter model checks (68,191 applied as predicted, 1,410 merged with a pending step of their direction, 34 dropped as predicted, 11 applied where the arrival band left the window open, the rest still in flight at the end; see the test plan), and 1.79 on the minimal build (4,485,096 checks), with 17,928 oscillator steps checked. No read data error. Seeds 11, 22, 33, 44 and 55 were last run on the RTL before the nudge walk and the sequencer staging: default 1.97, 1.78, 1.90, 1.78, 1.88, minimal 1.81, 1.91, 1.87, 1.84, 1.80 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
 | Clock enables low in steady traffic with tracking, same runs (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 98.59%, 98.28%, 98.00%, 98.28% (558 oscillator rounds, 30 re-measures), minimal build 98.34%, 98.89%, 98.38%, 98.89% (1,047 oscillator rounds, 40 re-measures, at the recommended interval of 4,096 cycles). The five more seeds were last run before the sequencer staging (lowest thn_seq figure 97.76% default, 97.14% minimal) | at least 97% each | `top_track_drift`, `top_track_drift_min` |
-| Coverage of the RTL, both builds, unit and top-level tests merged | 98.8% of lines (929 of 940), 99.3% of branches (1,172 of 1,180), 14 exclusions with reasons. Covergroups: 295 of 316 bins hit, every unhit bin listed with its reason and none of them marked as reachable | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
+| Coverage of the RTL, both builds, unit and top-level tests merged | 98.9% of lines (974 of 985), 99.3% of branches (1,208 of 1,216), every exclusion with its reason. Covergroups: 294 of 316 bins hit in the last full run, which failed `make coverage` on one bin (a low-power request during training) that random timing had hit before and no longer did. `top_lp_rules` now raises that request on purpose and hits the bin on both builds, and the full merge was not run again | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
@@ -168,8 +168,8 @@ specification's.
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | No point request of a search unit in the cycle of its step done or Vref-set request, the rule the sequencer proof assumes | full proof by k-induction (depth 4) for `thn_lvl` and `thn_gate`, bounded proof to 24 cycles for `thn_eye` (one rank, per-lane windows), all inputs free | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
-| Planted test bugs | 96 rows: 77 killed, 17 proved equivalent by eqy, 2 waived with reasons. The last full run planted the 79 simulated rows and killed 77 (the 2 waived survived) | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI run on a clean clone with an empty HOME | 3,161 s in all on this 8-core machine, loaded by a layout run, a synthesis and other simulations: `make test COVERAGE=1` 2,210 s, `make coverage` 10 s and `make mutants` 941 s, with `make lint` (502 s), `make elab` (922 s) and `make formal` (1,633 s) beside them. Every stage passed. The run was taken before the last 13 top-level tests and the set-point collapse test fix, which were run alone | about 30 minutes | `.ci/run` |
+| Planted test bugs | 99 rows: 79 killed, 18 proved equivalent by eqy, 2 waived with reasons. The last run, on the final tree, planted the 81 simulated rows and killed 79 (the 2 waived survived) | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
+| CI run on a clean clone with an empty HOME | The last run, on a machine loaded by two layouts and other builds, took 1,809 s for `make test COVERAGE=1` (227 tests, no unlisted failure), 19 s for `make coverage` (failed on the bin above, since covered), 1,126 s for `make lint` and 1,953 s for `make elab` beside it (both passed). It was stopped in `make mutants` by the loss of the shell that ran it, together with `make formal`, of which the `thn_seq` and `thn_fsp` proofs had passed and the `thn_regs` proof was at step 49 of 50 after 37 minutes. `make mutants` then ran alone on the final tree in 1,032 s and passed. The whole run was not repeated | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
 
