@@ -587,8 +587,9 @@ Layout:
   taken, on a machine loaded by simulations, and had not finished.
 - `thn_regs` needs a die perimeter of 400 um for its 4,164 ports, which
   the default 40% utilization did not give (the pin placer stopped). At
-  20% its layout on the present RTL reached detailed routing and was in
-  its first pass when these results were taken.
+  20% its layout on the present RTL reached detailed routing, where these
+  results were taken. A first run at 20% was lost with the shell that ran
+  it, and the second was started late.
 - The layout of the parent `thn_drift` (`THN_MACROS=1`) was stopped in
   the first detailed routing pass of its first child, `thn_drift_filter`
   (33,847 cells in synthesis, 4,640 violations at 90% of the pass, no
