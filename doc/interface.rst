@@ -107,7 +107,9 @@ Clocks and resets
 
 All resets are synchronous and active low. Each reset input must be held
 low for at least 4 cycles of ``i_clk`` and 4 cycles of ``i_pclk`` (while
-``i_pclk`` runs). The block is in reset from the first cycle in which
+``i_pclk`` runs). The first APB reset after power-up must see 4 running
+cycles of ``i_pclk`` that end before ``i_rst_n`` rises. Until then the
+APB half of the bridge is undefined. The block is in reset from the first cycle in which
 ``i_rst_n`` is low, and it leaves reset 2 cycles after ``i_rst_n`` rises.
 
 Core reset alone
@@ -350,8 +352,9 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
    * - 0x008
      - STATUS
      - RO
-     - [0] busy, [1] bus held, [2] aborted, [3] lock, [10:4] current entry,
-       [21:16] passed steps, [25:24] live FSP, [31:28] FSP valid bits
+     - [0] busy, [1] bus held, [2] aborted, [3] lock, [10:4] current entry
+       (the entry whose frame, wait or step runs, also while the next entry
+       is staged during a CMD's wait), [21:16] passed steps, [25:24] live FSP, [31:28] FSP valid bits
    * - 0x00C
      - LOCK
      - RW
@@ -486,8 +489,9 @@ brackets. RW1C is write-one-to-clear, WO reads as 0.
    * - 0x120
      - MRR_DATA
      - RO
-     - [7:0] last mode-register read value, [8] a value has been captured
-       since reset
+     - [7:0] last mode-register read value of any destination, count
+       bytes (destinations 1 and 2) included, [8] a value has been
+       captured since reset
    * - 0x124
      - FSP_STATUS
      - RO
@@ -798,9 +802,11 @@ Sequence control
 ~~~~~~~~~~~~~~~~
 
 START
-   Accepted only when no sequence or sub-sequence runs, no set-point
-   switch is pending and no low-power request is acknowledged. Otherwise
-   it is ignored. The sequence starts at SEQ_CFG's start entry, with the
+   Accepted only when no sequence or sub-sequence runs and no low-power
+   request is being accepted or acknowledged (from the cycle after the
+   request is first seen). Otherwise it is ignored. A START during a
+   switch's acknowledge is accepted and aborted with ABORT_FSP without a
+   frame. The sequence starts at SEQ_CFG's start entry, with the
    passed-step record, the aborted flag and the error fields cleared, and
    the error counters of every pin cleared.
 
@@ -1136,7 +1142,8 @@ Lane edges without per-bit deskew
    below that smallest d_R, and the right scan only codes at or above
    that largest d_L. A lane without a left or right scan holds
    its largest d_L during it. A lane whose largest d_L is above its
-   smallest d_R has no window (NO_WINDOW, the lane's pin 0).
+   smallest d_R has no window. It still runs the fine delay passes, and
+   the step fails with NO_WINDOW (the lane's pin 0) at its commit.
 
    Every pin of the lane still gets its own left and right edge of each
    pass from its own results at the lane's points, as above, where L and
@@ -1544,16 +1551,20 @@ Matching beats
    Each lane matches its beats in order with its outstanding training
    reads and raw-capture requests. A read beat that meets a raw-capture
    request at the head of the order, a raw capture that meets a read, and
-   any beat with nothing outstanding are stray. They are not compared, do
-   not advance the order and are treated as STRAY_READ (see Aborts and
-   errors).
+   any beat with nothing outstanding are stray. They are not compared and
+   do not advance the order. A stray beat is the step error STRAY_READ
+   while a search step measures its points (see Aborts and errors), and
+   it is ignored in other entries, in Vref-set runs and in exit
+   sub-sequences.
 
 Error counters
    Each pin counts its failing bursts over every compared beat, including
    the beats of lanes outside the lane mask in an addressed channel,
-   saturating at 65535. The counters do not separate ranks. START and
-   RESUME clear the counters, and also forget any training read that never
-   returned.
+   saturating at 65535. The counters do not separate ranks. The beats of
+   a gate step are compared with the entry's pattern and counted too,
+   although the gate level itself is taken from the preamble detect
+   alone. START and RESUME clear the counters, and also forget any
+   training read that never returned.
 
 Live codes and updates
 ----------------------
@@ -1732,8 +1743,8 @@ without it one per lane and rank.
   threshold. A filter with no step yet uses the threshold both ways.
 * A set-point switch clears every filter (sum 0, no last direction). A
   read commit that is not a re-measure clears the filters of its rank and
-  lanes, and a load of a lane's stored rows (a reload or a restore)
-  clears the filters of that rank and lane. A clear in cycle t discards
+  lanes, and every load of a lane's stored rows (a reload, a restore or
+  the row loads of a switch) clears the filters of that rank and lane. A clear in cycle t discards
   the beats up to cycle t and counts the beats from cycle t+1. Disabling
   in-band tracking clears every filter.
 * The step asked for by the beat of cycle t arrives no earlier than
@@ -1755,7 +1766,10 @@ Enabled by TRACK_CFG bit 1. Each rank has one DQI and one DQO oscillator
 per channel. Oscillator (rank r, lane l) is the DQI oscillator of channel
 l/2 when l is even and its DQO oscillator when l is odd. Each keeps a
 16-bit baseline with a valid bit (reset 0 and invalid), its last count
-with a valid bit, and at most one step in flight.
+with a valid bit, and at most one step in flight. Disabling oscillator
+tracking stops new oscillator steps at once. A step already in flight is
+applied or dropped as usual, and the nudge still makes the steps handed
+to it.
 
 Rounds
    A round runs the oscillator start sub-sequence (SUBSEQ bits 6:0),
@@ -1769,14 +1783,21 @@ Rounds
    being asked for, the bus is not held, no low-power request is being
    accepted or acknowledged and no switch takes effect. Both requests are
    made no earlier than the interval or run time and, when nothing holds
-   them back, no more than 2 cycles later.
+   them back, no more than 2 cycles later. A round is in progress from its
+   start request until its read sub-sequence ends. The wait for the
+   interval is not part of a round, so a switch or a low-power request
+   leaves the interval counting.
 
 Cancel
    A set-point switch, a low-power request being accepted or acknowledged,
    or disabling oscillator tracking cancels a round in progress. A round
    waiting for its run time ends at once. A round whose sub-sequence was
-   asked for lets it run, and nothing more of the round follows. Count bytes are taken only while
-   the read sub-sequence of a round that has not been cancelled runs.
+   asked for lets it run, and nothing more of the round follows. Count
+   bytes are taken only while the read sub-sequence of a round that has
+   not been cancelled runs. After a low-power request cancels a round,
+   the next interval counts from the end of the sub-sequence that was
+   asked for, or, for a round waiting for its run time, from the cycle in
+   which the request is first seen.
 
 Counts
    A count is two MRR values (see Mode-register reads) of one rank and
@@ -2262,7 +2283,11 @@ margins around the loaded code.
 The valid bit of each set point, the live FSP and the retention flag are
 always-on state. A core reset keeps them, and ``i_aon_rst_n`` clears the
 valid bits and the retention flag and makes FSP 0 live. The live codes
-are not changed by an always-on reset alone.
+are not changed by an always-on reset alone. An always-on reset that
+meets a switch's acknowledge or a restore lets the handshake end, and
+leaves FSP 0 live with no valid bit and the retention flag clear. The
+live codes and configuration are then undefined until the next
+training.
 
 Live set stored
    The block keeps a flag (FSP_STATUS bit 9) that the live set equals the
@@ -2317,7 +2342,10 @@ Collapse save
    it again once the reset has ended, as for a SAVE, so ``o_lp_ack`` is
    never raised for a collapse without the retention flag. When
    ``i_lp_req`` falls without a core reset after the save, the retention
-   flag is cleared, because the copy is stale from then on.
+   flag is cleared, because the copy is stale from then on. An always-on
+   reset that begins while a collapse is acknowledged clears the
+   retention flag with ``o_lp_ack`` still high, so the collapse that
+   follows restores nothing.
 
 Restore
    A core reset that ends with the retention flag set is taken as the end
@@ -2433,7 +2461,12 @@ is taken by that entry. Once the wait after the entry's last frame has
 ended, the next entry may already run, because the spacing beyond the
 minimum is not specified (see Frames). An abort that arrives after that
 wait and before the next entry's first frame or wait can therefore be
-taken by either entry, and ERR_INFO names the entry that took it.
+taken by either entry, and ERR_INFO names the entry that took it. The
+same holds at the boundary after a search step's last rank, where the
+abort may be taken by the search entry or by the entry that runs next.
+An abort whose take cycle is
+the cycle in which the END of a sequence is taken stops the sequence
+with ABORT_FW, and ERR_INFO names the END. A later abort is ignored.
 
 After an abort, STATUS.aborted is set. RESUME restarts the sequence at
 the entry after the last search entry that passed (its exit sub-sequence
@@ -2486,8 +2519,8 @@ the pin.
      - reserved, not raised by this release
    * - 10
      - STRAY_READ
-     - a read beat arrived with no training read outstanding while the
-       block held the bus
+     - a read beat arrived with nothing outstanding while a search step
+       measured its points
 
 Requests that meet
 ------------------

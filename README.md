@@ -675,10 +675,10 @@ Other limits:
   checks only the lower bound.
 - A SAVE or a collapse save that an always-on reset meets is written
   again after the reset, so a switch that waits for such a SAVE can take
-  longer than its 200-cycle limit. The specification gives no outcome for
-  an always-on reset that meets a switch or a restore, and the tests
-  accept every whole outcome where the rules of the reset and of the
-  operation do not decide.
+  longer than its 200-cycle limit. An always-on reset that meets a
+  switch's acknowledge or a restore lets the handshake end and leaves
+  FSP 0 live with no valid bit, and the live codes and configuration are
+  undefined until the next training.
 - An abort or a switch that lands in a CMD, MRR or WAIT entry of a
   firmware sequence ends it without an exit sub-sequence, as the
   specification says, so a training mode set by an entry ahead of the
