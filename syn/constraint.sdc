@@ -29,11 +29,6 @@ if {[llength $apb_clock_port] > 0} {
   lappend clocks apb_clk
 }
 
-# No path between the clocks is timed, because the APB bridge holds its data across a four-phase thn_sync handshake.
-if {[llength $clocks] == 2} {
-  set_clock_groups -asynchronous -group {core_clk core_io} -group {apb_clk apb_io}
-}
-
 # PORT GROUPS
 # A unit with one clock times every port on it. Where both clocks exist, the
 # APB4 ports belong to the APB clock and all others to the core clock.
@@ -70,9 +65,19 @@ if {$clocks == {apb_clk}} {
 }
 
 # PORT DELAYS
-# Every port gets a fifth of its period as the maximum external delay. The
-# minimum input delay stands for the shortest path in the neighbouring block
-# and the minimum output delay for its hold requirement.
+# A path between two partitions is timed in two halves, in the sender up to
+# its output port and in the receiver from its input port. The output and
+# input delays add up to the period and the parent's wire budget, so two
+# leaves that each meet their ports also meet the path between them. The
+# parent keeps a tenth of the period for its wires, buffers and own logic
+# between the children, which is an assumption until a parent is laid out.
+# Inputs get the smaller share, because the leaves reach more logic from
+# their inputs than towards their outputs, most of which leave a register.
+# A combinational path from an input to an output cannot meet this budget.
+#
+# The minimum input delay is the hold margin that every sender guarantees by
+# its minimum output delay, and no more. Outputs met that margin in the first
+# layouts with no hold buffer.
 #
 # Each delay is taken from the clock at the clock pin of one register of the
 # partition (the first by name), not from the virtual clock, so that the
@@ -86,6 +91,11 @@ if {$clocks == {apb_clk}} {
 # THN_TREE_LATENCY at that pin, while the inputs are launched without it, so
 # their setup is easier by that figure until then. A clock without a register
 # keeps its virtual clock.
+set wire_share 0.10
+set input_share 0.40
+set output_share [expr {1.0 + $wire_share - $input_share}]
+set hold_share 0.02
+
 proc thn_reference_pin {clock} {
   set pins {}
   foreach pin [all_registers -clock [get_clocks $clock] -clock_pins] {
@@ -103,8 +113,41 @@ foreach {clock group_inputs group_outputs} $port_groups {
     set clock $real_clock
     set reference [list -reference_pin [get_pins $pin]]
   }
-  set_input_delay -max [expr {0.20 * $period}] -clock $clock {*}$reference $group_inputs
-  set_input_delay -min [expr {0.05 * $period}] -clock $clock {*}$reference $group_inputs
-  set_output_delay -max [expr {0.20 * $period}] -clock $clock {*}$reference $group_outputs
-  set_output_delay -min [expr {-0.02 * $period}] -clock $clock {*}$reference $group_outputs
+  set_input_delay -max [expr {$input_share * $period}] -clock $clock {*}$reference $group_inputs
+  set_input_delay -min [expr {$hold_share * $period}] -clock $clock {*}$reference $group_inputs
+  set_output_delay -max [expr {$output_share * $period}] -clock $clock {*}$reference $group_outputs
+  set_output_delay -min [expr {-$hold_share * $period}] -clock $clock {*}$reference $group_outputs
+}
+
+# DRIVE AND LOAD
+# A neighbour drives each input through a buffer of typical strength. Each
+# output carries a fanout of four, four A pins of BUFx2_ASAP7_75t_R at
+# 0.51 fF each in the slow RVT library of the platform.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 $outputs
+
+# BRIDGE
+# The command and response of the APB bridge are held across a four-phase
+# thn_sync handshake, which holds only if they settle within two periods of
+# the receiving clock. Every path from a register of one clock to a register
+# of the other is therefore bounded to one receiving period without clock
+# latency, and is not checked for hold. These are the command and request
+# into the core, the response and acknowledge into the APB half and, in
+# thn_top, the core reset into the APB half's synchronizer. The clocks are
+# not grouped as asynchronous, because OpenSTA then leaves these paths
+# unconstrained.
+#
+# A path from a port of one clock to the other is a reset level taken in by
+# a synchronizer, and is not timed.
+if {[llength $clocks] == 2} {
+  set core_group [get_clocks -quiet {core_clk core_io}]
+  set apb_group [get_clocks -quiet {apb_clk apb_io}]
+  set core_period [get_property [get_clocks core_clk] period]
+  set apb_period [get_property [get_clocks apb_clk] period]
+  set_max_delay $core_period -ignore_clock_latency -from $apb_group -to $core_group
+  set_max_delay $apb_period -ignore_clock_latency -from $core_group -to $apb_group
+  set_false_path -hold -from $apb_group -to $core_group
+  set_false_path -hold -from $core_group -to $apb_group
+  set_false_path -from $apb_inputs -to $core_group
+  set_false_path -from $core_inputs -to $apb_group
 }

@@ -25,12 +25,23 @@ report_checks -path_delay max -group_path_count 1000 -endpoint_path_count 1 \
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
+# BRIDGE
+# Every path between the two clocks is listed by endpoint with its max-delay
+# requirement, which shows that the bounds are timed.
+if {[llength [get_clocks -quiet {core_clk apb_clk}]] == 2} {
+  foreach {from to} {apb_clk core_clk core_clk apb_clk} {
+    report_checks -path_delay max -from [get_clocks $from] -to [get_clocks $to] \
+      -group_path_count 1000 -endpoint_path_count 1 -format end -digits 1
+  }
+}
+
 # PARTITION CROSSINGS
 # With THN_CROSS_LIMIT set, the worst path of every endpoint below that slack
-# is listed with the partitions it passes through, by instance name. The tree
-# of syn/partition.mk comes in THN_TREE. A child is found at the first
-# instance in the path that is named after it, and a path outside every
-# child is named after the unit.
+# is listed with the partitions it passes through, by instance name, and the
+# time it spends in each (in the first one from the startpoint's output). The
+# tree of syn/partition.mk comes in THN_TREE. A child is found at the first
+# instance in the path that is named after it, and a path outside every child
+# is named after the unit.
 proc thn_partition {tree unit name} {
   set parent $unit
   set scope {}
@@ -58,14 +69,22 @@ if {[info exists ::env(THN_CROSS_LIMIT)]} {
   foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
                         -endpoint_path_count 1 -slack_max $::env(THN_CROSS_LIMIT) -sort_by_slack] {
     set parts {}
+    set entries {}
     foreach point [get_property $path_end points] {
       set part [thn_partition $::env(THN_TREE) $::env(THN_UNIT) [get_full_name [get_property $point pin]]]
+      set arrival [get_property $point arrival]
       if {[lindex $parts end] ne $part} {
         lappend parts $part
+        lappend entries $arrival
       }
+    }
+    lappend entries $arrival
+    set shares {}
+    foreach part $parts entry [lrange $entries 0 end-1] next [lrange $entries 1 end] {
+      lappend shares [format "%s %.1f" $part [expr {$next - $entry}]]
     }
     puts [format "path %.1f %s -> %s : %s" [get_property $path_end slack] \
               [get_full_name [get_property $path_end startpoint]] \
-              [get_full_name [get_property $path_end endpoint]] [join $parts " > "]]
+              [get_full_name [get_property $path_end endpoint]] [join $shares " > "]]
   }
 }
