@@ -22,8 +22,6 @@ set_false_path -from $reset_sources
 report_checks -path_delay max -group_path_count 3 -digits 1
 report_checks -path_delay max -group_path_count 1000 -endpoint_path_count 1 \
   -slack_max 150 -format end -digits 1
-report_worst_slack -max -digits 1
-report_tns -digits 1
 
 # BRIDGE
 # Every path between the two clocks is listed by endpoint with its max-delay
@@ -34,6 +32,9 @@ if {[llength [get_clocks -quiet {core_clk apb_clk}]] == 2} {
       -group_path_count 1000 -endpoint_path_count 1 -format end -digits 1
   }
 }
+
+report_worst_slack -max -digits 1
+report_tns -digits 1
 
 # PARTITION CROSSINGS
 # With THN_CROSS_LIMIT set, the worst path of every endpoint below that slack
