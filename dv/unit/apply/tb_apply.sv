@@ -627,6 +627,19 @@ module tb_apply;
     return value;
   endfunction
 
+  // One code and one window on every pin of the given lanes
+  function automatic commit_t flat_commit(int rank, int target, lane_mask_t lanes, int code,
+                                          int left, int right);
+    commit_t value = random_commit(rank, target, 0, 0);
+    value.lane_mask = lanes;
+    for (int p = 0; p < NUM_PINS; p++) begin
+      value.code[p] = code_t'(code);
+      value.win_left[p] = margin_t'(left);
+      value.win_right[p] = margin_t'(right);
+    end
+    return value;
+  endfunction
+
   function automatic override_t random_override();
     override_t value = '0;
     value.en        = 1'($urandom_range(0, 3) != 0);
@@ -1166,15 +1179,18 @@ module tb_apply;
     lp_rate = 0;
   endtask
 
-  // Runs one training sequence that commits the given records
+  // Runs one training sequence that commits the given records. A random row
+  // reload after a commit would replace the committed values, so there is none.
   task automatic train_commits(commit_t records[$]);
     foreach (records[i]) commit_queue.push_back(records[i]);
     train_random_commits = 1'b0;
+    reload_random = 1'b0;
     train_rate = 1000;
     while (train_state == 0) @(negedge clk);
     train_rate = 0;
     wait_idle();
     train_random_commits = 1'b1;
+    reload_random = 1'b1;
   endtask
 
   task automatic apply_reset();
@@ -1383,7 +1399,6 @@ module tb_apply;
 
   task automatic case_saturation_and_guard();
     commit_t records[$];
-    commit_t record;
     int re = remeasures;
     int rt = retrains;
     $display("case: saturation at 0 and 1023, guard band");
@@ -1392,22 +1407,8 @@ module tb_apply;
     cfg.guard = 6'd3;
 
     // read codes at 0 with a wide window, write codes at 1023
-    record = random_commit(0, TGT_RD, 0, 0);
-    record.lane_mask = 8'hFF;
-    for (int p = 0; p < NUM_PINS; p++) begin
-      record.code[p] = '0;
-      record.win_left[p] = 7'd100;
-      record.win_right[p] = 7'd100;
-    end
-    records.push_back(record);
-    record = random_commit(0, TGT_WR, 0, 0);
-    record.lane_mask = 8'hFF;
-    for (int p = 0; p < NUM_PINS; p++) begin
-      record.code[p] = 10'd1023;
-      record.win_left[p] = 7'd100;
-      record.win_right[p] = 7'd100;
-    end
-    records.push_back(record);
+    records.push_back(flat_commit(0, TGT_RD, 8'hFF, 0, 100, 100));
+    records.push_back(flat_commit(0, TGT_WR, 8'hFF, 1023, 100, 100));
     train_commits(records);
     trk_queue.push_back('{rank: 0, wr: 0, up: '0, down: '1});
     trk_queue.push_back('{rank: 0, wr: 1, up: '1, down: '0});
@@ -1421,14 +1422,7 @@ module tb_apply;
 
     // guard band: window 500 - 5 .. 500 + 4, guard 3, so two steps down and one up fit
     records.delete();
-    record = random_commit(0, TGT_RD, 0, 0);
-    record.lane_mask = 8'hFF;
-    for (int p = 0; p < NUM_PINS; p++) begin
-      record.code[p] = 10'd500;
-      record.win_left[p] = 7'd5;
-      record.win_right[p] = 7'd4;
-    end
-    records.push_back(record);
+    records.push_back(flat_commit(0, TGT_RD, 8'hFF, 500, 5, 4));
     train_commits(records);
     re = remeasures;
     for (int i = 0; i < 3; i++) begin
@@ -1454,10 +1448,7 @@ module tb_apply;
     wait_idle();
     cfg.guard = 6'd1;
     records.push_back(random_commit(NUM_RANKS - 1, TGT_WR, 300, 3));
-    // A random row reload after the commit would replace the checked Vref.
-    reload_random = 1'b0;
     train_commits(records);
-    reload_random = 1'b1;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (records[0].lane_mask[l] && wr_vref[NUM_RANKS-1][l] != records[0].vref[l])
         fail("DRAM write Vref not committed");
@@ -1483,14 +1474,7 @@ module tb_apply;
     commit_t records[$];
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int k = 0; k < 2; k++) begin
-        commit_t record = random_commit(r, k == KIND_WR ? TGT_WR : TGT_RD, 0, 0);
-        record.lane_mask = 8'hFF;
-        for (int p = 0; p < NUM_PINS; p++) begin
-          record.code[p] = code_t'(value);
-          record.win_left[p] = 7'd100;
-          record.win_right[p] = 7'd100;
-        end
-        records.push_back(record);
+        records.push_back(flat_commit(r, k == KIND_WR ? TGT_WR : TGT_RD, 8'hFF, value, 100, 100));
       end
     end
     train_commits(records);
@@ -1540,7 +1524,8 @@ module tb_apply;
     wait_cycles(3);
     ctrl_kick = 1'b1;
     ctrl_kick_fsp = (old_fsp + 1) % NUM_FSP;
-    for (int i = 0; i < 40 && (ctrl_state != 0 || ctrl_kick); i++) begin
+    // A switch to a trained set point may hold its acknowledge for 200 cycles
+    for (int i = 0; i < 250 && (ctrl_state != 0 || ctrl_kick); i++) begin
       @(posedge clk);
       if (ctrlupd_ack) begin
         acked = 1'b1;
@@ -1713,12 +1698,14 @@ module tb_apply;
     // the step arrives while the sequence runs, so no window opens before the commit
     foreach (records[i]) commit_queue.push_back(records[i]);
     train_random_commits = 1'b0;
+    reload_random = 1'b0;
     train_rate = 1000;
     while (train_state == 0) @(negedge clk);
     train_rate = 0;
     trk_queue.push_back('{rank: 0, wr: 0, up: pin_mask_t'(1) << pin, down: '0});
     while (train_state != 0) @(negedge clk);
     train_random_commits = 1'b1;
+    reload_random = 1'b1;
     if (int'(rd_code[0][pin]) != code_before) fail("windows-only commit moved a code");
     if (int'(rd_vref[0][pin/PINS_PER_LANE]) != vref_before) fail("windows-only commit moved Vref");
     if (int'(live_rd_left[0][pin]) != 30 || int'(live_rd_right[0][pin]) != 3)
