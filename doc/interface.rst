@@ -1576,11 +1576,32 @@ Pending steps
    keeps it.
 
 Batching
-   A PHY update is requested once the oldest pending step has waited the
-   batching age. It is not requested while a training sequence runs, a
-   low-power request is acknowledged or a restore is in progress. When the
-   window bound of the programmed type is below 4 cycles, no request is
-   raised and CFG_ERROR is set instead.
+   The batching age counts from the first step that becomes pending while
+   no step is pending. A PHY update is requested once it has passed and a
+   step is still pending. A step that arrives in cycle t is pending from
+   cycle t+1, and a cancel or a clear in cycle t leaves it not pending from
+   cycle t+1. A batch ends in the first cycle in which no step is pending,
+   so a step cancelled or cleared while another stays pending still counts
+   for the age. A window also ends the batch in its window cycle, and so
+   does a switch in its first acknowledge cycle. A step still pending in
+   the next cycle starts a new batch there.
+
+   Let s be the first cycle of a batch and A the batching age. The request
+   rises in cycle c+1 for the first cycle c of the batch with c >= s+A in
+   which nothing holds it back, so a first step that arrives in cycle t
+   raises it in cycle t+A+2 at the earliest. A step cancelled in cycle c
+   itself does not stop the request. Once raised, the request stays up
+   until its acknowledge, and its window applies whatever is pending then,
+   possibly nothing. For example, with an age of 600, a step that arrives
+   in cycle t and is cancelled in cycle t+100 raises no request. If a step
+   of another code arrived in cycle t+50 and is still pending, the request
+   rises in cycle t+602.
+
+   It is not requested while a training sequence runs, a low-power request
+   is acknowledged or a restore is in progress. When the window bound of
+   the programmed type is below 4 cycles, no request is raised and
+   CFG_ERROR is set instead. It is set once per batch, and once more after
+   each change of the type or its bound that leaves the bound below 4.
 
 PHY-update window
    The grant is the first cycle in which ``i_phyupd_ack`` is high under

@@ -123,8 +123,11 @@ cover it. A test marked "planned" does not exist yet.
    * - update_window
      - Tracking steps reach the PHY only in granted windows, one step per
        code, all in one cycle, saturating and clamped to the window less
-       the guard band, batched by age. The window follows the registered
-       grant by one cycle, and the applied-step record follows the window.
+       the guard band, batched by age. A batch ends when no step is
+       pending, so a step cancelled or cleared by a commit raises no
+       request, and a cancel beside another pending step keeps the age of
+       the batch. The window follows the registered grant by one cycle,
+       and the applied-step record follows the window.
        A re-measure commit replaces windows and keeps codes, Vref and
        pending steps. In every top-level test the scoreboard checks that
        no code reaching the PHY changes outside a window or by more than

@@ -84,7 +84,7 @@ module thn_apply
 
   // INTERCONNECT
   logic                                                       commit;
-  logic                                                       trk_step;
+  logic                                                       trk_pending;
   logic                                                       window;
   logic                                                       window_nxt;
   logic                                                       discard_nxt;
@@ -113,7 +113,7 @@ module thn_apply
       .i_upd_age     (i_cfg.upd_age),
       .i_upd_bound   (i_cfg.upd_bound),
       .i_upd_type    (i_cfg.upd_type),
-      .i_trk_step    (trk_step),
+      .i_trk_pending (trk_pending),
       .i_seq_busy    (i_seq_busy),
       .i_bus_held    (i_bus_held),
       .i_lp_active   (i_lp_active),
@@ -164,7 +164,7 @@ module thn_apply
       .i_trk_wr           (i_trk_wr),
       .i_trk_up           (i_trk_up),
       .i_trk_down         (i_trk_down),
-      .o_trk_step         (trk_step),
+      .o_trk_pending      (trk_pending),
       .i_window_nxt       (window_nxt),
       .i_discard_nxt      (discard_nxt),
       .o_remeasure_req    (o_remeasure_req),
@@ -283,6 +283,14 @@ module thn_apply
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_phyupd_req && i_phyupd_ack |-> ##[1:4] !o_phyupd_req)
   else $error("thn_apply: o_phyupd_req held more than 4 cycles after the grant");
+
+  thn_apply_phyupd_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_phyupd_req
+  ) |-> $past(
+      trk_pending
+  ))
+  else $error("thn_apply: o_phyupd_req raised with no step pending");
 
   thn_apply_phyupd_raise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

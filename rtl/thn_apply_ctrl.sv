@@ -8,8 +8,8 @@ module thn_apply_ctrl
     input logic [ 3:0][7:0] i_upd_bound,
     input logic [ 1:0]      i_upd_type,
 
-    // Activity that holds off the handshakes
-    input logic i_trk_step,
+    // Pending steps and the activity that holds off the handshakes
+    input logic i_trk_pending,  // some step pending in this cycle
     input logic i_seq_busy,
     input logic i_bus_held,
     input logic i_lp_active,
@@ -80,8 +80,6 @@ module thn_apply_ctrl
   logic               swap_req_nxt;
   logic               window_r;
   logic               discard_r;
-  logic               batch_r;
-  logic               batch_nxt;
   logic [  AGE_W-1:0] age_r;
   logic [  AGE_W-1:0] age_nxt;
   logic               err_sent_r;
@@ -112,21 +110,19 @@ module thn_apply_ctrl
   assign o_discard_nxt = ctrl_grant && !same_fsp;
 
   // BATCH AGE
+  // A batch is a run of cycles with a step pending, so a cancel or a clear of
+  // its last step ends it. A window or a discard ends it too, and a step still
+  // pending in the next cycle starts the next batch.
   always_comb begin
-    batch_nxt = batch_r;
-    age_nxt   = age_r;
-    if (window_r || discard_r) begin
-      batch_nxt = i_trk_step;
-      age_nxt   = '0;
-    end else if (!batch_r) begin
-      batch_nxt = i_trk_step;
-      age_nxt   = '0;
+    age_nxt = age_r;
+    if (window_r || discard_r || !i_trk_pending) begin
+      age_nxt = '0;
     end else if (age_r != '1) begin
       age_nxt = age_r + 1'b1;
     end
   end
 
-  assign due = batch_r && age_r >= i_upd_age;
+  assign due = i_trk_pending && age_r >= i_upd_age;
 
   // WINDOW BOUND CHECK
   assign cfg_key = {i_upd_type, i_upd_bound[i_upd_type]};
@@ -139,7 +135,7 @@ module thn_apply_ctrl
     err_sent_nxt  = err_sent_r;
     err_key_nxt   = err_key_r;
     cfg_error_nxt = 1'b0;
-    if (window_r || discard_r || !batch_r) begin
+    if (window_r || discard_r || !i_trk_pending) begin
       err_sent_nxt = 1'b0;
     end else if (err_sent_r && cfg_key != err_key_r) begin
       err_sent_nxt = 1'b0;
@@ -250,7 +246,6 @@ module thn_apply_ctrl
       swap_req_r    <= 1'b0;
       window_r      <= 1'b0;
       discard_r     <= 1'b0;
-      batch_r       <= 1'b0;
       age_r         <= '0;
       err_sent_r    <= 1'b0;
       err_key_r     <= '0;
@@ -268,7 +263,6 @@ module thn_apply_ctrl
       swap_req_r    <= swap_req_nxt;
       window_r      <= o_window_nxt;
       discard_r     <= o_discard_nxt;
-      batch_r       <= batch_nxt;
       age_r         <= age_nxt;
       err_sent_r    <= err_sent_nxt;
       err_key_r     <= err_key_nxt;
@@ -353,6 +347,15 @@ module thn_apply_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cu_state_r == CU_ACK && !switch_r |=> ctrlupd_ack_r ##1 !ctrlupd_ack_r)
   else $error("thn_apply_ctrl: controller-update acknowledge not held exactly two cycles");
+
+  thn_ctrl_request_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !phyupd_req_r && !i_trk_pending |=> !phyupd_req_r)
+  else $error("thn_apply_ctrl: PHY update requested with no step pending");
+
+  thn_ctrl_age_in_batch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_trk_pending |=> age_r == '0)
+  else $error("thn_apply_ctrl: batch age kept over a cycle with no step pending");
 
   thn_ctrl_type_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phyupd_req_r && $past(

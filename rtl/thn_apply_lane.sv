@@ -35,6 +35,7 @@ module thn_apply_lane
     output logic                                                       o_retrain_req,
     output logic [NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] o_moved_up,
     output logic [NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] o_moved_down,
+    output logic                                                       o_trk_pending,
 
     // Row load from the set-point store, one strobe per rank
     input logic        [NUM_RANKS-1:0] i_load,
@@ -201,6 +202,11 @@ module thn_apply_lane
         i_commit_code[PINS_PER_LANE-1:1]
     };
   end
+
+  // ANY STEP PENDING
+  // Left unregistered, so the PHY-update raise sees the pending steps of its
+  // own cycle. It is an OR of flops and ends in the last gates of the raise.
+  assign o_trk_pending = |{pend_up, pend_down};
 
   // DROPPED STEPS
   // Registered here, so the store only ORs flops across the lanes. A held

@@ -21,7 +21,7 @@ module thn_apply_store
     input  logic      i_trk_wr,
     input  pin_mask_t i_trk_up,
     input  pin_mask_t i_trk_down,
-    output logic      o_trk_step,
+    output logic      o_trk_pending,
 
     // Update windows, registered here once per rank, kind and lane
     input  logic                         i_window_nxt,
@@ -67,8 +67,6 @@ module thn_apply_store
 );
 
   // SIZES
-  localparam int CODES_PER_LANE = PER_BIT_DESKEW ? PINS_PER_LANE : 1;
-  localparam int NUM_CODES = NUM_LANES * CODES_PER_LANE;
   localparam int LANES_PER_CHANNEL = NUM_LANES / NUM_CHANNELS;
 
   // APPLIED STEP VALID
@@ -104,6 +102,7 @@ module thn_apply_store
   // LANES
   logic   [NUM_LANES-1:0]                                                      lane_remeasure;
   logic   [NUM_LANES-1:0]                                                      lane_retrain;
+  logic   [NUM_LANES-1:0]                                                      lane_pending;
   logic   [NUM_LANES-1:0][NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] lane_moved_up;
   logic   [NUM_LANES-1:0][NUM_RANKS-1:0][    NUM_KINDS-1:0][PINS_PER_LANE-1:0] lane_moved_down;
   code_t  [NUM_LANES-1:0][NUM_RANKS-1:0][PINS_PER_LANE-1:0]                    lane_rd_code;
@@ -159,6 +158,7 @@ module thn_apply_store
         .o_retrain_req      (lane_retrain[lane]),
         .o_moved_up         (lane_moved_up[lane]),
         .o_moved_down       (lane_moved_down[lane]),
+        .o_trk_pending      (lane_pending[lane]),
         .i_load             (load[lane]),
         .i_load_data        (i_row_load_data),
         .i_ovr_hit          (i_ovr_hit[lane]),
@@ -210,21 +210,10 @@ module thn_apply_store
     end
   end
 
-  // TRACKING STEP REQUEST
-  // Only a request with a direction on a code's first pin starts a batch.
-  logic [NUM_CODES-1:0] code_step;
-
-  for (genvar index = 0; index < NUM_CODES; index++) begin : g_step_req
-    localparam int FIRST_PIN = index / CODES_PER_LANE * PINS_PER_LANE + index % CODES_PER_LANE;
-    assign code_step[index] = i_trk_up[FIRST_PIN] ^ i_trk_down[FIRST_PIN];
-  end
-
-  assign o_trk_step = |trk_rank_hit && |code_step;
-
   // DROPPED STEPS
   // Each lane registers its own request, so this OR has flops at its inputs.
   assign o_remeasure_req = |lane_remeasure;
-  assign o_retrain_req = |lane_retrain;
+  assign o_retrain_req   = |lane_retrain;
 
   // APPLIED STEPS
   logic [MAX_RANKS-1:0][NUM_KINDS-1:0][NUM_PINS-1:0] applied_up;
@@ -249,6 +238,10 @@ module thn_apply_store
   assign o_trk_applied.up    = applied_up;
   assign o_trk_applied.down  = applied_down;
   assign o_trk_applied.valid = applied_valid_r;
+
+  // ANY STEP PENDING
+  // The lanes OR their own pending flops, unregistered.
+  assign o_trk_pending = |lane_pending;
 
   // CHANNEL FIELDS
   // The CA code is loaded from the row of the channel's even lane.

@@ -191,8 +191,7 @@ module tb_apply;
     bit swap_req;
     bit abort;
     bit switch_hold;  // a switch met a held bus and waits for the sequence end
-    bit batch;
-    int age;
+    int age;  // cycles of the present batch
     bit err_sent;
     int err_type;
     int err_bound;
@@ -238,7 +237,6 @@ module tb_apply;
       swap_req = 0;
       abort = 0;
       switch_hold = 0;
-      batch = 0;
       age = 0;
       err_sent = 0;
       err_type = 0;
@@ -282,13 +280,25 @@ module tb_apply;
       return pu != 0 || cu != 0 || abort;
     endfunction
 
+    function bit any_pending();
+      int num_codes = PER_BIT_DESKEW ? NUM_PINS : NUM_LANES;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          for (int index = 0; index < num_codes; index++) begin
+            if (pending[r][k][index] != STEP_NONE) return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
     function void cycle(cycle_in_t in);
       bit window = pu == 2 || (cu == 1 && !switching);
       bit discard = cu == 1 && switching;
       bit switch_req = cu == 0 && in.ctrlupd_req && in.ctrlupd_fsp != in.live_fsp;
       bit switch_ack = ack && switching;
       bit do_commit = in.commit && in.bus_owned;
-      bit trk_step = 0;
+      bit pending_now = any_pending();
       bit drop_rd = 0;
       bit drop_wr = 0;
       bit due;
@@ -365,7 +375,6 @@ module tb_apply;
                 else drop_wr = 1;
               end
             end
-            if (trk_hit && (up != down)) trk_step = 1;
             // A step against a pending one that this cycle's window does not
             // take cancels it
             if (load || hit || discard) pending[r][k][index] = STEP_NONE;
@@ -421,13 +430,14 @@ module tb_apply;
       remeasure = drop_rd;
       retrain = drop_wr;
 
-      // Batch and configuration error
-      due = batch && age >= in.upd_age;
+      // Batch and configuration error. A batch is a run of cycles with a step
+      // pending, and a window or a discard ends it.
+      due = pending_now && age >= in.upd_age;
       bound_ok = in.upd_bound[in.upd_type] >= 4;
       raise_ok = pu == 0 && due && !in.phyupd_ack && !in.lp_active && !in.seq_busy
           && !in.bus_held && cu == 0 && !in.ctrlupd_req && !in.hold;
       cfg_error = 0;
-      if (window || discard || !batch) begin
+      if (window || discard || !pending_now) begin
         err_sent = 0;
       end else if (err_sent && (err_type != in.upd_type
                  || err_bound != in.upd_bound[in.upd_type])) begin
@@ -438,9 +448,8 @@ module tb_apply;
         err_bound = in.upd_bound[in.upd_type];
         cfg_error = 1;
       end
-      if (window || discard || !batch) begin
-        batch = trk_step;
-        age   = 0;
+      if (window || discard || !pending_now) begin
+        age = 0;
       end else if (age < 65535) begin
         age++;
       end
@@ -1163,7 +1172,7 @@ module tb_apply;
 
   task automatic wait_idle();
     int limit = 2000;
-    while ((upd_busy || ctrlupd_req || phyupd_ack || seq_busy || lp_active || model.batch
+    while ((upd_busy || ctrlupd_req || phyupd_ack || seq_busy || lp_active || model.any_pending()
             || fsp_state != 0 || restore_kick
             || trk_queue.size() != 0 || commit_queue.size() != 0) && limit > 0) begin
       @(negedge clk);
@@ -1264,21 +1273,101 @@ module tb_apply;
     cfg.upd_age = 16'd20;
   endtask
 
+  // Idle block, every code at 500 in a wide window, and the batching age
+  task automatic batch_setup(string title, int age);
+    $display("case: %s", title);
+    quiet();
+    wait_idle();
+    cfg.guard = 6'd2;
+    train_wide(500);
+    cfg.upd_age = 16'(age);
+  endtask
+
+  // A batch ends once no step is pending. The only step is cancelled by a
+  // step against it, and no request follows.
+  task automatic case_batch_cancel();
+    int raised = phyupd_raised;
+    batch_setup("batch ended by a cancelled step", 600);
+    trk_queue.push_back('{rank: 0, wr: 0, up: '0, down: pin_mask_t'(1)});
+    wait_cycles(100);
+    trk_queue.push_back('{rank: 0, wr: 0, up: pin_mask_t'(1), down: '0});
+    wait_cycles(900);
+    if (phyupd_raised != raised)
+      fail("PHY update requested after its only pending step was cancelled");
+    wait_idle();
+    if (int'(rd_code[0][0]) != 500) fail("cancelled step moved the read code");
+    cfg.upd_age = 16'd20;
+  endtask
+
+  // The only step waits past its age behind a sequence whose commit clears
+  // it, so no request follows the release
+  task automatic case_batch_commit_clear();
+    commit_t records[$];
+    int raised = phyupd_raised;
+    batch_setup("batch ended by a commit that clears its step", 300);
+    seq_busy = 1'b1;
+    trk_queue.push_back('{rank: 0, wr: 0, up: pin_mask_t'(1), down: '0});
+    wait_cycles(400);
+    records.push_back(flat_commit(0, TGT_RD, 8'h01, 520, 20, 20));
+    train_commits(records);
+    wait_cycles(600);
+    if (phyupd_raised != raised)
+      fail("PHY update requested after a commit cleared the only pending step");
+    if (int'(rd_code[0][0]) != 520) fail("read code not the committed one");
+    cfg.upd_age = 16'd20;
+  endtask
+
+  // A step cancelled while a step of another lane and kind stays pending
+  // leaves the batch, and the request comes at the age of the first step
+  task automatic case_batch_partial_cancel();
+    int raised = phyupd_raised;
+    int rank = NUM_RANKS - 1;
+    int other = 5 * PINS_PER_LANE;  // lane 5, its first pin
+    int first_step;
+    batch_setup("cancelled step beside a pending one", 600);
+    trk_queue.push_back('{rank: 0, wr: 0, up: '0, down: pin_mask_t'(1)});
+    wait_cycles(2);
+    first_step = last_trk_cycle;
+    wait_cycles(48);
+    trk_queue.push_back('{rank: rank, wr: 1, up: pin_mask_t'(1) << other, down: '0});
+    wait_cycles(50);
+    trk_queue.push_back('{rank: 0, wr: 0, up: pin_mask_t'(1), down: '0});
+    while (!phyupd_req && cycle_count - first_step < 1000) @(negedge clk);
+    if (cycle_count - first_step != 600 + 2)
+      fail($sformatf("request raised %0d cycles after the first step, expected 602",
+                     cycle_count - first_step));
+    wait_idle();
+    if (phyupd_raised - raised != 1)
+      fail($sformatf("%0d requests for one batch", phyupd_raised - raised));
+    if (int'(rd_code[0][0]) != 500) fail("cancelled read step was applied");
+    if (int'(wr_code[rank][other]) != 501) fail("pending write step was not applied");
+    cfg.upd_age = 16'd20;
+  endtask
+
   task automatic case_cfg_error();
     int errors_before = cfg_errors;
     int raised = phyupd_raised;
+    pin_mask_t mask = step_mask(3);
     $display("case: configuration error for a short bound");
     quiet();
     wait_idle();
     cfg.upd_type = 2'd2;
     cfg.upd_bound[2] = 8'd3;
-    trk_queue.push_back('{rank: 0, wr: 0, up: step_mask(3), down: '0});
+    trk_queue.push_back('{rank: 0, wr: 0, up: mask, down: '0});
     wait_cycles(200);
     if (cfg_errors - errors_before != 1) fail("expected one configuration error");
     if (phyupd_raised != raised) fail("request raised with a short bound");
+    // A cancel of every pending step ends the batch, and the next step starts
+    // one with its own error
+    trk_queue.push_back('{rank: 0, wr: 0, up: '0, down: mask});
+    wait_cycles(200);
+    if (cfg_errors - errors_before != 1) fail("configuration error without a new batch");
+    trk_queue.push_back('{rank: 0, wr: 1, up: '0, down: mask});
+    wait_cycles(200);
+    if (cfg_errors - errors_before != 2) fail("expected one configuration error for the new batch");
     cfg.upd_bound[2] = 8'd2;
     wait_cycles(50);
-    if (cfg_errors - errors_before != 2) fail("expected a second error after a bound change");
+    if (cfg_errors - errors_before != 3) fail("expected another error after a bound change");
     cfg.upd_bound[2] = 8'd4;
     wait_cycles(50);
     wait_idle();
@@ -1829,6 +1918,9 @@ module tb_apply;
 
     case_override();
     case_batching();
+    case_batch_cancel();
+    case_batch_commit_clear();
+    case_batch_partial_cancel();
     case_cfg_error();
     case_ctrl_vs_phy();
     case_ctrl_in_window();
