@@ -168,6 +168,11 @@ RTL assertion checks the window in the margin form that the store uses.
    * - ``o_phyupd_req`` never rises in a cycle after ``i_phyupd_ack``,
        ``i_lp_active``, ``i_seq_busy`` or ``i_hold`` was high.
      - ``thn_apply_phyupd_raise``, ``thn_ctrl_nothing_on_hold``
+   * - ``o_phyupd_req`` never rises in a cycle after one in which no step
+       was pending. The harness keeps its own copy of the pending steps of
+       pins 0 and 1, set and cleared as Pending steps in the interface
+       specification (Live codes and updates) states.
+     - ``thn_apply_phyupd_pending``, ``thn_ctrl_request_pending``
 
 Induction invariants
 ~~~~~~~~~~~~~~~~~~~~
@@ -186,6 +191,8 @@ proved along with the properties.
 * For pins 0 and 1 the harness edges equal the live code less the left
   distance and plus the right distance, and the two distances add up to
   at most 254.
+* The harness copy of the pending steps equals the pending flops of pins
+  0 and 1, and no other code has a pending step.
 
 Not covered
 ~~~~~~~~~~~

@@ -196,6 +196,9 @@ module thn_apply_fv
   logic [2:0] ack_age;
   logic signed [NUM_KINDS-1:0][MOVING_PINS-1:0][EDGE_W-1:0] left_edge;
   logic signed [NUM_KINDS-1:0][MOVING_PINS-1:0][EDGE_W-1:0] right_edge;
+  logic [NUM_KINDS-1:0][MOVING_PINS-1:0] pend_up;  // shadow of the pending steps
+  logic [NUM_KINDS-1:0][MOVING_PINS-1:0] pend_down;
+  logic pending_q;
 
   logic commit_event;
   logic grant_event;
@@ -256,6 +259,51 @@ module thn_apply_fv
                      && i_commit_target == (kind == 0 ? TGT_RD : TGT_WR)) begin
           left_edge[kind][pin]  <= EDGE_W'(i_commit_code[pin]) - EDGE_W'(i_commit_left[pin]);
           right_edge[kind][pin] <= EDGE_W'(i_commit_code[pin]) + EDGE_W'(i_commit_right[pin]);
+        end
+      end
+    end
+  end
+
+  // Shadow of the pending steps of the moving pins, by the rules of Pending
+  // steps. The window and the discard are the cycle after the grant and the
+  // first acknowledge cycle.
+  logic window_now;
+  logic discard_now;
+  logic [NUM_KINDS-1:0][MOVING_PINS-1:0] step_up;
+  logic [NUM_KINDS-1:0][MOVING_PINS-1:0] step_down;
+  logic [NUM_KINDS-1:0] commit_kind;
+
+  assign window_now  = grant_q || (ack_event && !swap_req);
+  assign discard_now = ack_event && swap_req;
+
+  always_comb begin
+    for (int kind = 0; kind < NUM_KINDS; kind++) begin
+      commit_kind[kind] = commit_event && i_commit_lanes[0]
+          && i_commit_target == (kind == 0 ? TGT_RD : TGT_WR);
+      for (int pin = 0; pin < MOVING_PINS; pin++) begin
+        step_up[kind][pin]   = i_trk_valid && i_trk_wr == kind[0] && i_trk_up[pin];
+        step_down[kind][pin] = i_trk_valid && i_trk_wr == kind[0] && i_trk_down[pin];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pending_q <= !init && (pend_up != '0 || pend_down != '0);
+    for (int kind = 0; kind < NUM_KINDS; kind++) begin
+      for (int pin = 0; pin < MOVING_PINS; pin++) begin
+        if (init || discard_now || commit_kind[kind]) begin
+          pend_up[kind][pin]   <= 1'b0;
+          pend_down[kind][pin] <= 1'b0;
+        end else if (!window_now && ((step_up[kind][pin] && pend_down[kind][pin])
+                     || (step_down[kind][pin] && pend_up[kind][pin]))) begin
+          pend_up[kind][pin]   <= 1'b0;
+          pend_down[kind][pin] <= 1'b0;
+        end else if (step_up[kind][pin] || step_down[kind][pin]) begin
+          pend_up[kind][pin]   <= step_up[kind][pin] && !step_down[kind][pin];
+          pend_down[kind][pin] <= step_down[kind][pin] && !step_up[kind][pin];
+        end else if (window_now) begin
+          pend_up[kind][pin]   <= 1'b0;
+          pend_down[kind][pin] <= 1'b0;
         end
       end
     end
@@ -358,6 +406,9 @@ module thn_apply_fv
       // No request under an acknowledge, in low power or during training
       assert (!(phyupd_req && !phyupd_req_q)
               || (!phyupd_ack_q && !lp_active_q && !seq_busy_q && !hold_q));
+
+      // No request raised while no step is pending
+      assert (!(phyupd_req && !phyupd_req_q) || pending_q);
     end
   end
 
@@ -372,6 +423,25 @@ module thn_apply_fv
                 == {COPIES{u_apply.u_ctrl.window_r}});
         assert (u_apply.u_store.g_lane[lane].u_lane.discard_r
                 == {COPIES{u_apply.u_ctrl.discard_r}});
+      end
+    end
+
+    // Only the moving pins have pending steps, and they match the shadow
+    always @(posedge i_clk) begin
+      if (!init) begin
+        for (int kind = 0; kind < NUM_KINDS; kind++) begin
+          for (int slot = 0; slot < PINS_PER_LANE; slot++) begin
+            if (lane == 0 && slot < MOVING_PINS) begin
+              assert (u_apply.u_store.g_lane[lane].u_lane.pend_up[0][kind][slot]
+                      == pend_up[kind][slot]);
+              assert (u_apply.u_store.g_lane[lane].u_lane.pend_down[0][kind][slot]
+                      == pend_down[kind][slot]);
+            end else begin
+              assert (!u_apply.u_store.g_lane[lane].u_lane.pend_up[0][kind][slot]);
+              assert (!u_apply.u_store.g_lane[lane].u_lane.pend_down[0][kind][slot]);
+            end
+          end
+        end
       end
     end
   end
