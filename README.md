@@ -209,6 +209,7 @@ counts above are upper bounds.
 | `thn_drift_nudge` with the shared walk, first version (34,347 cells) | +544.7 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift_nudge` with the shared walk, present RTL (31,946 cells) | +523.3 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift` own logic, with the first version of the walk (38,595 cells) | +618.0 ps | | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
+| `thn_top`, default, units kept, present RTL and port budget (614,455 cells, 82,150 um2) | -643.5 ps | +1,396.9 ps | `make synth` |
 
 In both builds every path under 300 ps ended in the debt register of
 `thn_drift_nudge` and came through the oscillator steps that `thn_drift`
@@ -225,14 +226,14 @@ debt is formed, and for the new debt itself), and the step only selects
 one of them. In the nudge alone the path from the step inputs
 (`report_checks -from`) takes 532 ps, which would leave the default path
 about +380 ps. The worst path of the nudge alone now starts at the further
-owed steps of `thn_drift_osc`, which the port budget places at a fifth of
-the period. In the whole block they come from a flop, which would leave
+owed steps of `thn_drift_osc`, which the port budget of that run placed
+at a fifth of the period. In the whole block they come from a flop, which would leave
 about +520 ps.
 
 Paths that grow after placement must keep at least 300 ps of margin.
 `make synth THN_CROSS_LIMIT=<ps>` also lists the worst path of every endpoint
-below that slack with the partitions it passes through, and the single
-paths named here were read from that list. Before the nudge change, every
+below that slack with the partitions it passes through and the time it
+spends in each, and the single paths named here were read from that list. Before the nudge change, every
 path that ended outside the nudge had at least +469.0 ps in the default
 build, from the MRR head register of `thn_seq` to the clock enable
 outputs, and +405.3 ps in the minimal build, from the commit flop of
@@ -313,31 +314,34 @@ since they sit inside its die. Every measured partition but the own
 logic of `thn_apply` is under the 40,000 cells of a leaf. The own logic
 of `thn_drift` was measured with the first version of the nudge walk
 (a 34,347-cell nudge), and the children of `thn_drift` give only their
-cells, from the flat netlists that `make gls` synthesized. The `thn_seq`
-row was measured before the sequencer staged its next entry, and
-`thn_seq` has not been synthesized since.
+cells, from the flat netlists that `make gls` synthesized. The first slack
+column was measured under the former port budget, a fifth of the period
+in and out with no driving cell or load. The second is under the present
+budget (see below) and was measured on the present RTL for the six
+partitions that have a figure, by `make synth THN_UNIT=<partition>
+BUILD_ROOT=<dir>`. The other partitions were not synthesized under it.
 
-| Partition | Cells | um2 | Worst setup slack | Ports | Utilization needed |
-|---|---:|---:|---:|---:|---:|
-| `thn_top`, own logic with `thn_gate` | 7,842 | 924 | +826.8 ps | 6,237 | over 40% |
-| `thn_cmp` | 27,072 | 3,923 | +1,070.2 ps | 4,760 | 30.0% |
-| `thn_regs` | 16,545 | 2,146 | +1,029.7 ps | 4,164 | 21.4% |
-| `thn_fsp` (with the 256x256 SRAM) | 13,465 | 4,358 | +1,099.8 ps | 2,994 | over 40% |
-| `thn_lvl` | 12,760 | 1,507 | +826.4 ps | 3,636 | 19.7% |
-| `thn_seq` (with two 128x64 SRAMs) | 11,086 | 2,104 | +443.5 ps | 1,843 | over 40% |
-| `thn_eye`, own logic with `thn_eye_center` | 32,567 | 4,158 | +958.5 ps | 7,550 | over 40% |
-| `thn_eye_pin` (one of 72, with its `thn_eye_edge`) | 1,856 | 237 | +823.7 ps | 243 | over 40% |
-| `thn_eye_span` | 19,927 | 3,112 | +929.3 ps | 2,611 | over 40% |
-| `thn_eye_ctrl` | 5,001 | 653 | +857.7 ps | 1,604 | over 40% |
-| `thn_apply`, own logic with `thn_apply_row` and `thn_apply_res` | 41,546 | 4,596 | +837.3 ps | 13,254 | 22.0% |
-| `thn_apply_ovr` | 1,807 | 621 | +1,293.2 ps | 1,663 | 38.9% |
-| `thn_apply_lane` (one of 8) | 16,775 | 2,134 | +833.4 ps | 2,620 | over 40% |
-| `thn_drift`, own logic with `thn_drift_nudge` (first version of the walk) | 38,595 | | +618.0 ps | | |
-| `thn_drift_filter` | 33,847 | | | | |
-| `thn_drift_osc` | 25,621 | | | | |
-| `thn_drift_queue` | 6,108 | | | | |
-| `thn_patgen`, own logic | 696 | 91 | +1,155.3 ps | 4,458 | over 40% |
-| `thn_patgen_lane` (one of 8) | 7,809 | 1,009 | +555.8 ps | 926 | over 40% |
+| Partition | Cells | um2 | Setup slack, former budget | Setup slack, present budget | Ports | Utilization needed |
+|---|---:|---:|---:|---:|---:|---:|
+| `thn_top`, own logic with `thn_gate` | 7,842 | 924 | +826.8 ps | | 6,237 | over 40% |
+| `thn_cmp` | 27,072 | 3,923 | +1,070.2 ps | +202.3 ps | 4,760 | 30.0% |
+| `thn_regs` | 16,545 | 2,146 | +1,029.7 ps | +412.2 ps | 4,164 | 21.4% |
+| `thn_fsp` (with the 256x256 SRAM) | 13,465 | 4,358 | +1,099.8 ps | | 2,994 | over 40% |
+| `thn_lvl` | 12,760 | 1,507 | +826.4 ps | | 3,636 | 19.7% |
+| `thn_seq` (with two 128x64 SRAMs) | 11,936 | 2,221 | +409.2 ps | -818.4 ps | 1,844 | over 40% |
+| `thn_eye`, own logic with `thn_eye_center` | 32,567 | 4,158 | +958.5 ps | | 7,550 | over 40% |
+| `thn_eye_pin` (one of 72, with its `thn_eye_edge`) | 1,856 | 237 | +823.7 ps | | 243 | over 40% |
+| `thn_eye_span` | 19,927 | 3,112 | +929.3 ps | | 2,611 | over 40% |
+| `thn_eye_ctrl` | 5,001 | 653 | +857.7 ps | -379.5 ps | 1,604 | over 40% |
+| `thn_apply`, own logic with `thn_apply_row` and `thn_apply_res` | 41,546 | 4,596 | +837.3 ps | | 13,254 | 22.0% |
+| `thn_apply_ovr` | 1,807 | 621 | +1,293.2 ps | | 1,663 | 38.9% |
+| `thn_apply_lane` (one of 8) | 16,775 | 2,134 | +833.4 ps | +377.9 ps | 2,620 | over 40% |
+| `thn_drift`, own logic with `thn_drift_nudge` (first version of the walk) | 38,595 | | +618.0 ps | | | |
+| `thn_drift_filter` | 33,847 | | | | | |
+| `thn_drift_osc` | 25,621 | | | | | |
+| `thn_drift_queue` | 6,108 | | | | | |
+| `thn_patgen`, own logic | 696 | 91 | +1,155.3 ps | | 4,458 | over 40% |
+| `thn_patgen_lane` (one of 8) | 7,809 | 1,009 | +555.8 ps | +189.3 ps | 926 | over 40% |
 
 The own logic of `thn_apply` is 41,546 cells, above the leaf size, because
 `thn_apply_row` and `thn_apply_res` (14,971 cells as a leaf) both
@@ -355,21 +359,75 @@ figure leaves room for its SRAM and for the ports kept off the edges
 behind it. `thn_apply_ovr`, estimated at 38.9%, was laid out at 40%
 without a pin placement error (see the table below).
 
-Ports are timed against virtual clocks. Every port gets a fifth of its
-period as its maximum external delay, 5% of the period as the minimum
-input delay and -2% as the minimum output delay, each taken from the clock
-pin of the partition's first register (`-reference_pin`). After clock tree
-synthesis a port delay therefore carries the tree latency measured at that
-pin, at each corner, which stands for the tree at the neighbouring
-partition's flops. Before the tree exists the real clock and the virtual
-clocks carry an ideal latency of 40 ps (`THN_TREE_LATENCY` in
-`syn/config.mk`). A single figure for every corner failed once a tree was
-later than the minimum input delay: the inputs of `thn_apply_ovr` and
-`thn_cmp` failed hold at the slow corner, and a larger figure would fail
-the outputs at the fast corner. The port timing assumes that the parent
-balances its children's trees, which no parent layout has checked yet. The
-only timing exception is the asynchronous group of the core and APB
-clocks, whose bridge holds its data across a four-phase handshake.
+Ports are timed against budgets that compose. A path between two
+partitions is timed in two halves, in the sender up to its output port
+against a maximum output delay of 70% of the period, and in the receiver
+from its input port against a maximum input delay of 40%. The two add up
+to the period and a tenth of it, which the parent keeps for its wires and
+buffers between the children, so two leaves that each meet their ports
+also meet the path between them. Inputs get the smaller share because the
+leaves reach more logic from their inputs than towards their outputs,
+most of which leave a register. Synthesis has no wire model, so the tenth
+is an assumption until a parent is laid out. The minimum input delay is
+2% of the period and the minimum output delay -2%, so a receiver assumes
+no more hold margin than its sender guarantees. Every input but the
+clocks is driven by a `BUFx2_ASAP7_75t_R`, and every output carries 2 fF,
+four input pins of that buffer (0.51 fF each in the slow RVT library).
+
+Each port delay is taken from the clock pin of the partition's first
+register (`-reference_pin`). After clock tree synthesis a port delay
+therefore carries the tree latency measured at that pin, at each corner,
+which stands for the tree at the neighbouring partition's flops. Before
+the tree exists the real clock and the virtual clocks carry an ideal
+latency of 40 ps (`THN_TREE_LATENCY` in `syn/config.mk`), and the virtual
+clocks time only the ports of a clock without a register. A single figure
+for every corner failed once a tree was later than the minimum input
+delay: the inputs of `thn_apply_ovr` and `thn_cmp` failed hold at the slow
+corner, and a larger figure would fail the outputs at the fast corner. The
+port timing assumes that the parent balances its children's trees, which
+no parent layout has checked yet.
+
+A path that passes through a partition without meeting a register cannot
+meet this budget, and the parents' own logic holds more than a tenth of
+the period on some crossings. Under the present budget:
+
+- `thn_seq` fails at 45 outputs that it forms without a register, partly
+  from its inputs: the wait timer value and load, the sleep, busy and
+  search flags, and the CA frame outputs with their MRR and bus flags.
+  The worst path runs from `i_timer` to `o_timer_value` (-818.4 ps). Its
+  inputs keep +91 ps.
+- `thn_eye_ctrl` fails on one path, from `i_step` to `o_accept`
+  (-379.5 ps).
+- `thn_patgen_lane` (+189.3 ps, from `i_mode`, `i_seed` and
+  `i_point_start` into its data registers) and `thn_cmp` (+202.3 ps, to
+  `o_rd_pending`) keep less than 300 ps.
+- In the whole block (`make synth`) the clock enable outputs fail, from
+  `i_trn_gnt` through `thn_seq` and `thn_pm` to `o_clk_en` (-643.5 ps),
+  and the training-command outputs keep +92.8 ps. In its crossings
+  (`make synth THN_CROSS_LIMIT=900`) the own logic of the parents takes
+  up to 377 ps between two leaves, on the commit of `thn_eye_ctrl`
+  through `thn_eye`, `thn_top` and `thn_apply` into the read codes of
+  `thn_apply_lane` (+717.8 ps). Such a crossing is timed only in the
+  parent's layout, against its children's timing models, and in the
+  whole-block synthesis.
+
+The failing paths must be registered in the RTL before these partitions
+can be signed off one by one, and the paths under 300 ps need a register
+to regain the margin that placement takes.
+
+The register bridge bounds every path from a register of one clock to a
+register of the other to one period of the receiving clock (1,739 ps into
+the core, 5,000 ps into the APB half), without clock latency and without
+a hold check. These are the 49 command bits and the request into the core
+and the 33 response bits and the acknowledge into the APB half, which the
+four-phase handshake needs settled within about two receiving periods,
+and in `thn_top` the core reset into the APB half's synchronizer. The
+clocks are not grouped as asynchronous, because OpenSTA then leaves these
+paths unconstrained. A path from a port of one clock into the other is a
+reset level taken in by a synchronizer and is not timed. `make synth`
+lists every bridge endpoint with its requirement. In `thn_regs` the 84
+endpoints keep at least +1,560.7 ps into the core and +4,822.5 ps into
+the APB half.
 
 The 256x256 SRAM of `thn_fsp` blocks M1 to M4 and has its 524 pins on
 every M4 track of one 84 um edge. The macro placer put it 2 um from the
@@ -401,7 +459,9 @@ Each row was measured with `make pnr THN_UNIT=<partition> BUILD_ROOT=<dir>`
 and then `syn/report.py --build-root <dir> <partition>`. The
 `thn_eye_pin` row was taken before the pin took over its edge scanner, and
 `thn_gate` is now laid out with `thn_top`. The other three were taken
-under the present constraints on earlier RTL. `thn_apply_ovr` has not
+on earlier RTL under the former port budget (a fifth of the period in and
+out, a minimum input delay of 5%, no driving cell or load) and with the
+bridge untimed. `thn_apply_ovr` has not
 changed since. In `thn_gate` and `thn_lvl` the search profile has since
 gained its fine-pass field, which adds 12 unused input ports to each and
 no logic, and they were not laid out again. `thn_eye_ctrl` has changed
@@ -606,6 +666,10 @@ Layout:
   `thn_apply_row` (8,866 ports at 3%) spent over two hours in placement in
   its last run as a child and did not finish. It is now laid out with
   `thn_apply`.
+- Under the present port budget `thn_seq` and `thn_eye_ctrl` fail in
+  synthesis on paths that pass them without a register, and so does
+  `o_clk_en` in the whole block (see Partition). Their layouts will fail
+  setup on those paths until the RTL registers them.
 - The partition tree holds for the default build only. A child is laid out
   with its default parameters, and in the minimal build `thn_eye` sizes
   `thn_eye_span` by lanes and its pins have no edge scanner.
@@ -635,17 +699,12 @@ Other limits:
   proves it for `thn_lvl` and `thn_gate` by induction. For `thn_eye` the
   proof is bounded to 24 cycles (421 s alone on this machine), because its
   induction does not close from the ports.
-- The whole block has not been synthesized on the present RTL (the nudge
-  walk, the sequencer staging and the partition tree). It was last
-  synthesized just before an earlier nudge change, which
-  moves the handed-over oscillator step after the sums in
-  `thn_drift_nudge`. Its paths to the nudge's debt were then the only ones
-  under 300 ps (+35.7 ps default, +244.1 ps minimal), and no path missed.
-  With the change they are timed only by a synthesis of the nudge alone,
-  which leaves about +380 ps on the default path, and by a flat synthesis
-  of `thn_drift`, whose worst path runs from the applied-step input at its
-  port budget into the debt (+353.9 ps). No whole-block run has measured
-  the change.
+- The whole block was synthesized on the present RTL (614,455 cells,
+  units kept, `make synth`). Its worst register-to-register path ends in
+  the debt of `thn_drift_nudge` (+378.7 ps, from
+  `make synth THN_CROSS_LIMIT=900`), and it fails only at its clock
+  enable outputs under the present port budget (see Partition). The
+  minimal build has not been synthesized on the present RTL.
 - The own logic of `thn_apply` (41,546 cells with `thn_apply_row` and
   `thn_apply_res`) is above the 40,000 cells of a layout leaf (see
   Partition). A cut that keeps the first readout stage of the row and
