@@ -19,12 +19,19 @@
 #   of every pin and gives the commit codes and margins of thn_eye.
 # - thn_apply_row (8,866 ports) and thn_apply_res (8,461 ports) go with
 #   thn_apply. Both read the whole live state of thn_apply_store.
+# A module with combinational paths from its inputs to its outputs is laid
+# out with its parent too, because such a path cannot meet port budgets that
+# compose (see the constraints):
+# - thn_seq goes with thn_top. Its timer value, frame and valid outputs and
+#   its bus state follow the grant, the wake timer and the search units in
+#   the same cycle.
+# - thn_eye_ctrl goes with thn_eye. Its step accept follows the step request.
 # thn_drift_nudge goes with thn_drift. As a child it would have about 4,300
 # ports, and the worst paths of thn_drift run from its forget decode into the
 # nudge's debt.
-THN_CHILDREN_thn_top = thn_cmp thn_regs thn_fsp thn_lvl thn_seq thn_eye \
-                       thn_apply thn_drift thn_patgen
-THN_CHILDREN_thn_eye = thn_eye_pin thn_eye_span thn_eye_ctrl
+THN_CHILDREN_thn_top = thn_cmp thn_regs thn_fsp thn_lvl thn_eye thn_apply \
+                       thn_drift thn_patgen
+THN_CHILDREN_thn_eye = thn_eye_pin thn_eye_span
 THN_CHILDREN_thn_apply = thn_apply_ovr thn_apply_lane
 THN_CHILDREN_thn_drift = thn_drift_filter thn_drift_osc thn_drift_queue
 THN_CHILDREN_thn_patgen = thn_patgen_lane
