@@ -361,6 +361,10 @@ Inputs are free except for the following.
    * - The walk leaves an exit sub-sequence only at its END entry, on an
        exit failure, on an MRR timeout or on an illegal entry.
      - ``thn_seq_ctrl_exit_left_at_end``
+   * - A run that has been taken and is not stopped raises ``o_trn_req``
+       in the cycle after its first cycle in SEQ_REQ, whatever
+       ``i_lp_active`` does.
+     - ``thn_seq_ctrl_req_raised``
 
 The proof is bounded at 22 cycles. A cover check (task ``reach``)
 reaches a release after an aborted search step and its exit sub-sequence

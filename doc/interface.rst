@@ -799,10 +799,10 @@ Sequence control
 
 START
    Accepted only when no sequence or sub-sequence runs, no set-point
-   switch is pending and no low-power request is acknowledged. Otherwise
-   it is ignored. The sequence starts at SEQ_CFG's start entry, with the
-   passed-step record, the aborted flag and the error fields cleared, and
-   the error counters of every pin cleared.
+   switch is pending and no low-power request holds new runs back (see
+   Low power). Otherwise it is ignored. The sequence starts at SEQ_CFG's
+   start entry, with the passed-step record, the aborted flag and the
+   error fields cleared, and the error counters of every pin cleared.
 
 Bus borrowing
    The block raises ``o_trn_req`` at START and issues its first frame
@@ -2354,9 +2354,19 @@ PHY-update request is raised in the cycle a low-power request is accepted.
 After a core reset, no low-power request is acknowledged until
 ``i_lp_req`` has been seen low, and none is taken during a restore. While
 it is acknowledged the block raises no PHY-update request and does not
-borrow the bus (a START is ignored). Tracking runs with the APB clock
-stopped, because the store, the live codes and the tracking unit are on
-the core clock.
+borrow the bus.
+
+A request is taken in the first cycle in which ``i_lp_req`` is seen high,
+apart from the two cases above. From the next cycle up to the first cycle
+with ``i_lp_req`` low (up to the end of a collapse save that the request
+does not outlast), no new run is taken: START, RESUME and a retrain are
+ignored, and a sub-sequence request waits. A run whose take cycle t is the
+cycle in which the request is taken goes on. It raises ``o_trn_req`` in
+cycle t + 2, or after its save for a retrain that saves first, and the
+request is acknowledged after the run's release cycle.
+
+Tracking runs with the APB clock stopped, because the store, the live
+codes and the tracking unit are on the core clock.
 
 Clock gating
    Each of thn_seq, thn_patgen, thn_cmp, thn_eye, thn_lvl and thn_gate runs

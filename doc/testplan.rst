@@ -147,12 +147,14 @@ cover it. A test marked "planned" does not exist yet.
        training, a sequence that begins in the cycle of a switch grant or
        under its acknowledge, a low-power request against training and
        updates, and a low-power request that drops during its collapse
-       save. A
+       save. A START, RESUME, retrain (with and without its save) and
+       sub-sequence request taken in the cycle before the low-power hold
+       rises must still raise its bus request and end. A
        PHY-update grant held back until an oscillator round or re-measure
        that started after the request has the bus. Its window must step
        the codes that no trial value covers in the second cycle after the
        grant, and the ports must show the stepped codes after the release.
-     - ``apply_unit``, ``pm_unit``, ``top_phyupd_ctrlupd_collision``,
+     - ``apply_unit``, ``pm_unit``, ``seq_unit``, ``top_phyupd_ctrlupd_collision``,
        ``top_phyupd_during_borrow``, ``top_cover_handshakes_min``,
        handshake model
    * - regwen

@@ -156,6 +156,7 @@ module thn_seq_fv
   // HISTORY
   logic trn_req_q;
   logic trn_gnt_q;
+  logic req_due_q;  // a taken run was in SEQ_REQ without its request and not stopped
   logic aborted_step;  // abort during a search step that has an exit
   logic exit_started;
   logic exit_closed;
@@ -175,6 +176,8 @@ module thn_seq_fv
   always_ff @(posedge i_clk) begin
     trn_req_q <= trn_req;
     trn_gnt_q <= i_trn_gnt;
+    req_due_q <= u_seq.u_ctrl.state_r == SEQ_REQ && !trn_req && !u_seq.u_ctrl.i_halt
+        && !u_seq.u_ctrl.abort_in && i_rst_n && !init;
     if (init || !i_rst_n || u_seq.u_ctrl.state_r == SEQ_IDLE) begin
       aborted_step <= 1'b0;
       exit_started <= 1'b0;
@@ -225,6 +228,10 @@ module thn_seq_fv
       // failure or on an illegal entry
       assert (!(trn_req_q && !trn_req && aborted_step) || exit_closed);
       assert (!walk_leaves_exit || exit_cause);
+
+      // A run that has been taken raises its bus request in the next cycle,
+      // whatever the low-power input does from its take cycle on
+      assert (!req_due_q || trn_req);
 
       // The depth reaches a release after an aborted search step
       cover (trn_req_q && !trn_req && aborted_step && exit_closed);

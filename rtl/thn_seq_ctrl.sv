@@ -297,7 +297,9 @@ module thn_seq_ctrl
 
       // An abort keeps a raised request until its grant and drops it in the
       // next cycle without a frame. Dropping it earlier would leave the
-      // controller's grant handshake half done.
+      // controller's grant handshake half done. A low-power request accepted
+      // after the take cycle does not hold the request back, because the
+      // power manager waits for this run to end before it acknowledges.
       SEQ_REQ: begin
         if (i_halt || abort_in) begin
           if (!trn_req_r || i_trn_gnt) begin
@@ -305,7 +307,7 @@ module thn_seq_ctrl
             state_nxt   = SEQ_RELEASE;
           end
         end else if (!trn_req_r) begin
-          trn_req_nxt = !i_lp_active;
+          trn_req_nxt = 1'b1;
         end else if (i_trn_gnt) begin
           state_nxt = SEQ_FETCH;
         end
@@ -425,6 +427,12 @@ module thn_seq_ctrl
   thn_seq_ctrl_req_falls_on_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (trn_req_q && !trn_req_r) |-> state_q inside {SEQ_REQ, SEQ_RELEASE});
+
+  // A run taken in its take cycle raises its request in the next cycle
+  // of SEQ_REQ, whatever the low-power state has become since.
+  thn_seq_ctrl_req_raised :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_REQ && !trn_req_r && !i_halt && !abort_in) |=> trn_req_r);
 
   thn_seq_ctrl_req_held_until_gnt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trn_req_r && !i_trn_gnt |=> trn_req_r);

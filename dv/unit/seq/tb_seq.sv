@@ -1035,9 +1035,17 @@ module tb_seq
     else if (!o_status.busy) i_switch_abort <= 1'b0;
   end
 
-  logic trn_req_q;
+  logic   trn_req_q;
+  logic   busy_q;
+  logic   lp_active_q;
+  longint busy_rise_at = -1;  // first cycle of the last run with STATUS.busy high
+  longint req_rise_at = -1;  // first cycle of that run with o_trn_req high
 
-  always @(posedge clk) trn_req_q <= o_trn_req;
+  always @(posedge clk) begin
+    trn_req_q   <= o_trn_req;
+    busy_q      <= o_status.busy;
+    lp_active_q <= i_lp_active;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1087,7 +1095,14 @@ module tb_seq
           && !o_search_active) begin
         fail("search pulse without o_search_active");
       end
-      if (o_trn_req && i_lp_active && !trn_req_q) fail("bus requested in low power");
+      // A run is never taken while low power is active, but one taken just
+      // before it rose goes on to its bus request.
+      if (o_status.busy && !busy_q) begin
+        if (lp_active_q) fail("run taken in low power");
+        busy_rise_at = now;
+        req_rise_at  = -1;
+      end
+      if (o_trn_req && !trn_req_q && req_rise_at < 0) req_rise_at = now;
       if (o_trn_req && !o_status.busy) fail("bus requested while idle");
     end
   end
@@ -1330,7 +1345,7 @@ module tb_seq
 
   // Start a run, predict it with the model, wait for its end and check the outcome.
   task automatic run(string name, run_kind_e kind, int index, bit poke_table = 1'b0,
-                     int side_sub = -1);
+                     int side_sub = -1, bit lp_after_take = 1'b0);
     int waited;
     int errors_before;
     bit sub;
@@ -1408,6 +1423,7 @@ module tb_seq
     i_start         <= 1'b0;
     i_resume        <= 1'b0;
     i_retrain_start <= 1'b0;
+    if (lp_after_take) i_lp_active <= 1'b1;
 
     waited = 0;
     last_run_open = clock_cycles;
@@ -1448,7 +1464,12 @@ module tb_seq
       expect_eq(o_status.err_pin, last_pin, {name, ": err_pin"});
       expect_eq(o_status.passed, passed_now, {name, ": passed"});
       expect_eq(o_status.aborted, aborted_now, {name, ": aborted"});
+      // The bus request of a run taken in cycle t rises in t + 2.
+      if (lp_after_take && !model.presave) begin
+        expect_eq(req_rise_at - busy_rise_at, 1, {name, ": o_trn_req two cycles after the take"});
+      end
     end
+    if (lp_after_take) i_lp_active <= 1'b0;
     if (sub) begin
       i_sub_req       <= 1'b0;
       i_sub_remeasure <= 1'b0;
@@ -2381,8 +2402,32 @@ module tb_seq
     put(TBL_DEPTH - 1, search_of(STEP_GATE, 2'b01, EXIT_BASE));
     run("search at the last entry", RUN_START, TBL_DEPTH - 1);
 
+    // Low power active from the cycle after the take cycle. Each kind of
+    // run still raises its bus request, in t + 2 unless a retrain saves
+    // first, and ends as usual.
+    base = 50;
+    put(base, make(STEP_CMD, 2'b01, random_lanes(), 20));
+    put(base + 1, make(STEP_END, 2'b00, 8'h00, 0));
+    run("start, low power after take", RUN_START, base, 1'b0, -1, 1'b1);
+    model.abort_after_cmd = 1;
+    run("abort before a resume", RUN_START, base);
+    run("resume, low power after take", RUN_RESUME, 0, 1'b0, -1, 1'b1);
+    live_valid_mode = 1;
+    run("retrain, low power after take", RUN_RETRAIN, base, 1'b0, -1, 1'b1);
+    live_valid_mode = 0;
+    run("retrain, no save, low power", RUN_RETRAIN, base, 1'b0, -1, 1'b1);
+    live_valid_mode = -1;
+    run("sub-sequence, low power", RUN_SUB, base, 1'b0, -1, 1'b1);
+    run("start after low power", RUN_START, base);
+
     // Requests that must be ignored
     i_lp_active <= 1'b1;
+    @(posedge clk);
+    i_sub_req <= 1'b1;
+    i_sub_idx <= tbl_idx_t'(base);
+    repeat (8) @(posedge clk);
+    expect_eq(o_status.busy, 0, "sub-sequence held back in low power");
+    i_sub_req <= 1'b0;
     @(posedge clk);
     i_start <= 1'b1;
     @(posedge clk);
