@@ -871,7 +871,8 @@ Exit sub-sequences
    other kind ends it at once with the step error ILLEGAL. When the exit
    sub-sequence of a step that passed reaches its END, the step's kind is
    set in the passed-step record (STATUS bits 21:16, bit n for kind
-   5 + n) and the entry after the search entry runs.
+   5 + n) and the entry after the search entry runs, unless an abort came
+   after the pass (see Aborts and errors).
 
 Reload
    When a search step fails or is aborted, after its reads have drained
@@ -2437,6 +2438,13 @@ the frame, or the wait of the WAIT entry, runs to its end before the bus
 is released, because it carries DRAM timing, and the sequencer clock stays
 closed meanwhile (see Sequencer sleep). An abort while an exit
 sub-sequence runs lets it finish. An abort when nothing runs is ignored.
+
+A search step has passed from the cycle in which its last rank commits.
+An abort taken in that cycle or later, during the drain or the exit
+sub-sequence, leaves the committed codes in place with no reload. The exit
+sub-sequence runs to its END, which sets the step's kind in the
+passed-step record and moves the resume point past the step, and the
+sequence then stops.
 
 An abort in a CMD or MRR entry, or in the wait after one of its frames,
 is taken by that entry. Once the wait after the entry's last frame has

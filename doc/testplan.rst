@@ -117,7 +117,10 @@ cover it. A test marked "planned" does not exist yet.
      - Firmware abort and set-point switch in the middle of a read-eye
        step. The code ports must return to the last committed set, the exit
        frames must appear before the bus is released, and the switch is
-       acknowledged only after that. Resume restarts the step.
+       acknowledged only after that. Resume restarts the step. An abort in
+       the cycle of a passing step's result, in its drain or in the first
+       wait of its exit sub-sequence must leave the step in the passed-step
+       record with no reload, and resume must start after it.
      - ``top_abort_fw``, ``top_abort_switch``, ``top_abort_steps``,
        ``top_switch_steps``, ``seq_unit``
    * - update_window

@@ -15,7 +15,7 @@ module thn_seq_walk
     input  logic                   i_begin,
     input  tbl_idx_t               i_begin_idx,
     input  logic       [DEP_W-1:0] i_passed,
-    output logic                   o_exit_end,      // exit sub-sequence ended, walk goes on
+    output logic                   o_exit_end,      // exit sub-sequence of a passed step ended
     output tbl_idx_t               o_search_entry,
     input  logic                   i_sub_mode,
     input  logic                   i_remeasure,
@@ -137,6 +137,7 @@ module thn_seq_walk
 
   // WALK REGISTERS
   logic                          in_exit_r;  // running the exit sub-sequence of a search entry
+  logic                          step_ok_r;  // the last rank of the search step passed
   logic                          close_r;  // a stopped sub-sequence runs on to its END
   logic                          vset_r;  // running the Vref-set entries of a write-eye step
   logic                          refetch_r;  // fetching the search entry again after a Vref-set run
@@ -156,6 +157,7 @@ module thn_seq_walk
 
   seq_state_e                    state_nxt;
   logic                          in_exit_nxt;
+  logic                          step_ok_nxt;
   logic                          close_nxt;
   logic                          vset_nxt;
   logic                          refetch_nxt;
@@ -205,6 +207,7 @@ module thn_seq_walk
   logic                          write_step;
   logic                          close_now;
   logic                          run_on;
+  logic                          exit_pass;
 
   // CMD AND MRR DECODE
   // A Vref-set run addresses the rank of its write-eye step only.
@@ -252,6 +255,9 @@ module thn_seq_walk
   assign frame_stop = ((i_halt || i_abort) && !run_on) || i_exit_fail || i_mrr_timeout;
   assign search_stop = i_state == SEQ_SEARCH && (i_halt || stray);
   assign write_step = step_r.kind == STEP_WR_EYE;
+  // The exit of a step that passed records the pass at its END, also when an
+  // abort came after the pass. An error in the exit itself ends it at once.
+  assign exit_pass = in_exit_r && step_ok_r && !i_exit_fail;
 
   // The END of the re-measure sub-sequence keeps the bus until every debt and
   // hold of the nudge walk is in place.
@@ -273,6 +279,7 @@ module thn_seq_walk
   always_comb begin
     state_nxt         = i_state;
     in_exit_nxt       = in_exit_r;
+    step_ok_nxt       = step_ok_r;
     close_nxt         = close_r || close_now;
     vset_nxt          = vset_r;
     refetch_nxt       = refetch_r;
@@ -312,6 +319,7 @@ module thn_seq_walk
       SEQ_IDLE: begin
         if (i_begin) begin
           in_exit_nxt = 1'b0;
+          step_ok_nxt = 1'b0;
           close_nxt   = 1'b0;
           vset_nxt    = 1'b0;
           refetch_nxt = 1'b0;
@@ -372,6 +380,7 @@ module thn_seq_walk
                   entry_end = 1'b1;
                 end else begin
                   step_nxt.kind = i_entry.kind;
+                  step_ok_nxt   = 1'b1;
                   in_exit_nxt   = 1'b1;
                   pc_nxt        = i_entry.exit_idx;
                   state_nxt     = SEQ_FETCH;
@@ -392,6 +401,7 @@ module thn_seq_walk
                 step_nxt.kind      = i_entry.kind;
                 step_start_nxt     = 1'b1;
                 search_active_nxt  = 1'b1;
+                step_ok_nxt        = 1'b0;
                 state_nxt          = SEQ_SEARCH;
               end
             end
@@ -402,7 +412,7 @@ module thn_seq_walk
                 refetch_nxt = 1'b1;
                 pc_nxt      = search_entry_r;
                 state_nxt   = SEQ_FETCH;
-              end else if (!in_exit_r || i_halt) begin
+              end else if (!exit_pass) begin
                 state_nxt = SEQ_RELEASE;
               end else if (search_entry_r == LAST_ENTRY) begin
                 fsm_err   = 1'b1;
@@ -412,7 +422,7 @@ module thn_seq_walk
                 in_exit_nxt = 1'b0;
                 exit_end    = 1'b1;
                 pc_nxt      = search_entry_r + 1'b1;
-                state_nxt   = SEQ_FETCH;
+                state_nxt   = i_halt ? SEQ_RELEASE : SEQ_FETCH;
               end
             end
 
@@ -523,10 +533,11 @@ module thn_seq_walk
           step_nxt.rank    = lowest_rank(search_ranks_r);
           step_start_nxt   = 1'b1;
         end else if (i_point_idle && i_step_done) begin
-          fsm_err   = !i_step_ok;
-          fsm_cause = i_step_cause;
-          fsm_pin   = (i_step_cause == CAUSE_NO_WINDOW) ? i_step_pin : '0;
-          state_nxt = SEQ_DRAIN;
+          fsm_err     = !i_step_ok;
+          fsm_cause   = i_step_cause;
+          fsm_pin     = (i_step_cause == CAUSE_NO_WINDOW) ? i_step_pin : '0;
+          step_ok_nxt = i_step_ok;
+          state_nxt   = SEQ_DRAIN;
         end
       end
 
@@ -545,7 +556,7 @@ module thn_seq_walk
           search_active_nxt = 1'b0;
           if (step_r.remeasure) begin
             entry_end = 1'b1;
-          end else if (i_halt) begin
+          end else if (i_halt && !step_ok_r) begin
             state_nxt = SEQ_RELOAD;
           end else begin
             in_exit_nxt = 1'b1;
@@ -605,6 +616,7 @@ module thn_seq_walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_exit_r       <= 1'b0;
+      step_ok_r       <= 1'b0;
       close_r         <= 1'b0;
       vset_r          <= 1'b0;
       refetch_r       <= 1'b0;
@@ -626,6 +638,7 @@ module thn_seq_walk
       vref_done_r     <= 1'b0;
     end else begin
       in_exit_r       <= in_exit_nxt;
+      step_ok_r       <= step_ok_nxt;
       close_r         <= close_nxt;
       vset_r          <= vset_nxt;
       refetch_r       <= refetch_nxt;
@@ -766,6 +779,10 @@ module thn_seq_walk
   thn_seq_walk_remeasure_end_after_nudge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_state == SEQ_DECODE && walk_hold && !(i_halt && !run_on)) |-> state_nxt == SEQ_DECODE && o_wait);
+
+  // A step whose last rank passed keeps its committed codes.
+  thn_seq_walk_no_reload_after_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state == SEQ_RELOAD |-> !step_ok_r);
 
   thn_seq_walk_mrr_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrr_issue |-> !i_mrr_full);

@@ -46,6 +46,7 @@ package seq_ref_pkg;
     int         stray_point;   // a stray read is raised during this point
     int         exact_point;   // result exactly rd_timeout cycles after the last burst
     int         abort_point;   // the test aborts after this point has started
+    int         done_abort;    // the test aborts this many cycles after a passing result
     bit         abort_switch;
     int         vset_point;    // a write-eye step asks for a Vref-set run before this point
     bit         vset_fail;     // filled in by the model: the Vref-set run stops the step
@@ -61,6 +62,7 @@ package seq_ref_pkg;
     plan.stray_point  = NO_POINT;
     plan.exact_point  = NO_POINT;
     plan.abort_point  = NO_POINT;
+    plan.done_abort   = NO_POINT;
     plan.abort_switch = 1'b0;
     plan.vset_point   = NO_POINT;
     plan.vset_fail    = 1'b0;
@@ -292,14 +294,17 @@ package seq_ref_pkg;
             walk_end  = sub && remeasure;
             break;
           end
+          // The exit of a step that passed records the pass, also when an
+          // abort came after the pass, and the run then stops.
           in_exit = 1'b0;
-          if (failed || abort_noted) break;
+          if (failed) break;
           if (search == TBL_DEPTH - 1) begin
-            stop(CAUSE_ILLEGAL, search, 0, 1'b0);
+            if (!abort_noted) stop(CAUSE_ILLEGAL, search, 0, 1'b0);
             break;
           end
           passed[table_copy[search].kind-STEP_CA_TRAIN] = 1'b1;
           if (!retrain) resume_entry = search + 1;
+          if (abort_noted) break;
           pc = search + 1;
           continue;
         end
@@ -399,6 +404,8 @@ package seq_ref_pkg;
               stop(plan.cause, pc, (plan.cause == CAUSE_NO_WINDOW) ? plan.pin : 0, 1'b0);
             end else begin
               stopped = 1'b0;
+              // Only on the last rank: the step has passed, and its exit runs.
+              if (plan.done_abort != NO_POINT) abort_noted = 1'b1;
             end
             used_plans.push_back(plan);
           end

@@ -427,6 +427,8 @@ module tb_seq
   int        cmd_aborts = 0;
   int        cmd_switches = 0;
   int        test_aborts = 0;
+  int        late_aborts = 0;
+  int        abort_delay = 0;  // cycles from the frame that aborts to the abort
   int        aborts_done = 0;
   int        switches_done = 0;
   bit        switch_hold = 1'b0;
@@ -599,6 +601,10 @@ module tb_seq
         case (eye_state)
           EYE_GAP: begin
             if (eye_delay != 0) begin
+              // An abort in the cycle of the result is asked for one cycle ahead
+              if (eye_delay == 1 && point_index == plan.points && plan.done_abort == 0) begin
+                eye_aborts <= eye_aborts + 1;
+              end
               eye_delay--;
             end else if (point_index == plan.vset_point && !vset_served) begin
               // Held until done, the way the eye holds it
@@ -610,6 +616,7 @@ module tb_seq
               i_step_cause <= plan.ok ? CAUSE_NONE : plan.cause;
               i_step_pin   <= plan.ok ? pin_t'($urandom) : pin_t'(plan.pin);
               if (!plan.ok) drain_check = 1'b1;
+              if (plan.done_abort == 1) eye_aborts <= eye_aborts + 1;
               eye_state <= EYE_IDLE;
             end else begin
               i_point_req <= 1'b1;
@@ -659,6 +666,9 @@ module tb_seq
               point_index++;
               point_issued = 1'b0;
               eye_delay    = $urandom_range(0, 4);
+              if (point_index == plan.points && plan.done_abort == 0) begin
+                eye_delay = $urandom_range(1, 4);
+              end
               eye_state <= EYE_GAP;
             end
           end
@@ -666,6 +676,18 @@ module tb_seq
         endcase
       end
     end
+  end
+
+  // An abort asked for at a passing result reaches the sequencer in the
+  // cycle of the result or in the cycle after, as planned.
+  logic step_done_q;
+
+  always @(posedge clk) begin
+    if (rst_n && plan.done_abort != NO_POINT) begin
+      if (i_step_done) expect_eq(i_abort, plan.done_abort == 0, "abort in the cycle of the result");
+      if (step_done_q) expect_eq(i_abort, plan.done_abort == 1, "abort in the cycle after the result");
+    end
+    step_done_q <= i_step_done;
   end
 
   // CA PATTERN STUB, one new frame per channel on each o_ca_next. It runs on
@@ -1008,8 +1030,20 @@ module tb_seq
       end
     end
     if (cmd.abort_here) begin
-      if (model.abort_switch) cmd_switches <= cmd_switches + 1;
-      else cmd_aborts <= cmd_aborts + 1;
+      if (model.abort_switch) begin
+        cmd_switches <= cmd_switches + 1;
+      end else if (abort_delay != 0) begin
+        int delay;
+        delay = abort_delay;
+        fork
+          begin
+            repeat (delay) @(posedge clk);
+            late_aborts <= late_aborts + 1;
+          end
+        join_none
+      end else begin
+        cmd_aborts <= cmd_aborts + 1;
+      end
     end
     last_frame_wait = cmd.wait_cyc;
 
@@ -1026,7 +1060,7 @@ module tb_seq
   always @(posedge clk) begin
     int asked;
     int switched;
-    asked    = eye_aborts + cmd_aborts + test_aborts;
+    asked    = eye_aborts + cmd_aborts + test_aborts + late_aborts;
     switched = eye_switches + cmd_switches;
     i_abort <= asked != aborts_done;
     aborts_done <= asked;
@@ -1505,6 +1539,7 @@ module tb_seq
     model.abort_after_cmd  = 0;
     model.abort_after_save = 0;
     model.abort_switch     = 1'b0;
+    abort_delay            = 0;
     model.eye_plans.delete();
     model.mrr_latency.delete();
     model.mrr_timeout.delete();
@@ -2091,6 +2126,45 @@ module tb_seq
     model.abort_after_cmd = 7;
     run("abort in exit", RUN_START, base);
     run("resume after exit abort", RUN_RESUME, 0);
+
+    // Aborts after a read eye of one rank has passed: in the cycle of its
+    // result, in the cycle after (its drain), and 100 to 250 cycles into the
+    // first wait of its exit sub-sequence. The exit runs to its END with no
+    // reload, the END records the pass and the resume point, and the run
+    // then stops with ABORT_FW.
+    put(EXIT_BASE, make(STEP_CMD, 2'b01, random_lanes(), 400));
+    put(EXIT_BASE + 1, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(EXIT_BASE + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    base = 50;
+    put(base, make(STEP_CMD, 2'b01, random_lanes(), 1));
+    put(base + 1, search_entry(2'b01, EXIT_BASE));
+    put(base + 2, make(STEP_CMD, 2'b01, random_lanes(), 1));
+    put(base + 3, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 6; trial++) begin
+      string where;
+      eye = plan_pass($urandom_range(1, 3));
+      case (trial % 3)
+        0, 1: begin
+          eye.done_abort = trial % 3;
+          where = (trial % 3 == 0) ? "at the result" : "in the drain";
+        end
+        default: begin
+          model.abort_after_cmd = 2;
+          abort_delay           = $urandom_range(100, 250);
+          where                 = "in the exit wait";
+        end
+      endcase
+      model.eye_plans.push_back(eye);
+      run($sformatf("abort %s of a pass %0d", where, trial), RUN_START, base);
+      expect_eq(o_status.passed, 1 << DEP_RD_EYE, {where, ": read eye passed"});
+      expect_eq(o_status.aborted, 1, {where, ": aborted"});
+      expect_eq(o_status.err_cause, CAUSE_ABORT_FW, {where, ": cause"});
+      expect_eq(o_status.err_entry, base + 1, {where, ": entry"});
+      expect_eq(resume_entry, base + 2, {where, ": resume point"});
+      run($sformatf("resume after the pass %0d", trial), RUN_RESUME, 0);
+      expect_eq(first_cmd_entry, base + 2, {where, ": first frame after resume"});
+    end
+    put_exit(2);
 
     // Aborts before the bus is granted
     abort_before_grant("abort before grant", 1'b0);
