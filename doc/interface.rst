@@ -803,12 +803,12 @@ Sequence control
 
 START
    Accepted only when no sequence or sub-sequence runs and no low-power
-   request is being accepted or acknowledged (from the cycle after the
-   request is first seen). Otherwise it is ignored. A START during a
-   switch's acknowledge is accepted and aborted with ABORT_FSP without a
-   frame. The sequence starts at SEQ_CFG's start entry, with the
-   passed-step record, the aborted flag and the error fields cleared, and
-   the error counters of every pin cleared.
+   request is being accepted or acknowledged (see Low power). Otherwise it
+   is ignored. A START during a switch's acknowledge is accepted and
+   aborted with ABORT_FSP without a frame. The sequence starts at
+   SEQ_CFG's start entry, with the passed-step record, the aborted flag
+   and the error fields cleared, and the error counters of every pin
+   cleared.
 
 Bus borrowing
    The block raises ``o_trn_req`` at START and issues its first frame
@@ -877,7 +877,8 @@ Exit sub-sequences
    other kind ends it at once with the step error ILLEGAL. When the exit
    sub-sequence of a step that passed reaches its END, the step's kind is
    set in the passed-step record (STATUS bits 21:16, bit n for kind
-   5 + n) and the entry after the search entry runs.
+   5 + n) and the entry after the search entry runs, unless an abort came
+   after the pass (see Aborts and errors).
 
 Reload
    When a search step fails or is aborted, after its reads have drained
@@ -2403,9 +2404,19 @@ PHY-update request is raised in the cycle a low-power request is accepted.
 After a core reset, no low-power request is acknowledged until
 ``i_lp_req`` has been seen low, and none is taken during a restore. While
 it is acknowledged the block raises no PHY-update request and does not
-borrow the bus (a START is ignored). Tracking runs with the APB clock
-stopped, because the store, the live codes and the tracking unit are on
-the core clock.
+borrow the bus.
+
+A request is taken in the first cycle in which ``i_lp_req`` is seen high,
+apart from the two cases above. From the next cycle up to the first cycle
+with ``i_lp_req`` low (up to the end of a collapse save that the request
+does not outlast), no new run is taken: START, RESUME and a retrain are
+ignored, and a sub-sequence request waits. A run whose take cycle t is the
+cycle in which the request is taken goes on. It raises ``o_trn_req`` in
+cycle t + 2, or after its save for a retrain that saves first, and the
+request is acknowledged after the run's release cycle.
+
+Tracking runs with the APB clock stopped, because the store, the live
+codes and the tracking unit are on the core clock.
 
 Clock gating
    Each of thn_seq, thn_patgen, thn_cmp, thn_eye, thn_lvl and thn_gate runs
@@ -2476,6 +2487,13 @@ the frame, or the wait of the WAIT entry, runs to its end before the bus
 is released, because it carries DRAM timing, and the sequencer clock stays
 closed meanwhile (see Sequencer sleep). An abort while an exit
 sub-sequence runs lets it finish. An abort when nothing runs is ignored.
+
+A search step has passed from the cycle in which its last rank commits.
+An abort taken in that cycle or later, during the drain or the exit
+sub-sequence, leaves the committed codes in place with no reload. The exit
+sub-sequence runs to its END, which sets the step's kind in the
+passed-step record and moves the resume point past the step, and the
+sequence then stops.
 
 An abort in a CMD or MRR entry, or in the wait after one of its frames,
 is taken by that entry. Once the wait after the entry's last frame has
