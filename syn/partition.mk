@@ -26,12 +26,15 @@
 #   its bus state follow the grant, the wake timer and the search units in
 #   the same cycle.
 # - thn_eye_ctrl goes with thn_eye. Its step accept follows the step request.
-# thn_drift_nudge goes with thn_drift. As a child it would have about 4,300
-# ports, and the worst paths of thn_drift run from its forget decode into the
-# nudge's debt.
-THN_CHILDREN_thn_top = thn_cmp thn_regs thn_fsp thn_lvl thn_eye thn_apply \
-                       thn_drift thn_patgen
+# - thn_lvl goes with thn_top, as thn_gate does. Its override, point and step
+#   outputs follow the step request.
+# - thn_drift_osc and thn_drift_queue go with thn_drift. The owed steps of
+#   the oscillators follow the pending steps, and the queued steps follow
+#   the clears, in the same cycle. thn_drift_nudge is then a child, so that
+#   the own logic of thn_drift stays under the leaf size.
+THN_CHILDREN_thn_top = thn_cmp thn_regs thn_fsp thn_eye thn_apply thn_drift \
+                       thn_patgen
 THN_CHILDREN_thn_eye = thn_eye_pin thn_eye_span
 THN_CHILDREN_thn_apply = thn_apply_ovr thn_apply_lane
-THN_CHILDREN_thn_drift = thn_drift_filter thn_drift_osc thn_drift_queue
+THN_CHILDREN_thn_drift = thn_drift_filter thn_drift_nudge
 THN_CHILDREN_thn_patgen = thn_patgen_lane
