@@ -2410,8 +2410,10 @@ A request is taken in the first cycle in which ``i_lp_req`` is seen high,
 apart from the two cases above. From the next cycle up to the first cycle
 with ``i_lp_req`` low (up to the end of a collapse save that the request
 does not outlast), no new run is taken: START, RESUME and a retrain are
-ignored, and a sub-sequence request waits. A run whose take cycle t is the
-cycle in which the request is taken goes on. It raises ``o_trn_req`` in
+ignored, and a sub-sequence request waits. A retrain asked for in these
+cycles is therefore forgotten, and a held code raises no second retrain
+event. A run whose take cycle t is the cycle in which the request is
+taken goes on. It raises ``o_trn_req`` in
 cycle t + 2, or after its save for a retrain that saves first, and the
 request is acknowledged after the run's release cycle.
 
@@ -2650,7 +2652,9 @@ Requests that meet
        request, or in the cycle before
      - START or RESUME runs. The retrain is forgotten, and the
        sub-sequence request is taken in the cycle after the run's release
-       cycle (see Requests that arrive together).
+       cycle (see Requests that arrive together), or, when a low-power
+       request is taken in the same take cycle, once ``i_lp_req`` has been
+       seen low (see Low power).
    * - abort during a SAVE entry or the save before a retrain
      - the save completes, then the sequence stops
    * - two steps for one code before a window
