@@ -629,6 +629,43 @@ cover it. A test marked "planned" does not exist yet.
        its bursts all the same. In the minimal build the pins of a lane
        share one eye.
      - ``top_errcnt_saturate``
+   * - lp_take
+     - A light low-power request is first high in each cycle from t - 7 to
+       t + 4 around the take cycle t of a START, of a RESUME after a
+       firmware abort in a WAIT, of a retrain asked for by an oscillator
+       count past the retrain threshold, and of the start and the read
+       sub-sequence of an oscillator round (interval 600 to 900, run time
+       60 to 200, step threshold 0). The take cycle comes from the setup
+       edge of the CTRL write, or from the release cycle of the run before
+       it, and wherever the run goes first it is checked against the rise
+       of ``o_trn_req`` (t + 2, or t + 38 and t + 22 for a retrain that
+       saves first). ``o_lp_ack`` must rise within a bound made of the
+       table's waits, the grant delay and 200 cycles, or the trial fails
+       as a hang. At t - 1 and earlier the acknowledge must come first, from
+       t + 1 on the run must go first and the acknowledge follow its
+       release, and at t either whole outcome is accepted. ``o_lp_ack``
+       must fall in the cycle after ``i_lp_req``. The interrupts, STATUS
+       and the runs after the low-power period are checked as well. An
+       ignored START or RESUME must stay ignored, and the first run after
+       a round met by low power must follow the Cancel rules. A retrain
+       that did not go first may be forgotten or made after the low-power
+       period, because the specification says both.
+     - ``top_lp_take_start``, ``top_lp_take_resume``,
+       ``top_lp_take_retrain``, ``top_lp_take_round``
+   * - exit_abort
+     - A read eye of one lane and one rank passes, and its exit
+       sub-sequence is a CMD with a wait of 400, a CMD and END. ABORT is
+       taken at chosen cycles from the first cycle in which the committed
+       codes show at the ports to the last cycle of the wait after the
+       exit's last frame. The setup edges of the START and ABORT writes and
+       the grant delay place it, and each run must repeat a calibration run
+       cycle for cycle. Every trial must end with SEQ_ERROR, ABORT_FW and
+       the read-eye entry in ERR_INFO, STATUS.aborted, passed steps 0x10,
+       the committed codes at the ports and no frame of the entry after
+       the step, and RESUME must restart at that entry. In two trials just
+       after that wait either the exit's END or the next entry may take
+       the abort, so ERR_INFO may name either.
+     - ``top_exit_abort_passed``
 
 In-band step classes
 --------------------

@@ -14,6 +14,7 @@ typedef class dmi_tests;
 typedef class meet_tests;
 typedef class inband_hold_tests;
 typedef class walk_tests;
+typedef class take_tests;
 
 // Register description for reset-value and lock checks
 typedef struct {
@@ -1251,6 +1252,7 @@ task automatic run_test(tb_env env, string name);
       else if (meet_tests::knows(name)) meet_tests::run(env, name);
       else if (inband_hold_tests::knows(name)) inband_hold_tests::run(env, name);
       else if (walk_tests::knows(name)) walk_tests::run(env, name);
+      else if (take_tests::knows(name)) take_tests::run(env, name);
       else tb_log::error($sformatf("unknown test %s", name));
     end
   endcase
