@@ -645,8 +645,10 @@ cover it. A test marked "planned" does not exist yet.
        t + 1 on the run must go first and the acknowledge follow its
        release, and at t either whole outcome is accepted. ``o_lp_ack``
        must fall in the cycle after ``i_lp_req``. The interrupts, STATUS
-       and the runs after the low-power period are checked as well. An
-       ignored START or RESUME must stay ignored, and the first run after
+       and the runs after the low-power period are checked as well. Each
+       START trial follows an abort, so an ignored START or RESUME must
+       leave STATUS.aborted and ERR_INFO as the abort left them and stay
+       ignored, a START that runs must clear them, and the first run after
        a round met by low power must follow the Cancel rules. A retrain
        that did not go first may be forgotten or made after the low-power
        period, because the specification says both.

@@ -532,12 +532,16 @@ class take_tests extends track_tests;
   // request is acknowledged and START ignored, a late one lets the sequence
   // run first and is acknowledged after its release, and either whole
   // outcome is allowed at t. No offset may leave the request unanswered.
+  // Before each trial a sequence of one WAIT at entry 2 is aborted, so an
+  // ignored START must leave STATUS.aborted and ERR_INFO set, and a START
+  // that runs must clear them.
   task test_lp_take_start();
     eye_result_t expected;
     bit ran;
     bit reset_done;
     logic [31:0] value;
     int entry;
+    int wait_entry;
     setup_block();
     quiet_controller();
     default_eyes(0);
@@ -549,6 +553,8 @@ class take_tests extends track_tests;
 
     env.table_.clear();
     entry = env.table_.command(all_ranks, all_lanes, lp5x_mrw(LP5X_MR_TRAINING, 0), 20);
+    void'(env.table_.end_entry());
+    wait_entry = env.table_.wait_entry(300);
     void'(env.table_.end_entry());
     env.table_.load(env.apb);
     env.apb.write_ok(REG_SEQ_CFG, {16'd1024, 9'b0, 7'(entry)});
@@ -565,15 +571,23 @@ class take_tests extends track_tests;
     control_trial("START", 32'h1, entry, OFFSET_LAST + 1, ran, reset_done);
     check_after("START", OFFSET_LAST + 1, 1'b1, 1'b0, 1'b0, 0);
     for (int offset = OFFSET_FIRST; offset <= OFFSET_LAST; offset++) begin
+      // an aborted flag and an error that a START taken would clear
+      abort_in_wait(wait_entry, wait_entry);
+      env.apb.write_ok(REG_SEQ_CFG, {16'd1024, 9'b0, 7'(entry)});
       control_trial("START", 32'h1, entry, offset, ran, reset_done);
       if (reset_done) begin
         restore_after_reset(entry);
         continue;
       end
-      check_after("START", offset, ran, 1'b0, 1'b0, 0);
+      check_after("START", offset, ran, 1'b0, !ran, 0);
       env.apb.read_ok(REG_ERR_INFO, value);
-      tb_log::check(value[3:0] == CAUSE_NONE, $sformatf(
-                    "START, %s: ERR_INFO 0x%08h", offset_name(offset), value));
+      if (ran)
+        tb_log::check(value == 32'h0, $sformatf(
+                      "START, %s: ERR_INFO 0x%08h after the sequence", offset_name(offset), value));
+      else
+        tb_log::check(value[3:0] == CAUSE_ABORT_FW && value[14:8] == wait_entry, $sformatf(
+                      "START, %s: ERR_INFO 0x%08h after an ignored START", offset_name(offset), value
+                      ));
     end
     watching = 1'b0;
     report_outcomes("START");
@@ -596,7 +610,8 @@ class take_tests extends track_tests;
   // and ERR_INFO as the abort left them.
   int resume_wait_entry;
 
-  task abort_in_wait(int entry);
+  // Runs the flow at `entry` and aborts it in its WAIT entry
+  task abort_in_wait(int entry, int wait_entry);
     frame_item_t items[$];
     int eye_ranks[int];
     int stop[int];
@@ -605,6 +620,7 @@ class take_tests extends track_tests;
     logic [31:0] value;
     bit done;
     bit failed;
+    env.apb.write_ok(REG_SEQ_CFG, {16'd1024, 9'b0, 7'(entry)});
     env.plan_sequence(entry, eye_ranks, stop, 1'b0, items);
     env.sb.expect_frames(items);
     env.apb.write_ok(REG_INTR_STATE, 32'h1F);
@@ -617,13 +633,13 @@ class take_tests extends track_tests;
     env.apb.write_ok(REG_CTRL, 32'h2);
     env.wait_sequence_end(done, failed);
     env.apb.read_ok(REG_ERR_INFO, value);
-    tb_log::check(failed && !done && value[3:0] == CAUSE_ABORT_FW
-                  && value[14:8] == resume_wait_entry, $sformatf(
+    tb_log::check(failed && !done && value[3:0] == CAUSE_ABORT_FW && value[14:8] == wait_entry,
+                  $sformatf(
                   "abort in the WAIT: done %0b error %0b ERR_INFO 0x%08h, expected ABORT_FW in entry %0d",
                   done,
                   failed,
                   value,
-                  resume_wait_entry
+                  wait_entry
                   ));
     env.apb.read_ok(REG_STATUS, value);
     tb_log::check(value[2], $sformatf("abort in the WAIT: STATUS 0x%08h lacks the aborted flag", value
@@ -668,15 +684,15 @@ class take_tests extends track_tests;
                      entry, 2
                  )));
 
-    abort_in_wait(entry);
+    abort_in_wait(entry, resume_wait_entry);
     control_trial("RESUME", 32'h4, entry, OFFSET_LAST + 1, ran, reset_done);
     check_resumed("RESUME without low power");
-    abort_in_wait(entry);
+    abort_in_wait(entry, resume_wait_entry);
     for (int offset = OFFSET_FIRST; offset <= OFFSET_LAST; offset++) begin
       control_trial("RESUME", 32'h4, entry, offset, ran, reset_done);
       if (reset_done) begin
         restore_after_reset(entry);
-        abort_in_wait(entry);
+        abort_in_wait(entry, resume_wait_entry);
         continue;
       end
       if (!ran) begin
@@ -692,7 +708,7 @@ class take_tests extends track_tests;
         continue;
       end
       check_resumed($sformatf("RESUME, %s", offset_name(offset)));
-      if (offset < OFFSET_LAST) abort_in_wait(entry);
+      if (offset < OFFSET_LAST) abort_in_wait(entry, resume_wait_entry);
     end
     watching = 1'b0;
     report_outcomes("RESUME");
@@ -821,7 +837,8 @@ class take_tests extends track_tests;
   // - the read ran first: the round is over, the next run is a start
   // - the acknowledge came first at the read: the round waiting for its run
   //   time ends, unless its read was asked for, which then runs once low
-  //   power has ended. So the next run is a start or a prompt read.
+  //   power has ended. So the next run is a start or a prompt read, and a
+  //   prompt read at t, where nothing held the request back.
   // Sub-sequences raise neither SEQ_DONE nor SEQ_ERROR and leave STATUS
   // alone.
   int d_start;  // start take less the previous read's release cycle
@@ -1005,7 +1022,8 @@ class take_tests extends track_tests;
                     trial.lp_drop + PROMPT
                     ));
     end else if (at_read && !ran) begin
-      tb_log::check(after.flow == osc_start_entry || (after.flow == osc_read_entry
+      // a read that nothing held back at t was asked for, so it must run
+      tb_log::check((after.flow == osc_start_entry && offset < 0) || (after.flow == osc_read_entry
                     && after.rise <= trial.lp_drop + PROMPT), $sformatf(
                     "%s, %s: the first run after low power is the %s sub-sequence in cycle %0d, low power ended in %0d",
                     what,
@@ -1029,6 +1047,7 @@ class take_tests extends track_tests;
                         after.flow
                     )));
     end
+    outcomes[outcomes.size()-1] = {outcomes[outcomes.size()-1], ", then ", flow_name(after.flow)};
     check_subsequence_status($sformatf("%s, %s", what, offset_name(offset)));
   endtask
 
