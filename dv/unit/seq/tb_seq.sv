@@ -427,6 +427,8 @@ module tb_seq
   int        cmd_aborts = 0;
   int        cmd_switches = 0;
   int        test_aborts = 0;
+  int        late_aborts = 0;
+  int        abort_delay = 0;  // cycles from the frame that aborts to the abort
   int        aborts_done = 0;
   int        switches_done = 0;
   bit        switch_hold = 1'b0;
@@ -599,6 +601,10 @@ module tb_seq
         case (eye_state)
           EYE_GAP: begin
             if (eye_delay != 0) begin
+              // An abort in the cycle of the result is asked for one cycle ahead
+              if (eye_delay == 1 && point_index == plan.points && plan.done_abort == 0) begin
+                eye_aborts <= eye_aborts + 1;
+              end
               eye_delay--;
             end else if (point_index == plan.vset_point && !vset_served) begin
               // Held until done, the way the eye holds it
@@ -610,6 +616,7 @@ module tb_seq
               i_step_cause <= plan.ok ? CAUSE_NONE : plan.cause;
               i_step_pin   <= plan.ok ? pin_t'($urandom) : pin_t'(plan.pin);
               if (!plan.ok) drain_check = 1'b1;
+              if (plan.done_abort == 1) eye_aborts <= eye_aborts + 1;
               eye_state <= EYE_IDLE;
             end else begin
               i_point_req <= 1'b1;
@@ -659,6 +666,9 @@ module tb_seq
               point_index++;
               point_issued = 1'b0;
               eye_delay    = $urandom_range(0, 4);
+              if (point_index == plan.points && plan.done_abort == 0) begin
+                eye_delay = $urandom_range(1, 4);
+              end
               eye_state <= EYE_GAP;
             end
           end
@@ -666,6 +676,18 @@ module tb_seq
         endcase
       end
     end
+  end
+
+  // An abort asked for at a passing result reaches the sequencer in the
+  // cycle of the result or in the cycle after, as planned.
+  logic step_done_q;
+
+  always @(posedge clk) begin
+    if (rst_n && plan.done_abort != NO_POINT) begin
+      if (i_step_done) expect_eq(i_abort, plan.done_abort == 0, "abort in the cycle of the result");
+      if (step_done_q) expect_eq(i_abort, plan.done_abort == 1, "abort in the cycle after the result");
+    end
+    step_done_q <= i_step_done;
   end
 
   // CA PATTERN STUB, one new frame per channel on each o_ca_next. It runs on
@@ -1008,8 +1030,20 @@ module tb_seq
       end
     end
     if (cmd.abort_here) begin
-      if (model.abort_switch) cmd_switches <= cmd_switches + 1;
-      else cmd_aborts <= cmd_aborts + 1;
+      if (model.abort_switch) begin
+        cmd_switches <= cmd_switches + 1;
+      end else if (abort_delay != 0) begin
+        int delay;
+        delay = abort_delay;
+        fork
+          begin
+            repeat (delay) @(posedge clk);
+            late_aborts <= late_aborts + 1;
+          end
+        join_none
+      end else begin
+        cmd_aborts <= cmd_aborts + 1;
+      end
     end
     last_frame_wait = cmd.wait_cyc;
 
@@ -1026,7 +1060,7 @@ module tb_seq
   always @(posedge clk) begin
     int asked;
     int switched;
-    asked    = eye_aborts + cmd_aborts + test_aborts;
+    asked    = eye_aborts + cmd_aborts + test_aborts + late_aborts;
     switched = eye_switches + cmd_switches;
     i_abort <= asked != aborts_done;
     aborts_done <= asked;
@@ -1035,9 +1069,17 @@ module tb_seq
     else if (!o_status.busy) i_switch_abort <= 1'b0;
   end
 
-  logic trn_req_q;
+  logic   trn_req_q;
+  logic   busy_q;
+  logic   lp_active_q;
+  longint busy_rise_at = -1;  // first cycle of the last run with STATUS.busy high
+  longint req_rise_at = -1;  // first cycle of that run with o_trn_req high
 
-  always @(posedge clk) trn_req_q <= o_trn_req;
+  always @(posedge clk) begin
+    trn_req_q   <= o_trn_req;
+    busy_q      <= o_status.busy;
+    lp_active_q <= i_lp_active;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1087,7 +1129,14 @@ module tb_seq
           && !o_search_active) begin
         fail("search pulse without o_search_active");
       end
-      if (o_trn_req && i_lp_active && !trn_req_q) fail("bus requested in low power");
+      // A run is never taken while low power is active, but one taken just
+      // before it rose goes on to its bus request.
+      if (o_status.busy && !busy_q) begin
+        if (lp_active_q) fail("run taken in low power");
+        busy_rise_at = now;
+        req_rise_at  = -1;
+      end
+      if (o_trn_req && !trn_req_q && req_rise_at < 0) req_rise_at = now;
       if (o_trn_req && !o_status.busy) fail("bus requested while idle");
     end
   end
@@ -1330,7 +1379,7 @@ module tb_seq
 
   // Start a run, predict it with the model, wait for its end and check the outcome.
   task automatic run(string name, run_kind_e kind, int index, bit poke_table = 1'b0,
-                     int side_sub = -1);
+                     int side_sub = -1, bit lp_after_take = 1'b0);
     int waited;
     int errors_before;
     bit sub;
@@ -1408,6 +1457,7 @@ module tb_seq
     i_start         <= 1'b0;
     i_resume        <= 1'b0;
     i_retrain_start <= 1'b0;
+    if (lp_after_take) i_lp_active <= 1'b1;
 
     waited = 0;
     last_run_open = clock_cycles;
@@ -1448,7 +1498,12 @@ module tb_seq
       expect_eq(o_status.err_pin, last_pin, {name, ": err_pin"});
       expect_eq(o_status.passed, passed_now, {name, ": passed"});
       expect_eq(o_status.aborted, aborted_now, {name, ": aborted"});
+      // The bus request of a run taken in cycle t rises in t + 2.
+      if (lp_after_take && !model.presave) begin
+        expect_eq(req_rise_at - busy_rise_at, 1, {name, ": o_trn_req two cycles after the take"});
+      end
     end
+    if (lp_after_take) i_lp_active <= 1'b0;
     if (sub) begin
       i_sub_req       <= 1'b0;
       i_sub_remeasure <= 1'b0;
@@ -1484,6 +1539,7 @@ module tb_seq
     model.abort_after_cmd  = 0;
     model.abort_after_save = 0;
     model.abort_switch     = 1'b0;
+    abort_delay            = 0;
     model.eye_plans.delete();
     model.mrr_latency.delete();
     model.mrr_timeout.delete();
@@ -2071,6 +2127,45 @@ module tb_seq
     run("abort in exit", RUN_START, base);
     run("resume after exit abort", RUN_RESUME, 0);
 
+    // Aborts after a read eye of one rank has passed: in the cycle of its
+    // result, in the cycle after (its drain), and 100 to 250 cycles into the
+    // first wait of its exit sub-sequence. The exit runs to its END with no
+    // reload, the END records the pass and the resume point, and the run
+    // then stops with ABORT_FW.
+    put(EXIT_BASE, make(STEP_CMD, 2'b01, random_lanes(), 400));
+    put(EXIT_BASE + 1, make(STEP_CMD, 2'b01, random_lanes(), 0));
+    put(EXIT_BASE + 2, make(STEP_END, 2'b00, 8'h00, 0));
+    base = 50;
+    put(base, make(STEP_CMD, 2'b01, random_lanes(), 1));
+    put(base + 1, search_entry(2'b01, EXIT_BASE));
+    put(base + 2, make(STEP_CMD, 2'b01, random_lanes(), 1));
+    put(base + 3, make(STEP_END, 2'b00, 8'h00, 0));
+    for (int trial = 0; trial < 6; trial++) begin
+      string where;
+      eye = plan_pass($urandom_range(1, 3));
+      case (trial % 3)
+        0, 1: begin
+          eye.done_abort = trial % 3;
+          where = (trial % 3 == 0) ? "at the result" : "in the drain";
+        end
+        default: begin
+          model.abort_after_cmd = 2;
+          abort_delay           = $urandom_range(100, 250);
+          where                 = "in the exit wait";
+        end
+      endcase
+      model.eye_plans.push_back(eye);
+      run($sformatf("abort %s of a pass %0d", where, trial), RUN_START, base);
+      expect_eq(o_status.passed, 1 << DEP_RD_EYE, {where, ": read eye passed"});
+      expect_eq(o_status.aborted, 1, {where, ": aborted"});
+      expect_eq(o_status.err_cause, CAUSE_ABORT_FW, {where, ": cause"});
+      expect_eq(o_status.err_entry, base + 1, {where, ": entry"});
+      expect_eq(resume_entry, base + 2, {where, ": resume point"});
+      run($sformatf("resume after the pass %0d", trial), RUN_RESUME, 0);
+      expect_eq(first_cmd_entry, base + 2, {where, ": first frame after resume"});
+    end
+    put_exit(2);
+
     // Aborts before the bus is granted
     abort_before_grant("abort before grant", 1'b0);
     run("resume after early abort", RUN_RESUME, 0);
@@ -2381,8 +2476,32 @@ module tb_seq
     put(TBL_DEPTH - 1, search_of(STEP_GATE, 2'b01, EXIT_BASE));
     run("search at the last entry", RUN_START, TBL_DEPTH - 1);
 
+    // Low power active from the cycle after the take cycle. Each kind of
+    // run still raises its bus request, in t + 2 unless a retrain saves
+    // first, and ends as usual.
+    base = 50;
+    put(base, make(STEP_CMD, 2'b01, random_lanes(), 20));
+    put(base + 1, make(STEP_END, 2'b00, 8'h00, 0));
+    run("start, low power after take", RUN_START, base, 1'b0, -1, 1'b1);
+    model.abort_after_cmd = 1;
+    run("abort before a resume", RUN_START, base);
+    run("resume, low power after take", RUN_RESUME, 0, 1'b0, -1, 1'b1);
+    live_valid_mode = 1;
+    run("retrain, low power after take", RUN_RETRAIN, base, 1'b0, -1, 1'b1);
+    live_valid_mode = 0;
+    run("retrain, no save, low power", RUN_RETRAIN, base, 1'b0, -1, 1'b1);
+    live_valid_mode = -1;
+    run("sub-sequence, low power", RUN_SUB, base, 1'b0, -1, 1'b1);
+    run("start after low power", RUN_START, base);
+
     // Requests that must be ignored
     i_lp_active <= 1'b1;
+    @(posedge clk);
+    i_sub_req <= 1'b1;
+    i_sub_idx <= tbl_idx_t'(base);
+    repeat (8) @(posedge clk);
+    expect_eq(o_status.busy, 0, "sub-sequence held back in low power");
+    i_sub_req <= 1'b0;
     @(posedge clk);
     i_start <= 1'b1;
     @(posedge clk);
