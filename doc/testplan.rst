@@ -646,9 +646,9 @@ cover it. A test marked "planned" does not exist yet.
        of ``o_trn_req`` (t + 2, or t + 38 and t + 22 for a retrain that
        saves first). ``o_lp_ack`` must rise within a bound made of the
        table's waits, the grant delay and 200 cycles, or the trial fails
-       as a hang. At t - 1 and earlier the acknowledge must come first, from
-       t + 1 on the run must go first and the acknowledge follow its
-       release, and at t either whole outcome is accepted. ``o_lp_ack``
+       as a hang. At t - 1 and earlier the acknowledge must come first, and
+       from t on the run must go first and the acknowledge follow its
+       release. ``o_lp_ack``
        must fall in the cycle after ``i_lp_req``. The interrupts, STATUS
        and the runs after the low-power period are checked as well. Each
        START trial follows an abort, so an ignored START or RESUME must

@@ -365,8 +365,10 @@ class take_tests extends track_tests;
     return $sformatf("t+%0d", offset);
   endfunction
 
-  // The run allowed at each offset: none before o_lp_ack at t - 1 and
-  // earlier, the run first from t + 1, and either whole outcome at t
+  // A low-power request is taken in its first high cycle, no new run is
+  // taken from the next cycle on, and a run taken in the request's own
+  // cycle goes on (Specification, Low power). So the acknowledge comes first
+  // at t - 1 and earlier, and the run goes first from t on.
   function void check_outcome_at(string what, int offset, bit ran);
     if (offset <= -1)
       tb_log::check(!ran, $sformatf(
@@ -375,7 +377,7 @@ class take_tests extends track_tests;
                     offset_name(
                         offset
                     )));
-    if (offset >= 1)
+    if (offset >= 0)
       tb_log::check(ran, $sformatf(
                     "%s, i_lp_req first high at %s: the run taken before the request did not go first",
                     what,
@@ -417,7 +419,6 @@ class take_tests extends track_tests;
     env.apb.write_ok(REG_INTR_STATE, 32'h1F);
     env.plan_sequence(entry, eye_ranks, stop, 1'b0, items);
     if (offset <= -1) items.delete();
-    else if (offset == 0) foreach (items[i]) items[i].min_count = 0;
     env.sb.expect_frames(items);
     setup_edge = apb_edge(12);
     trial.offset = offset;
@@ -527,11 +528,10 @@ class take_tests extends track_tests;
   // entry 1 END. START's take cycle t is taken from its CTRL write
   // (Specification, Take cycle), and a light low-power request is first
   // high in t - 7 to t + 4. START is accepted only while no low-power
-  // request is acknowledged (Sequence control), and a request during
-  // training waits until it has ended (Requests that meet). So an early
-  // request is acknowledged and START ignored, a late one lets the sequence
-  // run first and is acknowledged after its release, and either whole
-  // outcome is allowed at t. No offset may leave the request unanswered.
+  // request holds new runs back (Sequence control, Low power), so a request
+  // first high at t - 1 or earlier is acknowledged and START ignored, and
+  // from t on the sequence runs first and the request is acknowledged after
+  // its release. No offset may leave the request unanswered.
   // Before each trial a sequence of one WAIT at entry 2 is aborted, so an
   // ignored START must leave STATUS.aborted and ERR_INFO set, and a START
   // that runs must clear them.
@@ -824,11 +824,12 @@ class take_tests extends track_tests;
   // previous round's read, and that of its read a fixed distance after the
   // start's release (Specification, Oscillator tracking, Rounds), which two
   // clean rounds give. A light low-power request is first high in t - 7 to
-  // t + 4 around each. A sub-sequence request is served only when START
-  // would be accepted (Requested sub-sequences), so it goes first from
-  // t + 1 on and the request waits for its release, and at t - 1 and
-  // earlier the acknowledge comes first. Either whole outcome is allowed at
-  // t. What follows the low-power period comes from the Cancel rules:
+  // t + 4 around each. A sub-sequence request waits while a low-power
+  // request holds new runs back, and one taken in the request's own cycle
+  // goes on (Low power), so the sub-sequence goes first from t on and the
+  // request waits for its release, and at t - 1 and earlier the
+  // acknowledge comes first. What follows the low-power period comes from
+  // the Cancel rules:
   // - the start sub-sequence ran first: the round is cancelled, so no read
   //   follows before a new start
   // - the acknowledge came first at the start: the start runs once low
@@ -837,8 +838,7 @@ class take_tests extends track_tests;
   // - the read ran first: the round is over, the next run is a start
   // - the acknowledge came first at the read: the round waiting for its run
   //   time ends, unless its read was asked for, which then runs once low
-  //   power has ended. So the next run is a start or a prompt read, and a
-  //   prompt read at t, where nothing held the request back.
+  //   power has ended. So the next run is a start or a prompt read.
   // Sub-sequences raise neither SEQ_DONE nor SEQ_ERROR and leave STATUS
   // alone.
   int d_start;  // start take less the previous read's release cycle
@@ -1022,8 +1022,7 @@ class take_tests extends track_tests;
                     trial.lp_drop + PROMPT
                     ));
     end else if (at_read && !ran) begin
-      // a read that nothing held back at t was asked for, so it must run
-      tb_log::check((after.flow == osc_start_entry && offset < 0) || (after.flow == osc_read_entry
+      tb_log::check(after.flow == osc_start_entry || (after.flow == osc_read_entry
                     && after.rise <= trial.lp_drop + PROMPT), $sformatf(
                     "%s, %s: the first run after low power is the %s sub-sequence in cycle %0d, low power ended in %0d",
                     what,
@@ -1060,8 +1059,8 @@ class take_tests extends track_tests;
   // retrain saves first and raises o_trn_req in t + 38 with two ranks and
   // t + 22 with one (Retrain). A light low-power request is first high in
   // t - 7 to t + 4. A retrain is accepted like START and is offered in its
-  // take cycle only, so at t - 1 and earlier it is ignored and forgotten,
-  // from t + 1 on it runs first, and either whole outcome is allowed at t.
+  // take cycle only, so at t - 1 and earlier it does not go first, and from
+  // t on it runs first, its save included (Low power).
   // RETRAIN is set before t whatever becomes of the retrain (Requests that
   // arrive together). The read ends with a WAIT of 40, so its counts are in
   // and RETRAIN is set by its release cycle.
