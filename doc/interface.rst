@@ -2410,9 +2410,11 @@ A request is taken in the first cycle in which ``i_lp_req`` is seen high,
 apart from the two cases above. From the next cycle up to the first cycle
 with ``i_lp_req`` low (up to the end of a collapse save that the request
 does not outlast), no new run is taken: START, RESUME and a retrain are
-ignored, and a sub-sequence request waits. A retrain asked for in these
-cycles is therefore forgotten, and a held code raises no second retrain
-event. A run whose take cycle t is the cycle in which the request is
+ignored, and a sub-sequence request waits. A retrain waits at its source
+like a sub-sequence request and starts once ``i_lp_req`` has been seen
+low, except a retrain whose take cycle is the cycle after the request is
+taken, which is forgotten, so a held code raises no second retrain event
+for it. A run whose take cycle t is the cycle in which the request is
 taken goes on. It raises ``o_trn_req`` in
 cycle t + 2, or after its save for a retrain that saves first, and the
 request is acknowledged after the run's release cycle.
