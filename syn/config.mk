@@ -109,3 +109,8 @@ endif
 # against the tree measured at one register of the partition, at each corner
 # (see the constraints), so the figure no longer stands for the neighbour.
 export THN_TREE_LATENCY ?= 40
+
+# TIMING REPAIR
+# Hold is repaired to 10 ps above zero, because detailed routing took up to
+# 3.7 ps from the hold slack that repair had left at the fast corner.
+export HOLD_SLACK_MARGIN ?= 10

@@ -78,8 +78,11 @@ if {$clocks == {apb_clk}} {
 # A combinational path from an input to an output cannot meet this budget.
 #
 # The minimum input delay is the hold margin that every sender guarantees by
-# its minimum output delay, and no more. Outputs met that margin in the first
-# layouts with no hold buffer.
+# its minimum output delay, and no more. The margin is 35 ps (2% of the core
+# period) on both clocks, because it stands for a flop and a short wire, not
+# for a share of the period. As 2% of the APB period it was 100 ps, and the
+# APB outputs of thn_regs failed hold by 3.7 ps at the fast corner after
+# routing, behind two hold buffers each.
 #
 # Each delay is taken from the clock at the clock pin of one register of the
 # partition (the first by name), not from the virtual clock, so that the
@@ -96,7 +99,7 @@ if {$clocks == {apb_clk}} {
 set wire_share 0.10
 set input_share 0.45
 set output_share [expr {1.0 + $wire_share - $input_share}]
-set hold_share 0.02
+set hold_margin 35
 
 # The ports of thn_top face the SoC, not a partition. Its flops are taken to
 # lie within a fifth of the period of the ports, so each port of thn_top keeps
@@ -126,9 +129,9 @@ foreach {clock group_inputs group_outputs} $port_groups {
     set reference [list -reference_pin [get_pins $pin]]
   }
   set_input_delay -max [expr {$input_share * $period}] -clock $clock {*}$reference $group_inputs
-  set_input_delay -min [expr {$hold_share * $period}] -clock $clock {*}$reference $group_inputs
+  set_input_delay -min $hold_margin -clock $clock {*}$reference $group_inputs
   set_output_delay -max [expr {$output_share * $period}] -clock $clock {*}$reference $group_outputs
-  set_output_delay -min [expr {-$hold_share * $period}] -clock $clock {*}$reference $group_outputs
+  set_output_delay -min [expr {-$hold_margin}] -clock $clock {*}$reference $group_outputs
 }
 
 # DRIVE AND LOAD
