@@ -209,7 +209,7 @@ counts above are upper bounds.
 | `thn_drift_nudge` with the shared walk, first version (34,347 cells) | +544.7 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift_nudge` with the shared walk, present RTL (31,946 cells) | +523.3 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift` own logic, with the first version of the walk (38,595 cells) | +618.0 ps | | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
-| `thn_top`, default, units kept, RTL before the changes of this release to the core reset, the low-power take and the first oscillator round, present constraints (614,455 cells, 82,150 um2) | +329.7 ps | +3,819.3 ps | `make synth` |
+| `thn_top`, default, units kept, RTL before the present rules for a core reset, a run taken under a low-power request and the first oscillator round, present constraints (614,455 cells, 82,150 um2) | +329.7 ps | +3,819.3 ps | `make synth` |
 
 In both builds every path under 300 ps ended in the debt register of
 `thn_drift_nudge` and came through the oscillator steps that `thn_drift`
@@ -325,8 +325,9 @@ with `THN_MACROS=1` for a parent's own logic, at the slow corner before
 placement, under the present port budget. Ports are counted in the
 netlist. The utilization is the estimate above, and for a parent it
 counts the area of its children too, since they sit inside its die. The
-synthesis ran on the RTL before the core-reset, low-power take and
-first-round changes of this release, which touch `thn_apply_lane`,
+synthesis ran on the RTL before the present rules for a core reset, a
+run taken under a low-power request and the first oscillator round, which
+touch `thn_apply_lane`,
 `thn_apply`, `thn_fsp`, `thn_drift` and the own logic of `thn_top`, and
 those partitions were not synthesized again. Ports and utilization are
 from the tree before `thn_seq`, `thn_lvl`, `thn_eye_ctrl`,
@@ -402,8 +403,8 @@ corner, and a larger figure would fail the outputs at the fast corner. The
 port timing assumes that the parent balances its children's trees, which
 no parent layout has checked yet.
 
-In the whole block (`make synth`, units kept, on the RTL before the
-changes of this release named above) the worst setup slack under these
+In the whole block (`make synth`, units kept, on the same RTL as the
+table above) the worst setup slack under these
 constraints is +329.7 ps. In its crossings (`make synth
 THN_CROSS_LIMIT=900`) the own logic of the parents takes up to 377 ps
 between two leaves, on the commit of `thn_eye_ctrl` through `thn_eye`,
