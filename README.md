@@ -209,7 +209,7 @@ counts above are upper bounds.
 | `thn_drift_nudge` with the shared walk, first version (34,347 cells) | +544.7 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift_nudge` with the shared walk, present RTL (31,946 cells) | +523.3 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift` own logic, with the first version of the walk (38,595 cells) | +618.0 ps | | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
-| `thn_top`, default, units kept, RTL before the present rules for a core reset, a run taken under a low-power request and the first oscillator round, present constraints (614,455 cells, 82,150 um2) | +329.7 ps | +3,819.3 ps | `make synth` |
+| `thn_top`, default, units kept, RTL before the present rules for PHY-update batching, a core reset, a run taken under a low-power request and the first oscillator round, present constraints (614,455 cells, 82,150 um2) | +329.7 ps | +3,819.3 ps | `make synth` |
 
 In both builds every path under 300 ps ended in the debt register of
 `thn_drift_nudge` and came through the oscillator steps that `thn_drift`
@@ -403,8 +403,8 @@ corner, and a larger figure would fail the outputs at the fast corner. The
 port timing assumes that the parent balances its children's trees, which
 no parent layout has checked yet.
 
-In the whole block (`make synth`, units kept, on the same RTL as the
-table above) the worst setup slack under these
+In the whole block (`make synth`, units kept, on the RTL of the table
+above less the present batching rule) the worst setup slack under these
 constraints is +329.7 ps. In its crossings (`make synth
 THN_CROSS_LIMIT=900`) the own logic of the parents takes up to 377 ps
 between two leaves, on the commit of `thn_eye_ctrl` through `thn_eye`,
