@@ -94,7 +94,8 @@ Clocks and resets
    * - core
      - ``i_clk``, 575 MHz
      - ``i_rst_n``
-     - every unit, the register file, the live codes
+     - every unit, the register file, the pending steps, the trial
+       override, the handshakes and every state machine
    * - APB
      - ``i_pclk``, up to 200 MHz, may stop
      - ``i_presetn``
@@ -104,23 +105,85 @@ Clocks and resets
      - ``i_aon_rst_n``
      - the valid bit of each set point, the live FSP and the retention
        flag of the set-point store
+   * - live
+     - ``i_clk``
+     - a power-on reset (``i_rst_n`` and ``i_aon_rst_n`` both low), or
+       ``i_rst_n`` while the retention flag is set
+     - every code port register, the live codes, their read and write
+       windows and two-region flags, the read Vref, the DRAM write Vref,
+       the gate, read-latency, WCK and CA codes, the oscillator baselines,
+       the two flags of the live set (see Set points and retention), and
+       the bus and switch acknowledge kept through a core reset
 
 All resets are synchronous and active low. Each reset input must be held
 low for at least 4 cycles of ``i_clk`` and 4 cycles of ``i_pclk`` (while
 ``i_pclk`` runs). The block is in reset from the first cycle in which
 ``i_rst_n`` is low, and it leaves reset 2 cycles after ``i_rst_n`` rises.
 
+The live domain keeps its state in every cycle in which ``i_rst_n`` is
+low, so a core reset alone changes no code. Its flops are not on the
+always-on supply. A power-up of the core supply must therefore come with
+``i_aon_rst_n`` low, or follow a collapse save, whose retention flag
+makes the core reset reset them (see Restore).
+
 Core reset alone
-   Every code, register and state machine returns to its reset value,
-   including the table-window staging register. The sequence table keeps
-   its contents, because it is an SRAM on the retention supply. An APB access that starts
-   while the APB side sees the core in reset completes with PSLVERR, reads
-   0 and has no effect. An access in flight when the core reset starts
-   completes normally if the core had already carried it out, and
-   otherwise with PSLVERR and no effect. A table entry is never partly
-   written. A core
-   reset is not an abort: codes go to their reset values, not to the last
-   committed set.
+   Every register and state machine of the core domain returns to its
+   reset value, including the table-window staging register, the
+   configuration and LOCK. The pending steps, the tracking filters,
+   counts, debts and holds, and every step in flight are forgotten. The
+   live state is kept, and the code ports keep their values through the
+   reset and after it. The only code changes that follow are those of a
+   kept bus (see below), while the block holds it. The sequence table
+   keeps its contents, because it is an SRAM on the retention supply. An
+   APB access that starts while the APB side sees the core in reset
+   completes with PSLVERR, reads 0 and has no effect. An access in flight
+   when the core reset starts completes normally if the core had already
+   carried it out, and otherwise with PSLVERR and no effect. A table entry
+   is never partly written. A core reset is not an abort. It runs no exit
+   sub-sequence.
+
+Bus kept through a core reset
+   When ``o_trn_req`` is high in the first cycle of a core reset, it
+   stays high through the reset and after it, and no frame is issued.
+   The code ports hold the trial codes of a cut search step until the
+   block leaves reset, and show the live codes from the cycle after. Once
+   the block is out of reset and ``i_trn_gnt`` is high, the live set
+   point's rows are reloaded as under Reload when the cut run made a
+   training commit (a re-measure commit does not count) since
+   ``o_trn_req`` last rose. ``o_trn_req`` then falls, at most R + 6 cycles
+   after the first such cycle, where R = 16 * ``NUM_RANKS`` is the number
+   of live rows (later when the set-point store is still busy with a
+   switch). Until the release cycle that follows, STATUS.busy is
+   high, STATUS bit 1 (bus held) is high while the kept bus is granted, START,
+   RESUME and a retrain are ignored, a sub-sequence request waits, no
+   PHY update is requested and no low-power request is acknowledged. A
+   controller update is not acknowledged while the kept bus is granted,
+   and is acknowledged while the kept request still waits for its grant,
+   as for a sequence. Likewise, in every cycle in which ``i_trn_gnt`` is
+   high and ``o_trn_req`` is low, as after a reset that cut a release,
+   STATUS.busy is high, START, RESUME and a retrain are ignored and a
+   sub-sequence request waits.
+
+   The exit sub-sequence of a cut search step does not run, so the DRAM
+   is left in the mode the run had put it in (a training mode or a trial
+   DRAM write Vref). Firmware must bring it back, for example with a
+   sequence that starts at the step's exit sub-sequence.
+
+Switch kept through a core reset
+   When a core reset begins while the acknowledge of a set-point switch
+   is high, in any cycle but its last, ``o_ctrlupd_ack`` stays high
+   through the reset. Out of reset, the block takes the controller's
+   request, which is still up, as a new controller update, and the
+   acknowledge stays high until that update drops it. When the cut swap
+   had not yet made the target live, the switch runs again from its
+   start and its acknowledge drops within 200 cycles of the end of the
+   reset (or of the release of a kept bus). Its write-back follows the
+   rules of a switch, so it is left out when the reset cut the load of
+   rows (see Live set stored). When the cut swap had made the target
+   live, the new update is one for the live FSP. A
+   core reset in the last cycle of the acknowledge lets it drop on time.
+   Until the acknowledge has been taken over, START, RESUME and a retrain
+   are ignored and a sub-sequence request waits.
 
 APB reset alone
    Only the APB half of the bridge is reset. The core keeps running,
@@ -311,7 +374,8 @@ Every code port is a register. Per rank r below ``NUM_RANKS``:
 
 The DRAM write Vref of each lane and rank (reset value 64) is held inside
 the block and reaches the DRAM only through mode-register writes in the
-sequence table.
+sequence table. The reset values are taken at a reset of the live domain
+(see Clocks and resets). A core reset alone keeps every code.
 
 Status
 ~~~~~~
@@ -808,7 +872,8 @@ Bus borrowing
    The block raises ``o_trn_req`` at START and issues its first frame
    once ``i_trn_gnt`` is high. It keeps the request until the sequence has
    ended, including the exit sub-sequence of an aborted or failed step.
-   The block never drops ``o_trn_req`` before its grant. A sequence
+   The block never drops ``o_trn_req`` before its grant, also not in a
+   core reset (see Bus kept through a core reset). A sequence
    aborted while its request waits drops the request in the cycle after
    ``i_trn_gnt`` rises, without issuing a frame. A request that has not
    been granted does not hold the bus, so controller updates are still
@@ -1563,8 +1628,10 @@ only in an update window: the window of a granted PHY update, or of a
 controller update the block acknowledged. In it a code moves by at most
 one fine step, and every code of the window changes in the same cycle.
 The other changes are a commit while the block holds the bus, a reload of
-the stored set point while it holds the bus (see Aborts and errors), a
-set-point switch and the restore after a power collapse.
+the stored set point while it holds the bus (see Aborts and errors), the
+drop of the trial codes and the reload under a bus kept through a core
+reset (see Clocks and resets), a set-point switch and the restore after a
+power collapse.
 
 Pending steps
    Tracking keeps one pending step per read and write code (up, down or
@@ -1573,7 +1640,7 @@ Pending steps
    step and the window leaves the code where it is. A new step for a code
    with none becomes pending. The steps come from drift tracking. A commit of a code, a set-point switch and a
    reload of the code's row clear its pending step. A re-measure commit
-   keeps it.
+   keeps it. A core reset clears every pending step.
 
 Batching
    A PHY update is requested once the oldest pending step has waited the
@@ -1755,7 +1822,10 @@ Enabled by TRACK_CFG bit 1. Each rank has one DQI and one DQO oscillator
 per channel. Oscillator (rank r, lane l) is the DQI oscillator of channel
 l/2 when l is even and its DQO oscillator when l is odd. Each keeps a
 16-bit baseline with a valid bit (reset 0 and invalid), its last count
-with a valid bit, and at most one step in flight.
+with a valid bit, and at most one step in flight. The baselines are live
+state and a core reset keeps them. A core reset forgets the counts and
+the steps in flight, and a code that a cut step had already moved keeps
+its new value.
 
 Rounds
    A round runs the oscillator start sub-sequence (SUBSEQ bits 6:0),
@@ -2262,15 +2332,29 @@ margins around the loaded code.
 The valid bit of each set point, the live FSP and the retention flag are
 always-on state. A core reset keeps them, and ``i_aon_rst_n`` clears the
 valid bits and the retention flag and makes FSP 0 live. The live codes
-are not changed by an always-on reset alone.
+are not changed by an always-on reset alone. The live state, with the
+stored flag and the commit record below, is kept by a core reset alone
+(see Clocks and resets).
 
 Live set stored
    The block keeps a flag (FSP_STATUS bit 9) that the live set equals the
    stored rows of the live FSP, apart from tracking updates made since.
    It is set when a SAVE ends, when a switch or a reload loads rows, and
-   by a restore to its saved value. It is cleared by a core reset, an
-   always-on reset, a commit of a training step (a re-measure commit does
-   not clear it) and a switch to an untrained set point.
+   by a restore to its saved value. It is cleared by a reset of the live
+   domain, an always-on reset, a commit of a training step (a re-measure
+   commit does not clear it), a switch to an untrained set point and a
+   core reset that cuts the load of rows by a switch, a reload or a
+   restore. Such a reset begins in a cycle from the one in which the
+   first loaded row shows at the code ports up to the one in which the
+   last does. Any other core reset keeps the flag.
+
+Commit record
+   The block also keeps whether the live set was changed by a training
+   commit since the live FSP's rows were last loaded or saved, which
+   decides a reload. A SAVE, a switch and a reload that loads rows clear
+   it, a restore sets it to its saved value, a training commit sets it,
+   and a core reset that cuts the load of rows sets it too. A reset of
+   the live domain clears it, and any other core reset keeps it.
 
 SAVE
    A SAVE entry writes the live state of every rank and lane into the
@@ -2295,16 +2379,21 @@ Switch
    sequence is granted only after the bus is released (see Set-point
    switch). When the target is
    untrained, the live state is kept, FSP_UNTRAINED is set and the stored
-   flag is cleared. Either way the target becomes the live FSP. Because
-   a core reset clears the stored flag, the first switch after a plain
-   core reset never writes reset codes over a trained set point.
+   flag is cleared. Either way the target becomes the live FSP. A switch
+   that a core reset cuts runs again after it (see Switch kept through a
+   core reset). The write-back of the run again is left out when the cut
+   swap had loaded a row, because the stored flag is then clear.
 
 Reload
    When a search step fails or is aborted, and a training commit has been
    made since the live FSP's rows were last loaded or saved, the block
    reloads the live state from those rows before the exit sub-sequence
    runs, provided the live FSP is valid. Otherwise the live state is left
-   as it is.
+   as it is. The bus kept through a core reset reloads by the same rule
+   when the cut run made a training commit, so such a reset leaves the
+   PHY on the live FSP's rows. A SAVE entry that such a reset cuts leaves
+   its set point with all of its old rows, which that reload brings back,
+   or with all of its new rows, which leaves nothing to reload.
 
 Collapse save
    A low-power request whose ``i_lp_wakeup`` is at or above LP_CFG's
@@ -2322,8 +2411,11 @@ Collapse save
 Restore
    A core reset that ends with the retention flag set is taken as the end
    of a power collapse. The block restores the configuration registers,
-   LOCK, every live code, window, Vref and baseline, and the stored flag,
-   bit-exact, and then clears the retention flag. The restore takes about
+   LOCK, every live code, window, Vref and baseline, the stored flag and
+   the commit record, bit-exact, and then clears the retention flag. The
+   retention flag makes the core reset a reset of the live domain, so the
+   code ports show their reset values from the second cycle of the reset
+   until the restore loads them. The restore takes about
    45 cycles after the reset ends. Until it is complete, every APB access
    completes with PSLVERR and has no effect, no controller update is
    acknowledged and no low-power request is taken. A core reset during
@@ -2564,7 +2656,31 @@ Requests that meet
      - PSLVERR and no effect, or waits until the restore is complete
    * - core reset during a SAVE, a write-back or a collapse save
      - the set point keeps all old or all new contents, and a cut
-       collapse save leaves the retention flag clear
+       collapse save leaves the retention flag clear. The live codes are
+       kept. The bus of a cut SAVE entry is kept, and it reloads the old
+       rows when they remain and its run made a training commit (see
+       Reload).
+   * - core reset while ``o_trn_req`` is high
+     - the bus is kept, the trial codes are dropped after the reset, the
+       live FSP's rows are reloaded when the run made a training commit,
+       and no exit sub-sequence runs (see Bus kept through a core reset)
+   * - core reset during the acknowledge of a switch
+     - the acknowledge is kept, and the switch runs again after the reset
+       unless the target was already live (see Switch kept through a core
+       reset)
+   * - core reset while ``o_phyupd_req`` is up
+     - ``o_phyupd_req`` drops in the second cycle of the reset, granted or
+       not, and the pending steps are forgotten. A window whose cycle (the
+       cycle after the grant) is not before the first cycle of the reset
+       moves no code. Codes moved by an earlier window stay, and they
+       showed while the request was high.
+   * - core reset during the acknowledge of a controller update for the
+       live FSP
+     - the acknowledge drops in the second cycle of the reset. A reset
+       that begins in the first acknowledge cycle leaves every code where
+       it was.
+   * - core reset during a restore
+     - the codes go to their reset values and the restore runs again
    * - always-on reset during a SAVE or a collapse save
      - the store writes the rows again after the reset. The SAVE ends with
        the valid bit set, and the collapse save sets the retention flag
