@@ -26,15 +26,15 @@ reset and no further.
    * - ``thn_apply``, update rules
      - full, k-induction of depth 4
      - smtbmc yices
-     - 101 s
+     - 107 s
    * - ``thn_fsp_atomic``, atomic SAVE
      - full, k-induction of depth 4
      - smtbmc yices
-     - 3 s
+     - 1 s
    * - ``thn_fsp_bound``, switch bound
      - bounded, 72 cycles
      - smtbmc yices
-     - 168 s
+     - 72 s
    * - ``thn_regs``, bridge transfers, resets and completion bound
      - bounded, 50 solver steps
      - smtbmc yices
@@ -72,7 +72,9 @@ allows, and starts the longest first. The run times above are from one
 run with two jobs on a machine shared with other jobs, under a load of
 about 16 on 8 cores, which took 295 s in all. The rows of the search
 units are from a later run with two jobs under a load of about 45, which
-took 3,257 s in all and in which ``thn_regs`` took 1,011 s. Run alone
+took 3,257 s in all and in which ``thn_regs`` took 1,011 s. The rows of
+``thn_apply`` and ``thn_fsp`` are from a later run of those three proofs
+one after another, beside other jobs under a load of about 10. Run alone
 under a lighter load, ``thn_eye_bound`` took 268 s and ``thn_eye_reach``
 169 s at a depth of 24, most of it the elaboration of thn_eye.
 
@@ -89,8 +91,11 @@ Setup
 * Engine: smtbmc with yices, k-induction of depth 4. Both the base case
   and the induction step pass, so the result is a full proof, not a
   bounded one.
-* Reset is applied in the first cycle only. The properties are checked
-  from the third cycle, once the harness history registers are filled.
+* A power-on reset is applied in the first cycle only. A core reset alone
+  (``i_rst_n`` low, the live reset high) is free in every later cycle.
+  The properties are checked from the third cycle, once the harness
+  history registers are filled, and the harness clears its own records
+  of grants, windows and acknowledges with a core reset.
 
 Inputs are free except for the following.
 
@@ -158,8 +163,14 @@ RTL assertion checks the window in the margin form that the store uses.
        and ``i_phyupd_ack`` are both high, or while ``o_ctrlupd_ack`` is
        high.
      - ``thn_apply_codes_show_in_window``
-   * - ``o_phyupd_req`` never drops before its acknowledge.
+   * - ``o_phyupd_req`` never drops before its acknowledge, except in a core
+       reset.
      - ``thn_apply_phyupd_held``
+   * - In a core reset no code port, live window, read Vref, DRAM write
+       Vref, gate, latency, WCK or CA code changes, also when a commit or a
+       window falls in the reset's first cycle.
+     - ``thn_apply_code_kept_in_reset``, ``thn_lane_kept_in_reset``,
+       ``thn_store_ca_kept_in_reset``
    * - ``o_ctrlupd_ack`` never rises in a cycle after ``i_phyupd_ack``,
        ``i_bus_held`` or ``i_hold`` was high. ``i_seq_busy`` alone does not hold it off,
        because a bus request that waits for its grant does not hold the
@@ -226,6 +237,11 @@ the store last left its idle state.
    * - A rename takes a spare bank in which the same operation has written
        every live row.
      - ``thn_fsp_rename_full_spare``
+   * - A core reset keeps the stored flag and the commit record. One that
+       begins while the rows of a switch, a reload or a restore are loading
+       (from the cycle after the first row load to the operation's done)
+       clears the flag and sets the record.
+     - ``thn_fsp_flags_kept_in_reset``, ``thn_fsp_cut_load_dirty``
 
 Together these give the rule of the specification: the rows that can be
 read for a set point are always either all of its old rows with the old
@@ -234,8 +250,11 @@ closes with these invariants, proved along with the properties: the four
 banks and the spare are a permutation of banks 0 to 4, a SAVE or
 write-back writes only the spare and a collapse save only banks 5 and 6,
 the write record holds exactly the rows below the count while the spare
-is filled, and an operation cut by an always-on reset runs with every
-valid bit clear.
+is filled, an operation cut by an always-on reset runs with every
+valid bit clear, the read pipeline and the load record are busy only in
+the read states of a reload, a switch or a restore, and a restore reads
+under the hold. The harness drives the live reset as the top level does,
+from both resets and the retention flag.
 
 Switch bound
 ~~~~~~~~~~~~

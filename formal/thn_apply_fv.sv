@@ -5,6 +5,7 @@ module thn_apply_fv
     parameter int MOVING_PINS = 2
 ) (
     input logic                              i_clk,
+    input logic                              i_rst_n,
     input logic                              i_commit,
     input logic       [            2:0]      i_commit_target,
     input lane_mask_t                        i_commit_lanes,
@@ -34,13 +35,18 @@ module thn_apply_fv
   localparam int EDGE_W = 12;
   localparam int MAX_HOLD = 4;
 
-  // RESET IN THE FIRST CYCLE, HISTORY VALID FROM THE THIRD
+  // POWER-ON RESET IN THE FIRST CYCLE, HISTORY VALID FROM THE THIRD
+  // A core reset alone is free in every later cycle. It resets the
+  // handshakes and holds the live state.
   logic init = 1'b1;
   logic armed = 1'b0;
+  logic rst_n;
   always_ff @(posedge i_clk) begin
     init  <= 1'b0;
     armed <= !init;
   end
+
+  assign rst_n = i_rst_n && !init;
 
   // DUT
   logic                                 bus_owned;
@@ -109,7 +115,8 @@ module thn_apply_fv
       .PER_BIT_DESKEW(1'b1)
   ) u_apply (
       .i_clk          (i_clk),
-      .i_rst_n        (!init),
+      .i_rst_n        (rst_n),
+      .i_live_rst_n   (!init),
       .i_cfg          (cfg),
       .i_override     (override),
       .i_commit       (i_commit),
@@ -192,6 +199,15 @@ module thn_apply_fv
   logic event_q;
   logic commit_q;
   logic window_q;
+  logic rst_q;
+  vref_t [NUM_LANES-1:0] rd_vref_q;
+  vref_t [NUM_LANES-1:0] wr_vref_q;
+  code_t [NUM_LANES-1:0] gate_q;
+  rdlat_t [NUM_LANES-1:0] rd_lat_q;
+  code_t [NUM_LANES-1:0] wck_q;
+  code_t [NUM_CHANNELS-1:0] ca_q;
+  span_t [NUM_KINDS-1:0][NUM_PINS-1:0] left_q;
+  span_t [NUM_KINDS-1:0][NUM_PINS-1:0] right_q;
   logic [2:0] grant_age;
   logic [2:0] ack_age;
   logic signed [NUM_KINDS-1:0][MOVING_PINS-1:0][EDGE_W-1:0] left_edge;
@@ -201,9 +217,10 @@ module thn_apply_fv
   logic grant_event;
   logic ack_event;
 
-  // The design takes commits once the bus has been held for a cycle
+  // The design takes commits once the bus has been held for a cycle, and
+  // none in a core reset
   assign bus_owned    = i_bus_held && bus_held_q;
-  assign commit_event = i_commit && bus_owned;
+  assign commit_event = i_commit && bus_owned && rst_n;
   assign grant_event  = phyupd_req && i_phyupd_ack && !(phyupd_req_q && phyupd_ack_q);
   assign ack_event    = ctrlupd_ack && !ctrlupd_ack_q;
 
@@ -213,7 +230,7 @@ module thn_apply_fv
     phyupd_req_q  <= phyupd_req;
     phyupd_ack_q  <= i_phyupd_ack;
     hold_q        <= i_hold;
-    grant_q       <= grant_event && !init;
+    grant_q       <= grant_event && rst_n;
     ctrlupd_ack_q <= ctrlupd_ack;
     ctrlupd_req_q <= i_ctrlupd_req;
     ctrlupd_fsp_q <= i_ctrlupd_fsp;
@@ -225,23 +242,32 @@ module thn_apply_fv
     code_q[1]     <= wr_code[0];
     event_q       <= commit_event || grant_q || ack_event;
     commit_q      <= commit_event;
-    window_q      <= (grant_q || (ack_event && !swap_req)) && !commit_event;
-    window_any_q  <= grant_q || (ack_event && !swap_req);
+    window_q      <= (grant_q || (ack_event && !swap_req)) && !commit_event && rst_n;
+    window_any_q  <= (grant_q || (ack_event && !swap_req)) && rst_n;
+    rst_q         <= rst_n;
+    rd_vref_q     <= rd_vref[0];
+    wr_vref_q     <= wr_vref[0];
+    gate_q        <= gate_code[0];
+    rd_lat_q      <= rd_lat[0];
+    wck_q         <= wck_code[0];
+    ca_q          <= ca_code[0];
+    left_q        <= u_apply.live_left[0];
+    right_q       <= u_apply.live_right[0];
 
     if (init || !ctrlupd_ack) switch_ack_q <= 1'b0;
     else if (ack_event) switch_ack_q <= swap_req;
 
-    if (init) done_age <= '0;
+    if (init || !rst_n) done_age <= '0;
     else if (swap_req && i_swap_done) done_age <= 2'd1;
     else if (done_age != '0) done_age <= done_age + 1'b1;
 
     if (init || (ctrlupd_ack_q && !ctrlupd_ack)) ctrl_open_q <= 1'b0;
     else if (i_ctrlupd_req) ctrl_open_q <= 1'b1;
 
-    if (init || !phyupd_req) grant_age <= '0;
+    if (init || !rst_n || !phyupd_req) grant_age <= '0;
     else if (grant_event || grant_age != '0) grant_age <= grant_age + 1'b1;
 
-    if (init || !ctrlupd_ack || swap_req) ack_age <= '0;
+    if (init || !rst_n || !ctrlupd_ack || swap_req) ack_age <= '0;
     else ack_age <= ack_age + 1'b1;
   end
 
@@ -337,7 +363,7 @@ module thn_apply_fv
       // A switch acknowledge stays up until the swap is done and drops two cycles after it
       assert (!switch_ack_q || done_age != 2'd1 || ctrlupd_ack);
       assert (done_age != 2'd2 || !ctrlupd_ack);
-      assert (!(switch_ack_q && ctrlupd_ack_q && !ctrlupd_ack) || done_age == 2'd2);
+      assert (!(switch_ack_q && ctrlupd_ack_q && !ctrlupd_ack) || done_age == 2'd2 || !rst_q);
 
       // The applied-step record follows every window
       assert (!window_q || commit_q || trk_applied.valid);
@@ -348,8 +374,16 @@ module thn_apply_fv
                 || (phyupd_req && i_phyupd_ack) || ctrlupd_ack);
       end
 
-      // e: the request never drops before its acknowledge
-      assert (!(phyupd_req_q && !phyupd_ack_q) || phyupd_req);
+      // e: the request never drops before its acknowledge, except in a core reset
+      assert (!(phyupd_req_q && !phyupd_ack_q) || phyupd_req || !rst_q);
+
+      // h: a core reset holds every code port and the live windows
+      if (!rst_q) begin
+        assert (rd_code[0] == code_q[0] && wr_code[0] == code_q[1]);
+        assert (rd_vref[0] == rd_vref_q && wr_vref[0] == wr_vref_q && gate_code[0] == gate_q);
+        assert (rd_lat[0] == rd_lat_q && wck_code[0] == wck_q && ca_code[0] == ca_q);
+        assert (u_apply.live_left[0] == left_q && u_apply.live_right[0] == right_q);
+      end
 
       // No acknowledge inside an open PHY-update window or on a held bus. A
       // waiting bus request (busy, bus not held) does not block it.

@@ -35,8 +35,12 @@ module thn_fsp_fv
   localparam logic [3:0] S_CFG_CAPTURE = 4'd3;
   localparam logic [3:0] S_CFG_WRITE = 4'd4;
   localparam logic [3:0] S_COMMIT = 4'd5;
+  localparam logic [3:0] S_CFG_READ = 4'd6;
+  localparam logic [3:0] S_READ = 4'd7;
+  localparam logic [3:0] S_DRAIN = 4'd8;
   localparam logic [3:0] S_DONE = 4'd9;
   localparam logic [2:0] OP_SAVE = 3'd0;
+  localparam logic [2:0] OP_RELOAD = 3'd1;
   localparam logic [2:0] OP_SWAP = 3'd2;
   localparam logic [2:0] OP_RET_SAVE = 3'd3;
   localparam logic [2:0] OP_RESTORE = 3'd4;
@@ -51,9 +55,14 @@ module thn_fsp_fv
 
   // START IN RESET
   logic init = 1'b1;
-  always_ff @(posedge i_clk) init <= 1'b0;
+  logic init_q = 1'b1;
+  always_ff @(posedge i_clk) begin
+    init   <= 1'b0;
+    init_q <= init;
+  end
 
   // DUT
+  logic                      live_rst_n;
   row_sel_t                  row_sel;
   logic                      row_load;
   row_sel_t                  row_load_sel;
@@ -84,6 +93,7 @@ module thn_fsp_fv
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n && !init),
       .i_aon_rst_n       (i_aon_rst_n && !init),
+      .i_live_rst_n      (live_rst_n),
       .i_save_req        (i_save_req),
       .o_save_done       (save_done),
       .i_reload_req      (i_reload_req),
@@ -132,6 +142,7 @@ module thn_fsp_fv
 
   assign rst_n      = i_rst_n && !init;
   assign aon_rst_n  = i_aon_rst_n && !init;
+  assign live_rst_n = rst_n || (aon_rst_n && !ret_valid);
   assign ram_write  = u_fsp.ram_ce && u_fsp.ram_we;
   assign write_bank = u_fsp.ram_addr[7:5];
   assign write_row  = u_fsp.ram_addr[4:0];
@@ -183,6 +194,29 @@ module thn_fsp_fv
     swap_fsp_q  <= i_swap_fsp;
   end
 
+  // Flags of the live set across a core reset. A load is open from the
+  // cycle after its first row until its done (a restore's done is the fall
+  // of the hold), and a core reset that begins while one is open cuts it.
+  logic load_open;
+  logic load_done;
+  logic load_cut;
+  logic load_cut_q;
+  logic live_rst_q;
+  logic owned_q;
+  logic dirty_q;
+
+  assign load_done = swap_done || reload_done || (hold_q && !hold);
+  assign load_cut  = load_open && !load_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || load_done) load_open <= 1'b0;
+    else if (row_load) load_open <= 1'b1;
+    load_cut_q <= load_cut;
+    live_rst_q <= live_rst_n;
+    owned_q    <= live_owned;
+    dirty_q    <= u_fsp.dirty_r;
+  end
+
   // ENVIRONMENT
   // The switch handshake of thn_apply: held with a stable target until its
   // done, dropped after it, and raised neither during a restore nor beside
@@ -218,6 +252,14 @@ module thn_fsp_fv
 
       // A rename takes a spare whose every live row this operation wrote
       assert (!rename || &written);
+
+      // A core reset keeps the stored flag and the commit record, and one
+      // that cuts a load leaves the live set marked as changed
+      if (!init_q && live_rst_q && !rst_n_q) begin
+        if (load_cut_q)
+          assert (!live_owned && u_fsp.dirty_r);
+          else assert (live_owned == owned_q && u_fsp.dirty_r == dirty_q);
+      end
 
 `ifdef THN_FSP_BOUND
       // A switch is done within the bound of its request
@@ -259,6 +301,15 @@ module thn_fsp_fv
       end
       assert (u_fsp.state_r != S_COMMIT || u_fsp.op_r == OP_RET_SAVE
               || !u_fsp.aon_ok_r || &written);
+      assert (!init_q || !load_open);
+      assert (init_q || load_cut == u_fsp.loads_r);
+      assert (!(u_fsp.state_r inside {S_CFG_READ, S_READ, S_DRAIN})
+              || u_fsp.op_r inside {OP_RELOAD, OP_SWAP, OP_RESTORE});
+      assert (!(u_fsp.ctl1_r.valid || u_fsp.ctl2_r.valid || u_fsp.loads_r)
+              || u_fsp.state_r inside {S_CFG_READ, S_READ, S_DRAIN});
+      assert (!(u_fsp.op_r == OP_RESTORE && u_fsp.state_r inside {S_CFG_READ, S_READ, S_DRAIN})
+              || hold);
+      assert (!(u_fsp.op_r == OP_RESTORE && u_fsp.state_r == S_DONE) || (hold_q && !hold));
     end
   end
 

@@ -45,6 +45,7 @@ rtl/thn_apply_row.sv
 rtl/thn_apply.sv
 rtl/thn_fsp.sv
 rtl/thn_pm.sv
+rtl/thn_keep.sv
 rtl/thn_drift_filter.sv
 rtl/thn_drift_osc.sv
 rtl/thn_drift_queue.sv

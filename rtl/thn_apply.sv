@@ -7,6 +7,7 @@ module thn_apply
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_live_rst_n,  // live state and code ports, held through a core reset
     input cfg_t i_cfg,
 
     // Training
@@ -156,6 +157,7 @@ module thn_apply
   ) u_store (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_live_rst_n       (i_live_rst_n),
       .i_guard            (i_cfg.guard),
       .i_commit           (commit),
       .i_commit_data      (i_commit_data),

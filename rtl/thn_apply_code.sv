@@ -7,6 +7,7 @@ module thn_apply_code
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
+    input logic       i_live_rst_n,  // code and windows, held through a core reset
     input logic [5:0] i_guard,
 
     // Update controls, each a registered copy local to the lane
@@ -137,9 +138,9 @@ module thn_apply_code
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!i_live_rst_n) begin
         shift_r <= '0;
-      end else begin
+      end else if (i_rst_n) begin
         shift_r <= shift_nxt;
       end
     end
@@ -179,19 +180,27 @@ module thn_apply_code
   end
 
   // REGISTERS
+  // The code and its windows hold in every cycle of a core reset, so a
+  // step or commit of the reset's first cycle is dropped as well.
+  always_ff @(posedge i_clk) begin
+    if (!i_live_rst_n) begin
+      code_r  <= '0;
+      left_r  <= '0;
+      right_r <= '0;
+    end else if (i_rst_n) begin
+      code_r  <= code_nxt;
+      left_r  <= left_nxt;
+      right_r <= right_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      code_r       <= '0;
-      left_r       <= '0;
-      right_r      <= '0;
       pend_up_r    <= 1'b0;
       pend_down_r  <= 1'b0;
       moved_up_r   <= 1'b0;
       moved_down_r <= 1'b0;
     end else begin
-      code_r       <= code_nxt;
-      left_r       <= left_nxt;
-      right_r      <= right_nxt;
       pend_up_r    <= pend_up_nxt;
       pend_down_r  <= pend_down_nxt;
       moved_up_r   <= step_up;
@@ -219,11 +228,23 @@ module thn_apply_code
       assign written_right = right_r[pin] + o_shift;
 
       thn_apply_code_written_window :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_live_rst_n)
           !written_left[SPAN_W-1] && !written_right[SPAN_W-1])
       else $error("thn_apply_code: net step count leaves the written window");
     end
   end
+
+  thn_apply_code_kept_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_live_rst_n) !i_rst_n |=> $stable(
+      code_r
+  ) && $stable(
+      left_r
+  ) && $stable(
+      right_r
+  ) && $stable(
+      o_shift
+  ))
+  else $error("thn_apply_code: live code or window changed in a core reset");
 `endif
 
 endmodule

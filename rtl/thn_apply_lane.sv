@@ -9,6 +9,7 @@ module thn_apply_lane
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
+    input logic       i_live_rst_n,  // live state and port registers
     input logic [5:0] i_guard,
 
     // Training commit to this lane, one strobe per rank
@@ -162,6 +163,7 @@ module thn_apply_lane
         ) u_code (
             .i_clk         (i_clk),
             .i_rst_n       (i_rst_n),
+            .i_live_rst_n  (i_live_rst_n),
             .i_guard       (i_guard),
             .i_window      (window_r[COPY]),
             .i_discard     (discard_r[COPY]),
@@ -326,7 +328,7 @@ module thn_apply_lane
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_live_rst_n) begin
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         rd_vref_r[rank] <= VREF_RESET;
         wr_vref_r[rank] <= VREF_RESET;
@@ -335,7 +337,7 @@ module thn_apply_lane
       rd_lat_r     <= '0;
       wck_r        <= '0;
       two_region_r <= '0;
-    end else begin
+    end else if (i_rst_n) begin
       rd_vref_r    <= rd_vref_nxt;
       wr_vref_r    <= wr_vref_nxt;
       gate_r       <= gate_nxt;
@@ -347,7 +349,9 @@ module thn_apply_lane
 
   // PORT REGISTERS
   // They load from the next live value, so a commit or a step reaches the
-  // PHY in the cycle after it, together with the live flops.
+  // PHY in the cycle after it, together with the live flops. Like those,
+  // they hold through a core reset, and the trial codes of a cut step give
+  // way to the live codes in the first cycle out of reset.
   code_t  [NUM_RANKS-1:0][PINS_PER_LANE-1:0] port_rd_code_r;
   code_t  [NUM_RANKS-1:0][PINS_PER_LANE-1:0] port_rd_code_nxt;
   code_t  [NUM_RANKS-1:0][PINS_PER_LANE-1:0] port_wr_code_r;
@@ -383,7 +387,7 @@ module thn_apply_lane
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_live_rst_n) begin
       port_rd_code_r <= '0;
       port_wr_code_r <= '0;
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
@@ -392,7 +396,7 @@ module thn_apply_lane
       port_gate_r   <= '0;
       port_rd_lat_r <= '0;
       port_wck_r    <= '0;
-    end else begin
+    end else if (i_rst_n) begin
       port_rd_code_r <= port_rd_code_nxt;
       port_wr_code_r <= port_wr_code_nxt;
       port_rd_vref_r <= port_rd_vref_nxt;
@@ -538,21 +542,34 @@ module thn_apply_lane
         "thn_apply_lane: a code changed outside an update, moved by more than one, moved an edge, left its guard band, or kept a pending step"
     );
 
+  logic [$bits({rd_vref_r, wr_vref_r, gate_r, rd_lat_r, wck_r, two_region_r})-1:0] lane_fields;
+  assign lane_fields = {rd_vref_r, wr_vref_r, gate_r, rd_lat_r, wck_r, two_region_r};
+
   thn_lane_fields_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit == '0 && i_load == '0 |=> $stable(
-      rd_vref_r
-  ) && $stable(
-      wr_vref_r
-  ) && $stable(
-      gate_r
-  ) && $stable(
-      rd_lat_r
-  ) && $stable(
-      wck_r
-  ) && $stable(
-      two_region_r
+      lane_fields
   ))
   else $error("thn_apply_lane: lane field changed outside a commit or a row load");
+
+  thn_lane_kept_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_live_rst_n) !i_rst_n |=> $stable(
+      port_rd_code_r
+  ) && $stable(
+      port_wr_code_r
+  ) && $stable(
+      port_rd_vref_r
+  ) && $stable(
+      port_gate_r
+  ) && $stable(
+      port_rd_lat_r
+  ) && $stable(
+      port_wck_r
+  ) && $stable(
+      code
+  ) && $stable(
+      lane_fields
+  ))
+  else $error("thn_apply_lane: a code or its port changed in a core reset");
 
   thn_lane_copies_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

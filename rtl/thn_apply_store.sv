@@ -9,6 +9,7 @@ module thn_apply_store
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
+    input logic       i_live_rst_n,  // live state and port registers
     input logic [5:0] i_guard,
 
     // Training commit, already qualified with the bus
@@ -139,6 +140,7 @@ module thn_apply_store
     ) u_lane (
         .i_clk              (i_clk),
         .i_rst_n            (i_rst_n),
+        .i_live_rst_n       (i_live_rst_n),
         .i_guard            (i_guard),
         .i_commit           (commit_lane[lane]),
         .i_commit_target    (i_commit_data.target),
@@ -284,10 +286,10 @@ module thn_apply_store
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_live_rst_n) begin
       ca_r      <= '0;
       port_ca_r <= '0;
-    end else begin
+    end else if (i_rst_n) begin
       ca_r      <= ca_nxt;
       port_ca_r <= port_ca_nxt;
     end
@@ -303,6 +305,14 @@ module thn_apply_store
       ca_r
   ))
   else $error("thn_apply_store: CA code changed outside a commit or a row load");
+
+  thn_store_ca_kept_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_live_rst_n) !i_rst_n |=> $stable(
+      ca_r
+  ) && $stable(
+      port_ca_r
+  ))
+  else $error("thn_apply_store: CA code or its port changed in a core reset");
 
   thn_store_applied_only_after_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

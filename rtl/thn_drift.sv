@@ -8,6 +8,7 @@ module thn_drift
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_live_rst_n,  // oscillator baselines
     input cfg_t i_cfg,
 
     // Block state
@@ -361,6 +362,7 @@ module thn_drift
   ) u_osc (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_live_rst_n     (i_live_rst_n),
       .i_wr_track       (osc_on),
       .i_rd_track       (osc_on && !inband_on),
       .i_step_thr       (i_cfg.osc_step_thr),

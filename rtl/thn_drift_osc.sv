@@ -6,6 +6,7 @@ module thn_drift_osc
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_live_rst_n, // baselines, held through a core reset like the codes
 
     // Settings
     input logic        i_wr_track,    // DQI counts step the write codes
@@ -354,10 +355,20 @@ module thn_drift_osc
     end
   end
 
+  // The baselines belong to the kept codes. A core reset forgets only the
+  // counts and the steps in flight.
+  always_ff @(posedge i_clk) begin
+    if (!i_live_rst_n) begin
+      base_r       <= '0;
+      base_valid_r <= '0;
+    end else if (i_rst_n) begin
+      base_r       <= base_nxt;
+      base_valid_r <= base_valid_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      base_r        <= '0;
-      base_valid_r  <= '0;
       count_r       <= '0;
       count_valid_r <= '0;
       low_r         <= '0;
@@ -374,8 +385,6 @@ module thn_drift_osc
       set_up_r      <= '0;
       set_down_r    <= '0;
     end else begin
-      base_r        <= base_nxt;
-      base_valid_r  <= base_valid_nxt;
       count_r       <= count_nxt;
       count_valid_r <= count_valid_nxt;
       low_r         <= low_nxt;

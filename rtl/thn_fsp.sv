@@ -7,6 +7,7 @@ module thn_fsp
     input logic i_clk,
     input logic i_rst_n,
     input logic i_aon_rst_n,
+    input logic i_live_rst_n, // flags of the live set, held through a core reset
 
     // Sequencer
     input  logic i_save_req,
@@ -140,6 +141,8 @@ module thn_fsp
   logic                           owned_nxt;
   logic                           dirty_r;
   logic                           dirty_nxt;
+  logic                           loads_r;  // rows loaded, flags not yet final
+  logic                           loads_nxt;
   logic                           saved_r;  // collapse save done since the core reset
   logic                           saved_nxt;
 
@@ -445,9 +448,8 @@ module thn_fsp
       bank_sel_r <= '0;
       target_r   <= '0;
       loaded_r   <= 1'b0;
+      loads_r    <= 1'b0;
       hold_r     <= 1'b1;
-      owned_r    <= 1'b0;
-      dirty_r    <= 1'b0;
       saved_r    <= 1'b0;
     end else begin
       state_r    <= state_nxt;
@@ -456,19 +458,39 @@ module thn_fsp
       bank_sel_r <= bank_sel_nxt;
       target_r   <= target_nxt;
       loaded_r   <= loaded_nxt;
+      loads_r    <= loads_nxt;
       hold_r     <= hold_nxt;
-      owned_r    <= owned_nxt;
-      dirty_r    <= dirty_nxt;
       saved_r    <= saved_nxt;
     end
   end
 
-  // An always-on reset during an operation keeps it from touching the
-  // always-on state, whose bank pointers may have changed under it.
+  // FLAGS OF THE LIVE SET
+  // They describe the live codes, which a core reset keeps. A core reset
+  // that cuts a load leaves a live set made of two sets, so it counts as a
+  // change of the live set and the next reload or switch does not take it
+  // for stored rows.
+  assign loads_nxt = (loads_r || o_row_load) && !(state_r == S_DRAIN && state_nxt == S_DONE);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_aon_rst_n) begin
+    if (!i_live_rst_n) begin
+      owned_r <= 1'b0;
+      dirty_r <= 1'b0;
+    end else if (i_rst_n) begin
+      owned_r <= owned_nxt;
+      dirty_r <= dirty_nxt;
+    end else if (loads_r) begin
+      owned_r <= 1'b0;
+      dirty_r <= 1'b1;
+    end
+  end
+
+  // An always-on reset during an operation keeps it from touching the
+  // always-on state, whose bank pointers may have changed under it. A core
+  // reset ends every operation, so the store leaves it with the flag set.
+  always_ff @(posedge i_clk) begin
+    if (!i_aon_rst_n) begin
       aon_ok_r <= 1'b0;
-    end else if (state_r == S_IDLE || redo) begin
+    end else if (!i_rst_n || state_r == S_IDLE || redo) begin
       aon_ok_r <= 1'b1;
     end
   end
@@ -685,6 +707,19 @@ module thn_fsp
   thn_fsp_swap_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_wait_r <= SWAP_BOUND)
   else $error("thn_fsp: switch not done within %0d cycles of its request", SWAP_BOUND);
+
+  thn_fsp_flags_kept_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_live_rst_n) !i_rst_n && !loads_r |=> $stable(
+      owned_r
+  ) && $stable(
+      dirty_r
+  ))
+  else $error("thn_fsp: flags of the live set changed in a core reset");
+
+  thn_fsp_cut_load_dirty :
+  assert property (@(posedge i_clk) disable iff (!i_live_rst_n)
+    !i_rst_n && loads_r |=> !owned_r && dirty_r)
+  else $error("thn_fsp: a load cut by a core reset left the live set marked as stored");
 
   thn_fsp_hold_until_restored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(

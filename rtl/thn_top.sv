@@ -79,6 +79,7 @@ module thn_top
   // RESETS
   logic rst_n;
   logic aon_rst_n;
+  logic live_rst_n;  // power-on reset, or a core reset with the retention flag set
 
   thn_rst_sync u_rst_sync (
       .i_clk  (i_clk),
@@ -100,11 +101,13 @@ module thn_top
   logic                                           fw_abort;
   logic                                           fw_resume;
   seq_status_t                                    seq_status;
+  seq_status_t                                    seq_own_status;  // without the kept bus
   logic                                           seq_done;
   logic                                           seq_error;
   logic                                           seq_busy;
   logic                                           search_active;
-  logic                                           bus_held;
+  logic                                           bus_held;  // by the sequencer
+  logic                                           bus_held_all;  // also the kept bus
   logic                                           bus_held_r;  // bus held in the previous cycle
   logic                                           bus_owned;  // held now and before, flops only
   logic                                           switch_abort;
@@ -229,6 +232,7 @@ module thn_top
   logic                                           save_req;
   logic                                           save_done;
   logic                                           reload_req;
+  logic                                           seq_reload_req;
   logic                                           reload_done;
   logic                                           swap_req;
   fsp_t                                           swap_fsp;
@@ -267,6 +271,21 @@ module thn_top
   logic                                           clk_lvl;
   logic                                           clk_gate;
   logic         [    NUM_INTR-1:0]                intr_event;
+
+  // Bus and switch kept through a core reset
+  logic                                           seq_trn_req;
+  logic                                           apply_ctrlupd_ack;
+  logic                                           kept_held;
+  logic                                           kept_busy;
+  logic                                           kept_reload_req;
+  logic                                           ack_kept;
+  logic                                           apply_phyupd_req;
+  logic                                           upd_kept;
+  logic                                           run_hold;  // no run may begin
+  logic                                           start;
+  logic                                           resume;
+  logic                                           retrain_take;
+  logic                                           sub_take;
 
   // REGISTERS
   thn_regs u_regs (
@@ -338,8 +357,53 @@ module thn_top
     end
   end
 
-  assign bus_owned = bus_held_r && o_trn_req;
+  assign bus_owned = bus_held_r && seq_trn_req;
   assign commit_owned = commit && bus_owned;
+
+  // KEPT THROUGH A CORE RESET
+  // The live state is held through a core reset alone. After a power
+  // collapse its flops have lost their values, and the retention flag then
+  // makes the core reset reset them ahead of the restore.
+  assign live_rst_n = rst_n || (aon_rst_n && !ret_valid);
+
+  thn_keep u_keep (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_live_rst_n (live_rst_n),
+      .i_rd_timeout (cfg.rd_timeout),
+      .i_trn_req    (seq_trn_req),
+      .i_trn_gnt    (i_trn_gnt),
+      .i_commit     (commit_owned && !commit_data.win_only),
+      .o_trn_req    (o_trn_req),
+      .o_bus_held   (kept_held),
+      .o_bus_busy   (kept_busy),
+      .o_reload_req (kept_reload_req),
+      .i_reload_done(reload_done),
+      .i_swap_req   (swap_req),
+      .i_ctrlupd_req(i_ctrlupd_req),
+      .i_ctrlupd_ack(apply_ctrlupd_ack),
+      .o_ctrlupd_ack(o_ctrlupd_ack),
+      .o_ack_kept   (ack_kept),
+      .i_phyupd_req (apply_phyupd_req),
+      .i_phyupd_ack (i_phyupd_ack),
+      .o_phyupd_req (o_phyupd_req),
+      .o_upd_kept   (upd_kept)
+  );
+
+  // The kept bus counts as a run for every unit that waits for one
+  always_comb begin
+    seq_status          = seq_own_status;
+    seq_status.busy     = seq_own_status.busy || kept_busy;
+    seq_status.bus_held = seq_own_status.bus_held || kept_held;
+  end
+
+  assign bus_held_all = bus_held || kept_held;
+  assign run_hold     = kept_busy || ack_kept;
+  assign start        = fw_start && !run_hold;
+  assign resume       = fw_resume && !run_hold;
+  assign retrain_take = retrain_start && !run_hold;
+  assign sub_take     = sub_req && !run_hold;
+  assign reload_req   = seq_reload_req || kept_reload_req;
 
   // POWER AND CLOCK GATES
   // A sub-sequence request is held until it is done, so it wakes only an
@@ -351,7 +415,7 @@ module thn_top
       .i_rst_n(rst_n),
       .i_scan_mode(i_scan_mode),
       .i_cfg(cfg),
-      .i_seq_wake(fw_start | fw_resume | tbl_req | retrain_start | (sub_req & ~seq_status.busy)),
+      .i_seq_wake(start | resume | tbl_req | retrain_take | (sub_take & ~seq_status.busy)),
       .i_seq_busy(seq_busy),
       .i_seq_abort(fw_abort | switch_abort),
       .i_seq_event(point_req | point_valid | step_done | vref_set_req | stray_read),
@@ -383,8 +447,8 @@ module thn_top
       .i_lp_wakeup(i_lp_wakeup),
       .o_lp_ack(o_lp_ack),
       .o_lp_active(lp_active),
-      .i_upd_busy(upd_busy),
-      .i_bus_held(bus_held),
+      .i_upd_busy(upd_busy || ack_kept || upd_kept),
+      .i_bus_held(bus_held_all),
       .i_seq_running(seq_status.busy),
       .i_fsp_busy(fsp_busy),
       .i_hold(hold),
@@ -399,22 +463,22 @@ module thn_top
       .i_clk           (clk_seq),
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
-      .i_start         (fw_start),
+      .i_start         (start),
       .i_abort         (fw_abort),
-      .i_resume        (fw_resume),
+      .i_resume        (resume),
       .i_switch_abort  (switch_abort),
-      .o_status        (seq_status),
+      .o_status        (seq_own_status),
       .o_done          (seq_done),
       .o_error         (seq_error),
       .o_busy          (seq_busy),
       .o_search_active (search_active),
       .o_bus_held      (bus_held),
-      .i_sub_req       (sub_req),
+      .i_sub_req       (sub_take),
       .i_sub_idx       (sub_idx),
       .i_sub_remeasure (sub_remeasure),
       .i_nudge_walk    (nudge_walk),
       .o_sub_done      (sub_done),
-      .i_retrain_start (retrain_start),
+      .i_retrain_start (retrain_take),
       .i_tbl_req       (tbl_req),
       .i_tbl_we        (tbl_we),
       .i_tbl_addr      (tbl_addr),
@@ -422,7 +486,7 @@ module thn_top
       .o_tbl_ack       (tbl_ack),
       .o_tbl_err       (tbl_err),
       .o_tbl_rdata     (tbl_rdata),
-      .o_trn_req       (o_trn_req),
+      .o_trn_req       (seq_trn_req),
       .i_trn_gnt       (i_trn_gnt),
       .o_ca_frame      (o_trn_ca),
       .o_ca_cs         (o_trn_cs),
@@ -459,8 +523,8 @@ module thn_top
       .o_mrr_rank      (mrr_rank),
       .o_save_req      (save_req),
       .i_save_done     (save_done),
-      .o_reload_req    (reload_req),
-      .i_reload_done   (reload_done),
+      .o_reload_req    (seq_reload_req),
+      .i_reload_done   (reload_done && !kept_reload_req),
       .i_fsp_live_valid(fsp_live_valid),
       .i_lp_active     (lp_active),
       .i_live_wvref    (live_wvref),
@@ -504,7 +568,7 @@ module thn_top
   thn_cmp u_cmp (
       .i_clk           (clk_cmp),
       .i_rst_n         (rst_n),
-      .i_seq_start     ((fw_start | fw_resume) & ~seq_status.busy),
+      .i_seq_start     ((start | resume) & ~seq_status.busy),
       .i_rd_issue_valid(rd_issue_valid),
       .i_rd_issue      (rd_issue),
       .i_rd_data       (i_rd_data),
@@ -618,8 +682,9 @@ module thn_top
   ) u_drift (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
+      .i_live_rst_n       (live_rst_n),
       .i_cfg              (cfg),
-      .i_bus_held         (bus_held),
+      .i_bus_held         (bus_held_all),
       .i_seq_busy         (seq_status.busy),
       .i_lp_active        (lp_active),
       .i_switch           (swap_req),
@@ -672,11 +737,12 @@ module thn_top
   ) u_apply (
       .i_clk              (i_clk),
       .i_rst_n            (rst_n),
+      .i_live_rst_n       (live_rst_n),
       .i_cfg              (cfg),
       .i_override         (override),
       .i_commit           (commit_owned),
       .i_commit_data      (commit_data),
-      .i_bus_held         (bus_held),
+      .i_bus_held         (bus_held_all),
       .i_seq_busy         (seq_status.busy),
       .i_lp_active        (lp_active),
       .i_hold             (hold),
@@ -695,12 +761,12 @@ module thn_top
       .o_live_rd_vref     (live_rd_vref),
       .o_live_rd_pend_up  (live_rd_pend_up),
       .o_live_rd_pend_down(live_rd_pend_down),
-      .o_phyupd_req       (o_phyupd_req),
+      .o_phyupd_req       (apply_phyupd_req),
       .o_phyupd_type      (o_phyupd_type),
       .i_phyupd_ack       (i_phyupd_ack),
       .i_ctrlupd_req      (i_ctrlupd_req),
       .i_ctrlupd_fsp      (i_ctrlupd_fsp),
-      .o_ctrlupd_ack      (o_ctrlupd_ack),
+      .o_ctrlupd_ack      (apply_ctrlupd_ack),
       .o_switch_abort     (switch_abort),
       .o_upd_busy         (upd_busy),
       .i_live_fsp         (live_fsp),
@@ -733,6 +799,7 @@ module thn_top
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
       .i_aon_rst_n       (aon_rst_n),
+      .i_live_rst_n      (live_rst_n),
       .i_save_req        (save_req),
       .o_save_done       (save_done),
       .i_reload_req      (reload_req),

@@ -9,7 +9,7 @@
 #
 # A child may sit deeper than one level. thn_apply_store is laid out as part
 # of thn_apply, so that the tree stays two levels deep, and thn_pm (about 100
-# cells and the clock gates) as part of thn_top.
+# cells and the clock gates) and thn_keep as part of thn_top.
 #
 # A module whose ports would need a utilization under 10% for the die edge to
 # hold them is laid out with its parent, where its nets stay inside:

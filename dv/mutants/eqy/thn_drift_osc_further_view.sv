@@ -54,6 +54,7 @@ module thn_drift_osc_further_view
   ) u_osc (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_live_rst_n     (i_rst_n),
       .i_wr_track       (i_wr_track),
       .i_rd_track       (i_rd_track),
       .i_step_thr       (i_step_thr),

@@ -18,6 +18,7 @@ module tb_apply;
   always #1 clk = ~clk;
 
   logic                                           rst_n;
+  logic                                           live_rst_n;
   cfg_t                                           cfg;
   override_t                                      override;
   logic                                           commit;
@@ -78,6 +79,7 @@ module tb_apply;
   ) dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_live_rst_n   (live_rst_n),
       .i_cfg          (cfg),
       .i_override     (override),
       .i_commit       (commit && bus_owned),
@@ -215,7 +217,6 @@ module tb_apply;
             left_edge[r][k][p] = 0;
             right_edge[r][k][p] = 0;
             written_code[r][k][p] = 0;
-            pending[r][k][p] = STEP_NONE;
           end
         end
         for (int p = 0; p < NUM_PINS; p++) two_region[r][p] = 0;
@@ -227,6 +228,17 @@ module tb_apply;
           wck[r][l] = 0;
         end
         for (int c = 0; c < NUM_CHANNELS; c++) ca[r][c] = 0;
+      end
+      core_reset();
+    endfunction
+
+    // A core reset keeps the live codes, windows and lane fields and clears
+    // every pending step and handshake
+    function void core_reset();
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          for (int p = 0; p < NUM_PINS; p++) pending[r][k][p] = STEP_NONE;
+        end
       end
       pu = 0;
       cu = 0;
@@ -826,6 +838,29 @@ module tb_apply;
     return ovr.en && int'(ovr.rank) == rank && int'(ovr.target) == target && lane_hit;
   endfunction
 
+  // Live read state of the re-measure and the pending read steps
+  task automatic check_live_read();
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        if (int'(live_rd_code[r][p]) != model.live_code(
+                r, KIND_RD, p
+            ) || int'(live_rd_left[r][p]) != model.written_left(
+                r, p
+            ) || int'(live_rd_right[r][p]) != model.written_right(
+                r, p
+            ))
+          fail($sformatf("live read state of pin %0d rank %0d", p, r));
+        if (live_rd_pend_up[r][p] !== (model.pending[r][KIND_RD][model.code_index(p)] == STEP_UP)
+            || live_rd_pend_down[r][p]
+            !== (model.pending[r][KIND_RD][model.code_index(p)] == STEP_DOWN))
+          fail($sformatf("pending read step of pin %0d rank %0d", p, r));
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (int'(live_rd_vref[r][l]) != model.rd_vref[r][l]) fail("o_live_rd_vref");
+      end
+    end
+  endtask
+
   task automatic check_ports();
     override_t ovr = ovr_hist[OVR_DELAY-1];
     checks++;
@@ -890,25 +925,7 @@ module tb_apply;
       end
     end
 
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      for (int p = 0; p < NUM_PINS; p++) begin
-        if (int'(live_rd_code[r][p]) != model.live_code(
-                r, KIND_RD, p
-            ) || int'(live_rd_left[r][p]) != model.written_left(
-                r, p
-            ) || int'(live_rd_right[r][p]) != model.written_right(
-                r, p
-            ))
-          fail($sformatf("live read state of pin %0d rank %0d", p, r));
-        if (live_rd_pend_up[r][p] !== (model.pending[r][KIND_RD][model.code_index(p)] == STEP_UP)
-            || live_rd_pend_down[r][p]
-            !== (model.pending[r][KIND_RD][model.code_index(p)] == STEP_DOWN))
-          fail($sformatf("pending read step of pin %0d rank %0d", p, r));
-      end
-      for (int l = 0; l < NUM_LANES; l++) begin
-        if (int'(live_rd_vref[r][l]) != model.rd_vref[r][l]) fail("o_live_rd_vref");
-      end
-    end
+    check_live_read();
 
     if (row_expect_valid) begin
       if (row !== row_expect) fail($sformatf("o_row %h, model %h", row, row_expect));
@@ -1106,10 +1123,121 @@ module tb_apply;
     return in;
   endfunction
 
+  // CORE RESET
+  // A core reset of core_reset_cycles cycles is asked for by setting it. Its
+  // first cycle keeps the inputs the agents drove, so a commit, a window or
+  // a row load can meet it. The code ports hold their values from that
+  // cycle through the first cycle out of reset, and show the model's live
+  // codes from the next. The controller agents keep running, and training,
+  // tracking, low power and the store start again from idle.
+  localparam int ARM_WINDOW = 1;
+  localparam int ARM_COMMIT = 2;
+  localparam int ARM_LOAD = 4;
+  localparam int ARM_TRIAL = 8;
+  localparam int ARM_SWITCH = 16;
+
+  int core_reset_cycles = 0;
+  int reset_arm = 0;  // events that start the next core reset
+  int reset_arm_cycles = 0;
+  int reset_left = 0;
+  bit ports_held = 1'b0;
+  int core_resets = 0;
+  int resets_in_window = 0;
+  int resets_in_commit = 0;
+  int resets_in_load = 0;
+  int resets_in_trial = 0;
+  int resets_in_switch = 0;
+  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] held_rd_code;
+  code_t  [NUM_RANKS-1:0][    NUM_PINS-1:0] held_wr_code;
+  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] held_rd_vref;
+  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] held_gate_code;
+  rdlat_t [NUM_RANKS-1:0][   NUM_LANES-1:0] held_rd_lat;
+  code_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] held_wck_code;
+  code_t  [NUM_RANKS-1:0][NUM_CHANNELS-1:0] held_ca_code;
+  vref_t  [NUM_RANKS-1:0][   NUM_LANES-1:0] held_wr_vref;
+
+  function automatic void hold_ports();
+    held_rd_code   = rd_code;
+    held_wr_code   = wr_code;
+    held_rd_vref   = rd_vref;
+    held_gate_code = gate_code;
+    held_rd_lat    = rd_lat;
+    held_wck_code  = wck_code;
+    held_ca_code   = ca_code;
+    held_wr_vref   = wr_vref;
+  endfunction
+
+  task automatic check_held_ports();
+    checks++;
+    if (rd_code !== held_rd_code || wr_code !== held_wr_code)
+      fail("read or write code port changed in a core reset");
+    if (rd_vref !== held_rd_vref || gate_code !== held_gate_code || rd_lat !== held_rd_lat
+        || wck_code !== held_wck_code || ca_code !== held_ca_code)
+      fail("lane or channel code port changed in a core reset");
+    if (wr_vref !== held_wr_vref) fail("DRAM write Vref changed in a core reset");
+  endtask
+
+  // Control outputs of the reset state, and the live state it keeps. The
+  // model has no pending step in a reset.
+  task automatic check_in_reset();
+    checks++;
+    if (phyupd_req || ctrlupd_ack || swap_req || switch_abort || upd_busy || trk_applied.valid
+        || remeasure_req || retrain_req || cfg_error)
+      fail("control output high in a core reset");
+    check_live_read();
+  endtask
+
+  // The agents that stop in a core reset, and the store, which resets
+  task automatic idle_agents();
+    commit = 1'b0;
+    bus_held = 1'b0;
+    seq_busy = 1'b0;
+    override = '0;
+    train_state = 0;
+    lp_active = 1'b0;
+    trk_valid = 1'b0;
+    trk_up = '0;
+    trk_down = '0;
+    trk_queue.delete();
+    commit_queue.delete();
+    swap_done = 1'b0;
+    row_load = 1'b0;
+    row_load_data = '0;
+    row_expect_valid = 1'b0;
+    capture_valid = 1'b0;
+    fsp_state = 0;
+    restore_kick = 1'b0;
+    swap_start = -1;
+  endtask
+
   // One cycle: check the outputs, drive the inputs, advance the model
   always @(negedge clk) begin
-    if (running) begin
-      check_ports();
+    if (running && reset_left != 0) begin
+      // inside a core reset
+      check_in_reset();
+      check_held_ports();
+      drive_phy_ack();
+      drive_ctrl();
+      idle_agents();
+      reset_left--;
+      if (reset_left == 0) ports_held = 1'b1;
+      void'(res_queue.pop_front());
+      res_queue.push_back('0);
+      for (int i = OVR_DELAY - 1; i > 0; i--) ovr_hist[i] = ovr_hist[i-1];
+      ovr_hist[0] = '0;
+      model.core_reset();
+      cycle_count++;
+    end else if (running) begin
+      if (ports_held) begin
+        // first cycle out of reset, the ports still hold
+        rst_n = 1'b1;
+        check_held_ports();
+        check_in_reset();
+        void'(res_queue.pop_front());
+        ports_held = 1'b0;
+      end else begin
+        check_ports();
+      end
       if (phyupd_req && !phyupd_req_seen) phyupd_raised++;
       phyupd_req_seen = phyupd_req;
 
@@ -1134,11 +1262,42 @@ module tb_apply;
       if (commit && bus_owned) commits_done++;
       if (ovr_hist[OVR_DELAY-1].en && bus_held) overrides_seen++;
 
-      res_queue.push_back(model.result(res_sel));
-      for (int i = OVR_DELAY - 1; i > 0; i--) ovr_hist[i] = ovr_hist[i-1];
-      ovr_hist[0] = override;
-      model.cycle(sample_inputs());
-      if (model.last_window && model.steps_applied != 0) windows_with_steps++;
+      if (reset_arm != 0 && core_reset_cycles == 0
+          && (((reset_arm & ARM_WINDOW) != 0 && (model.pu == 2 || (model.cu == 1 && !model.switching)))
+          || ((reset_arm & ARM_COMMIT) != 0 && commit && bus_owned)
+          || ((reset_arm & ARM_LOAD) != 0 && row_load)
+          || ((reset_arm & ARM_TRIAL) != 0 && ovr_hist[OVR_DELAY-1].en && bus_held)
+          || ((reset_arm & ARM_SWITCH) != 0 && model.swap_req))) begin
+        core_reset_cycles = reset_arm_cycles;
+        reset_arm = 0;
+      end
+      if (core_reset_cycles != 0) begin
+        // The first reset cycle: whatever the agents drove is dropped with it
+        core_resets++;
+        if (model.pu == 2 || (model.cu == 1 && !model.switching)) resets_in_window++;
+        if (commit && bus_owned) resets_in_commit++;
+        if (row_load) resets_in_load++;
+        if (ovr_hist[OVR_DELAY-1].en) resets_in_trial++;
+        if (model.swap_req) resets_in_switch++;
+        hold_ports();
+        rst_n = 1'b0;
+        reset_left = core_reset_cycles - 1;
+        core_reset_cycles = 0;
+        row_expect_valid = 1'b0;
+        capture_valid = 1'b0;
+        // the result pipeline empties, so nothing in it is compared
+        foreach (res_queue[i]) res_queue[i] = '0;
+        res_queue.push_back('0);
+        for (int i = OVR_DELAY - 1; i > 0; i--) ovr_hist[i] = ovr_hist[i-1];
+        ovr_hist[0] = '0;
+        model.core_reset();
+      end else begin
+        res_queue.push_back(model.result(res_sel));
+        for (int i = OVR_DELAY - 1; i > 0; i--) ovr_hist[i] = ovr_hist[i-1];
+        ovr_hist[0] = override;
+        model.cycle(sample_inputs());
+        if (model.last_window && model.steps_applied != 0) windows_with_steps++;
+      end
       cycle_count++;
     end
   end
@@ -1177,9 +1336,15 @@ module tb_apply;
     train_random_commits = 1'b1;
   endtask
 
+  // Power-on reset: both resets, so the codes take their reset values
   task automatic apply_reset();
     running = 1'b0;
     rst_n = 1'b0;
+    live_rst_n = 1'b0;
+    core_reset_cycles = 0;
+    reset_left = 0;
+    ports_held = 1'b0;
+    reset_arm = 0;
     commit = 1'b0;
     commit_data = '0;
     bus_held = 1'b0;
@@ -1208,8 +1373,25 @@ module tb_apply;
     model.reset();
     repeat (4) @(posedge clk);
     @(negedge clk);
-    rst_n   = 1'b1;
-    running = 1'b1;
+    rst_n      = 1'b1;
+    live_rst_n = 1'b1;
+    running    = 1'b1;
+  endtask
+
+  // Core reset alone, from the next cycle or from the next cycle that
+  // carries one of the armed events
+  task automatic core_reset(int cycles, int arm = 0);
+    int limit = 20000;
+    reset_arm_cycles = cycles;
+    if (arm == 0) core_reset_cycles = cycles;
+    else reset_arm = arm;
+    while ((reset_arm != 0 || core_reset_cycles != 0 || reset_left != 0 || ports_held)
+           && limit > 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (limit == 0) fail($sformatf("no core reset met the armed events 0x%0h", arm));
+    reset_arm = 0;
   endtask
 
   // DIRECTED CASES
@@ -1814,6 +1996,42 @@ module tb_apply;
     if (ctrlupd_acked - acked != 1) fail("controller update not acknowledged after the restore");
   endtask
 
+  // Core reset alone under traffic: the live codes, windows, lane fields and
+  // DRAM write Vref are kept, and a commit, a window, a row load, a trial
+  // code or a switch in the reset's first cycle leaves them as they were
+  task automatic case_core_reset();
+    int kinds[5] = '{ARM_WINDOW, ARM_COMMIT, ARM_LOAD, ARM_TRIAL, ARM_SWITCH};
+    $display("case: core reset keeps the live codes");
+    quiet();
+    wait_idle();
+    train_wide(500);
+    trk_rate = 60;
+    ctrl_rate = 4;
+    ctrl_switch_rate = 300;
+    train_rate = 6;
+    for (int round = 0; round < 3; round++) begin
+      foreach (kinds[i]) begin
+        core_reset($urandom_range(4, 20), kinds[i]);
+        wait_cycles($urandom_range(20, 200));
+      end
+      core_reset($urandom_range(4, 20));
+      wait_cycles($urandom_range(20, 200));
+    end
+    quiet();
+    wait_idle();
+    ctrl_switch_rate = 0;
+    if (resets_in_window < 3 || resets_in_commit < 3 || resets_in_load < 3 || resets_in_trial < 3
+        || resets_in_switch < 3)
+      fail($sformatf(
+           "core resets in a window %0d, a commit %0d, a row load %0d, trial codes %0d, a switch %0d",
+           resets_in_window,
+           resets_in_commit,
+           resets_in_load,
+           resets_in_trial,
+           resets_in_switch
+           ));
+  endtask
+
   task automatic case_random(int cycles);
     $display("case: random traffic, %0d cycles", cycles);
     cfg.guard = 6'($urandom_range(0, 6));
@@ -1837,6 +2055,7 @@ module tb_apply;
     cfg.upd_type = 2'd1;
     cfg.upd_bound = {8'd8, 8'd16, 8'd4, 8'd200};
     rst_n = 1'b0;
+    live_rst_n = 1'b0;
     apply_reset();
     wait_cycles(10);
 
@@ -1860,12 +2079,17 @@ module tb_apply;
     case_swap_untrained();
     case_swap_trained();
     case_restore();
+    case_core_reset();
     case_random(20000);
 
-    // reset in mid-traffic, then more traffic
+    // core resets in mid-traffic, then a power-on reset, then more traffic
     trk_rate   = 60;
     ctrl_rate  = 4;
     train_rate = 3;
+    for (int i = 0; i < 4; i++) begin
+      wait_cycles($urandom_range(50, 400));
+      core_reset($urandom_range(4, 20));
+    end
     wait_cycles(137);
     apply_reset();
     case_random(10000);
@@ -1878,6 +2102,10 @@ module tb_apply;
     $display(
         "switches to trained %0d, untrained %0d, longest %0d cycles, rows loaded %0d, read %0d",
         trained_swaps, untrained_swaps, swap_longest, rows_loaded, rows_checked);
+    $display(
+        "core resets %0d: in a window %0d, commit %0d, row load %0d, trial codes %0d, switch %0d",
+        core_resets, resets_in_window, resets_in_commit, resets_in_load, resets_in_trial,
+        resets_in_switch);
     if (phyupd_granted < 20 || ctrlupd_acked < 10 || switches < 3 || windows_with_steps < 20
         || commits_done < 20 || trained_swaps < 3 || untrained_swaps < 2 || rows_checked < 1000)
       fail("random traffic did not reach every handshake often enough");

@@ -72,6 +72,7 @@ module tb_drift #(
   ) dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_live_rst_n   (rst_n),
       .i_cfg          (cfg),
       .i_bus_held     (bus_held),
       .i_seq_busy     (seq_busy),

@@ -17,6 +17,7 @@ module tb_fsp #(
 
   logic                      rst_n;
   logic                      aon_rst_n;
+  logic                      live_rst_n;
   logic                      save_req;
   logic                      save_done;
   logic                      reload_req;
@@ -60,6 +61,7 @@ module tb_fsp #(
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_aon_rst_n       (aon_rst_n),
+      .i_live_rst_n      (live_rst_n),
       .i_save_req        (save_req),
       .o_save_done       (save_done),
       .i_reload_req      (reload_req),
@@ -98,6 +100,10 @@ module tb_fsp #(
       .o_busy            (busy)
   );
 
+  // The live domain of the top level: a power-on reset, or a core reset
+  // while the retention flag is set
+  assign live_rst_n = rst_n || (aon_rst_n && !ret_valid);
+
   int errors = 0;
 
   task automatic fail(string what);
@@ -125,6 +131,8 @@ module tb_fsp #(
   // STAND-IN FOR THN_APPLY
   // Live rows per rank and lane. The saved row shows the channel CA code of
   // the even lane and zero oscillator fields, and a load takes the whole row.
+  // The live rows and baselines hold in a core reset, as in thn_apply and
+  // thn_drift.
   lane_state_t live[NUM_RANKS][NUM_LANES];
 
   function automatic lane_state_t apply_view(int rank, int lane);
@@ -139,11 +147,11 @@ module tb_fsp #(
   always @(posedge clk) begin
     if (int'(row_sel.rank) < NUM_RANKS) row <= apply_view(int'(row_sel.rank), int'(row_sel.lane));
     else row <= 'x;
-    if (row_load) begin
+    if (row_load && rst_n) begin
       if (int'(row_load_sel.rank) >= NUM_RANKS) fail("row loaded for a rank not built");
       else live[row_load_sel.rank][row_load_sel.lane] <= row_load_data;
     end
-    if (base_load) begin
+    if (base_load && rst_n) begin
       if (int'(base_sel.rank) >= NUM_RANKS) fail("baseline loaded for a rank not built");
       else begin
         osc_base[base_sel.rank][base_sel.lane]  <= base_value;
@@ -181,8 +189,9 @@ module tb_fsp #(
     end
   endtask
 
-  // Core reset values of the stand-ins
-  task automatic reset_units();
+  // Reset values of the live rows and baselines, taken at a reset of the
+  // live domain
+  task automatic reset_live();
     for (int r = 0; r < NUM_RANKS; r++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
         live[r][l] = '0;
@@ -192,9 +201,21 @@ module tb_fsp #(
     end
     osc_base  = '0;
     osc_valid = '0;
+  endtask
+
+  // Core reset values of the register stand-in
+  task automatic reset_regs();
     cfg_image = '0;
     lock      = 1'b0;
   endtask
+
+  // A row of an operation has been loaded and its done has not come yet, so
+  // a core reset now cuts the load
+  bit load_cut_armed = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n || swap_done || reload_done) load_cut_armed <= 1'b0;
+    else if (row_load && !hold) load_cut_armed <= 1'b1;
+  end
 
   // REFERENCE MODEL
   class fsp_model;
@@ -218,10 +239,17 @@ module tb_fsp #(
       owned = 0;
     endfunction
 
-    function void core_reset();
-      owned = 0;
-      dirty = 0;
+    // A core reset keeps the flags of the live set, unless it resets the
+    // live domain or cuts a load of rows
+    function void core_reset(bit live_reset, bit cut_load);
       saved = 0;
+      if (live_reset) begin
+        owned = 0;
+        dirty = 0;
+      end else if (cut_load) begin
+        owned = 0;
+        dirty = 1;
+      end
     endfunction
 
     function void training_commit();
@@ -423,20 +451,27 @@ module tb_fsp #(
   endfunction
 
   // RESETS
+  // The live domain resets with the core when the retention flag is set in
+  // the reset's first cycle
+  int cut_loads = 0;
   task automatic core_reset(int cycles = 4);
+    bit live_reset = ret_valid || !aon_rst_n;
+    bit cut = load_cut_armed && !swap_done && !reload_done;
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
     if (row_load_data.code != '0 || base_value != '0 || base_valid) begin
       fail("loaded-row outputs not zero in reset");
     end
-    reset_units();
+    reset_regs();
+    if (live_reset) reset_live();
+    if (cut && !live_reset) cut_loads++;
     save_req = 1'b0;
     reload_req = 1'b0;
     swap_req = 1'b0;
     ret_save_req = 1'b0;
     commit = 1'b0;
     rst_n = 1'b1;
-    model.core_reset();
+    model.core_reset(live_reset, cut);
   endtask
 
   // Waits for the hold to fall after a core reset and returns its length
@@ -509,17 +544,129 @@ module tb_fsp #(
     do_switch(1);
   endtask
 
+  // A plain core reset keeps the live set and its flags, so a switch after
+  // it writes the live set back when it is stored
   task automatic case_plain_reset_switch();
     int hold_cycles;
-    $display("case: plain core reset, then a switch writes nothing back");
+    snap_t prior;
+    $display("case: plain core reset, then switches");
+    prior = snapshot();
     core_reset();
     wait_hold(hold_cycles);
     if (hold_cycles > 3) fail("hold after a plain core reset");
     check_status("after a plain reset");
+    check_live(prior, "live rows after a plain reset");
     do_switch(other_fsp(model.live_fsp));
     do_switch(other_fsp(model.live_fsp));
     do_switch(1);
     do_switch(0);
+  endtask
+
+  // The stored flag and the commit record survive a core reset
+  task automatic case_core_reset_keeps();
+    int hold_cycles;
+    int fsp;
+    snap_t prior;
+    $display("case: core reset keeps the stored flag and the commit record");
+    fsp = model.live_fsp;
+    randomize_live();
+    pulse_commit(1'b0);
+    do_save();
+    for (int l = 0; l < NUM_LANES; l++) begin
+      live[0][l].code.wr_code[1] = live[0][l].code.wr_code[1] + 1'b1;
+      osc_base[0][l] = osc_base[0][l] - 1'b1;
+    end
+    prior = snapshot();
+    core_reset($urandom_range(1, 4));
+    wait_hold(hold_cycles);
+    check_status("stored flag after a core reset");
+    check_live(prior, "live rows after a core reset");
+    // the switch away writes the tracked set back, and the switch back loads it
+    do_switch(other_fsp(fsp));
+    do_switch(fsp);
+    check_live(prior, "tracked live set written back after a core reset");
+
+    // a training commit that a core reset meets is still undone by a reload
+    randomize_live();
+    pulse_commit(1'b0);
+    core_reset($urandom_range(1, 4));
+    wait_hold(hold_cycles);
+    check_status("commit record after a core reset");
+    do_reload();
+    check_live(prior, "reload after a core reset");
+  endtask
+
+  // A core reset while the rows of a switch or a reload load leaves a live
+  // set that is neither, so it is reloaded by the next reload and is not
+  // written back by the next switch
+  task automatic case_reset_cuts_load(int rounds);
+    int rows = 2 * NUM_RANKS * NUM_LANES;
+    $display("case: core reset while rows load");
+    for (int i = 0; i < rounds; i++) begin
+      int old = model.live_fsp;
+      int target = other_fsp(old);
+      int hold_cycles;
+      int wait_left;
+      int limit = 400;
+      bit reload = 1'($urandom_range(0, 1));
+      bit seen_load = 1'b0;
+      bit completed = 1'b0;
+      snap_t prior;
+      // both set points trained, with rows of their own
+      if (!model.valid[target]) begin
+        do_switch(target);
+        randomize_live();
+        pulse_commit(1'b0);
+        do_save();
+        do_switch(old);
+      end
+      if (!model.valid[old]) begin
+        randomize_live();
+        pulse_commit(1'b0);
+        do_save();
+      end
+      randomize_live();
+      if (reload) pulse_commit(1'b0);
+      prior = snapshot();
+      if (reload) reload_req = 1'b1;
+      else begin
+        swap_fsp = fsp_t'(target);
+        swap_req = 1'b1;
+      end
+      wait_left = $urandom_range(0, rows + 6);
+      forever begin
+        @(negedge clk);
+        if (swap_done || reload_done) begin
+          completed = 1'b1;
+          break;
+        end
+        if (seen_load) begin
+          if (wait_left == 0) break;
+          wait_left--;
+        end
+        if (row_load) seen_load = 1'b1;
+        limit--;
+        if (limit == 0) begin
+          fail("no row loaded");
+          break;
+        end
+      end
+      // The reset begins in this cycle. Only the done cycle lets the
+      // operation end.
+      if (completed && reload) void'(model.reload());
+      else if (completed) void'(model.switch_to(target, prior));
+      else if (!reload && model.valid[old] && model.owned) model.stored[old] = prior;
+      core_reset($urandom_range(1, 4));
+      wait_hold(hold_cycles);
+      check_status(completed ? "reset in the done cycle of a load" : "reset in a load");
+      if ($urandom_range(0, 1)) begin
+        do_reload();
+      end else begin
+        do_switch(other_fsp(model.live_fsp));
+        do_switch(old);
+      end
+    end
+    if (cut_loads == 0) fail("no core reset cut a load");
   endtask
 
   // A reset at a random cycle of a SAVE leaves the old rows or the new ones
@@ -644,8 +791,8 @@ module tb_fsp #(
     @(negedge clk);
     model.ret_flag = 0;
     check_status("request ended");
-    core_reset();
     reset_snap = snapshot();
+    core_reset();
     wait_hold(hold_cycles);
     if (hold_cycles > 3) fail("restore from a cancelled save");
     check_live(reset_snap, "live rows after a reset without a copy");
@@ -659,8 +806,8 @@ module tb_fsp #(
       ret_save_req = 1'b1;
       repeat ($urandom_range(2, 2 * NUM_RANKS * NUM_LANES + 4)) @(negedge clk);
       if (ret_valid) fail("retention flag set before the save ended");
-      core_reset();
       reset_snap = snapshot();
+      core_reset();
       lp_req = 1'b0;
       model.ret_flag = 0;
       wait_hold(hold_cycles);
@@ -810,9 +957,10 @@ module tb_fsp #(
     swap_fsp = '0;
     ret_save_req = 1'b0;
     lp_req = 1'b0;
-    reset_units();
+    reset_live();
+    reset_regs();
     model.aon_reset();
-    model.core_reset();
+    model.core_reset(1'b1, 1'b0);
     repeat (4) @(negedge clk);
     aon_rst_n = 1'b1;
     rst_n = 1'b1;
@@ -821,6 +969,8 @@ module tb_fsp #(
     case_reload();
     case_commit_blocks_write_back();
     case_plain_reset_switch();
+    case_core_reset_keeps();
+    case_reset_cuts_load(40);
     case_reset_mid_save(40);
     case_collapse(12);
     case_collapse_cancelled();
@@ -831,6 +981,7 @@ module tb_fsp #(
     $display(
         "switches: longest load %0d cycles; resets in mid SAVE kept old rows %0d, new rows %0d",
         max_switch_cycles, mid_old, mid_new);
+    $display("core resets that cut a load %0d", cut_loads);
     if (mid_old == 0 || mid_new == 0) fail("resets in mid SAVE did not reach both outcomes");
     if (untrained_events == 0) fail("no FSP_UNTRAINED event seen");
     if (errors == 0) $display("TEST PASSED");
