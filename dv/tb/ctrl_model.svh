@@ -53,22 +53,34 @@ class ctrl_model;
     this.build = build;
     this.phy   = phy;
     this.dram  = dram;
+    vif.trn_gnt = 1'b0;
+    vif.ctrlupd_req = 1'b0;
+    vif.ctrlupd_fsp = '0;
+    ctrlupd_acked = 1'b0;
+    switching = 1'b0;
     core_reset();
     live_fsp = 0;
   endfunction
 
+  // The controller gives up its own requests at a core reset of the block.
+  // The bus grant stays while o_trn_req is up, and a request whose
+  // acknowledge is up stays until the acknowledge drops, as the interface
+  // requires.
   function void core_reset();
     foreach (trained[r, l]) trained[r][l] = 1'b0;
-    vif.trn_gnt = 1'b0;
+    if (!vif.trn_req) vif.trn_gnt = 1'b0;
     vif.phyupd_ack = 1'b0;
-    vif.ctrlupd_req = 1'b0;
-    vif.ctrlupd_fsp = '0;
+    if (!vif.ctrlupd_ack) begin
+      vif.ctrlupd_req = 1'b0;
+      vif.ctrlupd_fsp = '0;
+      ctrlupd_acked = 1'b0;
+      switching = 1'b0;
+    end
     vif.lp_req = 1'b0;
     vif.lp_wakeup = '0;
     grant_wait = -1;
     phyupd_wait = -1;
     ctrlupd_timer = next_interval(ctrlupd_interval);
-    ctrlupd_acked = 1'b0;
     lp_timer = next_interval(lp_interval);
     lp_hold = -1;
     lp_wait_ack = 0;
@@ -76,7 +88,6 @@ class ctrl_model;
     force_ctrlupd = 1'b0;
     force_phyupd = 1'b0;
     force_lp = 1'b0;
-    switching = 1'b0;
   endfunction
 
   function int next_interval(int mean);
@@ -87,7 +98,7 @@ class ctrl_model;
     bit quiet;
 
     if (!vif.rst_n) begin
-      vif.trn_gnt = 1'b0;
+      if (!vif.trn_req) vif.trn_gnt = 1'b0;
       vif.phyupd_ack = 1'b0;
       return;
     end

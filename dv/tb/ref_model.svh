@@ -175,10 +175,25 @@ class ref_model;
   function new(build_t build, phy_model phy);
     this.build = build;
     this.phy   = phy;
-    core_reset();
+    power_on_reset();
   endfunction
 
+  // A core reset alone keeps the live codes, windows and baselines and the
+  // flags of the live set. It forgets the counts, the steps in flight, the
+  // nudge debts and the holds. An oscillator with a step in flight may have
+  // moved some of its codes, so it is no longer followed.
   function void core_reset();
+    foreach (osc_known[r, l]) if (osc_flight[r][l] != 0) osc_lose(r, l);
+    osc_restore();
+    foreach (osc_cut[r, c]) begin
+      osc_cut[r][c]  = 1'b0;
+      osc_open[r][c] = 1'b0;
+    end
+    hold_reset();
+    remeasure_end_scans();
+  endfunction
+
+  function void power_on_reset();
     changed = 1'b0;
     stored = 1'b0;
     osc_reset();

@@ -37,6 +37,7 @@ class tb_env;
   bit wvref_unknown;  // a passed write eye ran with jitter, its committed Vref is not predicted
   bit reset_release_pending;
   int core_reset_age;  // cycles since i_rst_n was last low
+  bit kept_release;  // the next release ends a bus kept through a core reset
   bit dram_check_on_release = 1'b1;
   profile_cfg_t profiles[NUM_PROFILES];
   logic [15:0] rdc_pattern;
@@ -199,8 +200,9 @@ class tb_env;
 
   function void bus_released();
     end_cycle = cycle;
-    if (core_reset_age < 4) begin
+    if (core_reset_age < 4 || kept_release) begin
       sb.plan_active = 1'b0;
+      kept_release = 1'b0;
       return;
     end
     sb.finish_plan("sequence end");
@@ -231,10 +233,13 @@ class tb_env;
     repeat (16) @(negedge vif.clk);
   endtask
 
-  // Core reset alone. Firmware reinitializes the DRAM afterwards.
+  // Core reset alone. Firmware reinitializes the DRAM afterwards. A bus
+  // request up in the reset's first cycle is kept through it, and the run
+  // it belonged to ends without its plan.
   task core_reset(int cycles = 24);
     @(negedge vif.clk);
     vif.rst_n = 1'b0;
+    if (vif.trn_req) kept_release = 1'b1;
     ctrl.core_reset();
     ref_.core_reset();
     // RDC_CFG and the profiles are back at their reset values

@@ -76,6 +76,13 @@ class tb_tests;
 
   // RESET VALUES
   task check_reset_values(string when);
+    check_reset_registers(when);
+    check_reset_ports(when);
+  endtask
+
+  // Registers and status after any reset of the core. A core reset alone
+  // keeps the code ports, which check_kept_ports compares.
+  task check_reset_registers(string when);
     logic [31:0] value;
     env.apb.read_expect(REG_ID, THN_ID_VALUE, {when, " ID"});
     foreach (regs[i]) begin
@@ -87,7 +94,54 @@ class tb_tests;
     env.apb.read_expect(REG_STATUS, 32'h0, {when, " STATUS"}, 32'h0000_003F);
     env.apb.read_expect(REG_MRR_DATA, 32'h0, {when, " MRR_DATA"}, 32'h100);
     env.apb.read_expect(REG_FSP_STATUS, 32'(env.ctrl.live_fsp), {when, " FSP_STATUS"}, 32'h3);
-    check_reset_ports(when);
+  endtask
+
+  // CODES KEPT THROUGH A CORE RESET
+  code_t  [MAX_RANKS-1:0][    NUM_PINS-1:0] kept_rd_code;
+  code_t  [MAX_RANKS-1:0][    NUM_PINS-1:0] kept_wr_code;
+  vref_t  [MAX_RANKS-1:0][   NUM_LANES-1:0] kept_rd_vref;
+  code_t  [MAX_RANKS-1:0][   NUM_LANES-1:0] kept_gate_code;
+  rdlat_t [MAX_RANKS-1:0][   NUM_LANES-1:0] kept_rd_lat;
+  code_t  [MAX_RANKS-1:0][   NUM_LANES-1:0] kept_wck_code;
+  code_t  [MAX_RANKS-1:0][NUM_CHANNELS-1:0] kept_ca_code;
+
+  function void keep_ports();
+    kept_rd_code   = env.vif.rd_code;
+    kept_wr_code   = env.vif.wr_code;
+    kept_rd_vref   = env.vif.rd_vref;
+    kept_gate_code = env.vif.gate_code;
+    kept_rd_lat    = env.vif.rd_lat;
+    kept_wck_code  = env.vif.wck_code;
+    kept_ca_code   = env.vif.ca_code;
+  endfunction
+
+  // Ranks whose code ports differ from the kept ones
+  function int changed_ranks();
+    int mask = 0;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      if (env.vif.rd_code[r] != kept_rd_code[r] || env.vif.wr_code[r] != kept_wr_code[r]
+          || env.vif.rd_vref[r] != kept_rd_vref[r] || env.vif.gate_code[r] != kept_gate_code[r]
+          || env.vif.rd_lat[r] != kept_rd_lat[r] || env.vif.wck_code[r] != kept_wck_code[r]
+          || env.vif.ca_code[r] != kept_ca_code[r])
+        mask |= 1 << r;
+    end
+    return mask;
+  endfunction
+
+  function void check_kept_ports(string when);
+    tb_log::check(changed_ranks() == 0, $sformatf(
+                  "%s: code ports of rank mask 0x%0h changed by a core reset", when, changed_ranks()));
+    tb_log::check(
+        !env.vif.trn_req && !env.vif.phyupd_req && !env.vif.ctrlupd_ack && env.vif.intr == '0,
+        $sformatf("%s: control outputs not idle", when));
+  endfunction
+
+  // Waits for the release of a bus kept through a core reset
+  task wait_kept_release(string when);
+    longint limit = env.cycle + 2000;
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+    tb_log::check(!env.vif.trn_req && !env.vif.trn_gnt, $sformatf(
+                  "%s: bus kept through the core reset not released", when));
   endtask
 
   function void check_reset_ports(string when);
@@ -1040,6 +1094,7 @@ class tb_tests;
     run_read_eye(all_ranks, all_lanes, 3, expected);
     first_cycles = env.end_cycle - env.start_cycle;
     first_points = expected.points;
+    keep_ports();
 
     // mid-traffic, with a table write in flight, early and late in its crossing
     env.ctrl.traffic_percent = 50;
@@ -1052,7 +1107,8 @@ class tb_tests;
     env.wait_cycles(500);
     table_write_cut(rand_range(25, 60));
     env.wait_cycles(50);
-    check_reset_values("after a core reset in traffic");
+    check_reset_registers("after a core reset in traffic");
+    check_kept_ports("after a core reset in traffic");
 
     // an access while the core is in reset
     fork
@@ -1080,8 +1136,16 @@ class tb_tests;
                   "sequence not running when the reset came (first training %0d cycles)",
                   first_cycles));
     env.core_reset(30);
+    // The bus is kept through the reset. No set point was saved, so nothing
+    // is reloaded, and each rank shows its codes from before the training
+    // or, when the cut training had committed it, the trained ones.
+    tb_log::check(env.vif.trn_req, "o_trn_req dropped in a core reset in training");
+    wait_kept_release("core reset in training");
+    tb_log::info($sformatf("core reset in training: ranks 0x%0h committed", changed_ranks()));
+    if (changed_ranks() != 0) env.check_eye_results(expected, changed_ranks(), all_lanes, 1'b0);
+    keep_ports();
     env.wait_cycles(2);
-    check_reset_ports("after a core reset in training");
+    check_kept_ports("after a core reset in training");
     env.wait_cycles(100);
     env.init_block();
     run_read_eye(all_ranks, all_lanes, 3, expected);

@@ -405,7 +405,9 @@ class extra_tests extends fsp_tests;
   // CORE RESET IN A SAVE
   // Set point 0 holds set A, the live set is B. A core reset cut into a
   // SAVE of B must leave set point 0 valid with all of A or all of B,
-  // as a switch away and back shows.
+  // as a switch away and back shows. The live set B is kept through the
+  // reset, since the SAVE run made no commit to reload, and the stored flag
+  // tells whether the SAVE ended.
   task test_save_core_reset();
     eye_result_t expected;
     code_set_t old_set;
@@ -461,18 +463,28 @@ class extra_tests extends fsp_tests;
                    ));
       env.core_reset(30);
       first_access("a core reset in a SAVE");
+      begin
+        longint limit = env.cycle + 2000;
+        while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+      end
       env.apb.read_ok(REG_FSP_STATUS, value);
-      tb_log::check(value[4] && !value[9], $sformatf(
+      tb_log::check(value[4], $sformatf(
                     "FSP_STATUS 0x%08h after a core reset in a SAVE of set point 0", value));
       env.ctrl.live_fsp = value[1:0];
       env.init_block();
-      check_reset_ports("after a core reset in a SAVE");
+      void'(compare_codes(new_set, "after a core reset in a SAVE"));
 
-      // the reset live set is never written back, so set point 0 loads as saved
+      // a stored live set is the new one, so set point 0 loads as saved
       switch_to(1);
       switch_to(0);
       seen = snapshot();
       read_windows(seen_windows);
+      tb_log::check(value[9] == same_codes(seen, new_set), $sformatf(
+                    "FSP_STATUS 0x%08h after a core reset in a SAVE, set point 0 new %0b",
+                    value,
+                    same_codes(
+                        seen, new_set
+                    )));
       if (attempt == 4)
         tb_log::check(same_codes(seen, new_set), "set point 0 lost a SAVE that had ended");
       if (same_codes(seen, new_set)) begin

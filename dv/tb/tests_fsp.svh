@@ -394,10 +394,11 @@ class fsp_tests extends track_tests;
     env.vif.lp_req = 1'b0;
     env.ctrl.lp_hold_manual = 1'b0;
     env.wait_cycles(50);
+    prior = snapshot();
     env.core_reset(30);
     first_access("a core reset after a stale save");
     env.wait_cycles(20);
-    check_reset_ports("core reset after a low-power period without collapse");
+    void'(compare_codes(prior, "core reset after a low-power period without collapse"));
     env.apb.read_expect(REG_LOCK, 32'h0, "LOCK after a core reset without a retention copy");
 
     // core reset in the middle of a retention save: nothing is restored
@@ -405,6 +406,7 @@ class fsp_tests extends track_tests;
     build_tracking_table();
     train_fsp(env.ctrl.live_fsp, 1);
     env.apb.write_ok(REG_LOCK, 32'h1);
+    prior = snapshot();
     env.ctrl.lp_hold_manual = 1'b1;
     env.ctrl.force_wakeup = 15;
     env.ctrl.force_lp = 1'b1;
@@ -419,7 +421,7 @@ class fsp_tests extends track_tests;
     env.sb.core_reset();
     first_access("a core reset in a retention save");
     env.wait_cycles(20);
-    check_reset_ports("core reset in a retention save");
+    void'(compare_codes(prior, "core reset in a retention save"));
     env.apb.read_expect(REG_LOCK, 32'h0, "LOCK after a cut retention save");
 
     // always-on reset in the middle of a retention save, then a collapse
@@ -450,37 +452,35 @@ class fsp_tests extends track_tests;
     env.vif.lp_req = 1'b0;
     env.ctrl.lp_hold_manual = 1'b0;
     first_access("a collapse after an always-on reset");
-    // Either the save went on and its copy is whole, or nothing is restored,
-    // and codes and lock agree
+    // Either the save went on and its copy is whole, or nothing is restored.
+    // The codes are the live set in both cases, restored or kept through the
+    // reset, and LOCK tells them apart.
     env.apb.read_ok(REG_LOCK, value);
-    if (env.vif.rd_code == '0 && env.vif.wr_code == '0) begin
-      tb_log::info("always-on reset in a save: nothing restored");
-      check_reset_ports("collapse after an always-on reset in the save");
-      tb_log::check(value == 0, "LOCK restored while the codes were not");
-    end else begin
-      tb_log::info("always-on reset in a save: the copy was restored");
-      void'(compare_codes(prior, "restore after an always-on reset in the save"));
-      tb_log::check(value == 1, "codes restored while LOCK was not");
-    end
+    tb_log::info($sformatf("always-on reset in a save: %s", value == 1 ? "the copy was restored"
+                           : "nothing restored"));
+    void'(compare_codes(prior, "collapse after an always-on reset in the save"));
   endtask
 
   // SWITCH AFTER A PLAIN CORE RESET
-  // The reset live set is untrained, so a switch must not write it back
-  // over the set point it came from.
+  // The core reset keeps the live set and its stored flag, so the switches
+  // after it write it back and load each set point as saved.
   task test_fsp_switch_after_reset();
     logic [31:0] value;
+    code_set_t prior;
     int live;
     int other;
     setup_tracking_env();
     build_tracking_table();
     train_fsp(0, 0);
     train_fsp(1, 0);
+    prior = snapshot();
     env.core_reset(30);
     env.wait_cycles(40);
-    check_reset_ports("plain core reset with two trained set points");
+    void'(compare_codes(prior, "plain core reset with two trained set points"));
     env.apb.read_ok(REG_FSP_STATUS, value);
-    tb_log::check(value[5:4] == 2'b11, $sformatf(
-                  "FSP_STATUS 0x%08h after a core reset lost the valid bits", value));
+    tb_log::check(value[5:4] == 2'b11 && value[9], $sformatf(
+                  "FSP_STATUS 0x%08h after a core reset lost the valid bits or the stored flag",
+                  value));
     live = value[1:0];
     other = (live == 0) ? 1 : 0;
     env.ctrl.live_fsp = live;

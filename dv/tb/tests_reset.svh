@@ -172,8 +172,13 @@ class reset_tests extends extra_tests;
             env.core_reset(hold);
           end
           begin
-            env.wait_cycles(4);
-            check_quiet_in_reset();
+            bit trn_req_at_reset;
+            bit ack_at_reset;
+            env.wait_cycles(1);
+            trn_req_at_reset = env.vif.trn_req;
+            ack_at_reset = env.vif.ctrlupd_ack;
+            env.wait_cycles(3);
+            check_quiet_in_reset(trn_req_at_reset, ack_at_reset && state == STATE_SWITCH);
           end
         join
         env.apb.access(first);
@@ -188,12 +193,15 @@ class reset_tests extends extra_tests;
     endcase
   endtask
 
-  // No port offers or accepts a transfer while the core is in reset
-  function void check_quiet_in_reset();
+  // No port offers or accepts a transfer while the core is in reset. A bus
+  // request up in the reset's first cycle stays up, and so may the
+  // acknowledge of a switch (Specification, Clocks and resets).
+  function void check_quiet_in_reset(bit trn_req_kept, bit ack_may_stay);
     tb_log::check(!env.vif.rst_n, "the core reset ended before its outputs were checked");
     tb_log::check(
-        !env.vif.trn_req && env.vif.trn_valid == '0 && !env.vif.phyupd_req && !env.vif.ctrlupd_ack
-        && !env.vif.lp_ack && env.vif.wr_en == '0 && env.vif.raw_req == '0 && env.vif.intr == '0,
+        env.vif.trn_req == trn_req_kept && env.vif.trn_valid == '0 && !env.vif.phyupd_req
+        && (!env.vif.ctrlupd_ack || ack_may_stay) && !env.vif.lp_ack && env.vif.wr_en == '0
+        && env.vif.raw_req == '0 && env.vif.intr == '0,
         $sformatf(
         "outputs during a core reset: o_trn_req %0b o_trn_valid %0h o_phyupd_req %0b o_ctrlupd_ack %0b o_lp_ack %0b o_intr %0h",
         env.vif.trn_req,
@@ -233,12 +241,18 @@ class reset_tests extends extra_tests;
     env.apb.write_ok(REG_INTR_ENABLE, 32'h1F);
   endtask
 
-  // Codes at their reset values, the set points and the live FSP kept, and
-  // the configuration set up again by firmware
-  task after_core_reset(string when);
+  // Codes as the core reset left them, the set points and the live FSP
+  // kept, and the configuration set up again by firmware
+  task after_core_reset(string when, code_set_t expected, int stored);
+    longint limit = env.cycle + 3000;
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt || env.vif.ctrlupd_req))
+      env.wait_cycles(1);
     env.wait_cycles(4);
-    check_reset_ports(when);
-    check_fsp_status(when, 0);
+    void'(compare_codes(expected, when));
+    tb_log::check(
+        !env.vif.trn_req && !env.vif.phyupd_req && !env.vif.ctrlupd_ack && env.vif.intr == '0,
+        $sformatf("%s: control outputs not idle", when));
+    check_fsp_status(when, stored);
     env.apb.read_expect(REG_LOCK, 32'h0, {when, ": LOCK"});
     program_small_profile();
     build_tracking_table();
@@ -286,8 +300,11 @@ class reset_tests extends extra_tests;
     env.wait_cycles(rand_range(int'(train_cycles / 8), int'(train_cycles / 2)));
     reset_domain(domain, STATE_TRAINING, first);
     check_first_access(domain, STATE_TRAINING, first);
+    // The cut comes before the SAVE of the flow. A commit of the cut run is
+    // undone by the reload of the kept bus, so the live set point's rows
+    // are in place either way.
     if (domain == DOMAIN_CORE) begin
-      after_core_reset("core reset in training");
+      after_core_reset("core reset in training", fsp_codes[env.ctrl.live_fsp], 1);
       return;
     end
 
@@ -342,9 +359,21 @@ class reset_tests extends extra_tests;
 
     case (domain)
       DOMAIN_CORE: begin
-        after_core_reset("core reset in a SAVE");
+        // The SAVE entry made no commit, so the kept bus reloads nothing and
+        // the live set stays the new one. The stored flag tells whether the
+        // SAVE ended.
+        after_core_reset("core reset in a SAVE", new_set, -1);
+        env.apb.read_ok(REG_FSP_STATUS, value);
         switch_to(other);
         switch_to(live);
+        tb_log::check(value[9] == same_codes(snapshot(), new_set), $sformatf(
+                      "core reset in a SAVE: FSP_STATUS 0x%08h, set point %0d holds the %s rows",
+                      value,
+                      live,
+                      same_codes(
+                          snapshot(), new_set
+                      ) ? "new" : "old"
+                      ));
         if (same_codes(snapshot(), new_set)) begin
           fsp_codes[live]   = new_set;
           fsp_windows[live] = new_windows;
@@ -386,9 +415,9 @@ class reset_tests extends extra_tests;
   endtask
 
   // SET-POINT SWITCH
-  // A core reset may come before or after the swap made the target live,
-  // and the write-back of the old set point writes what it holds already.
-  // For an always-on reset the specification gives no order against the
+  // A core reset keeps the switch acknowledge, and the switch runs again
+  // after it, so the target ends up live either way. The write-back of the
+  // old set point writes what it holds already. For an always-on reset the specification gives no order against the
   // swap, so the live codes must be one whole set and no set point valid.
   task reset_in_switch(reset_domain_e domain);
     int live = env.ctrl.live_fsp;
@@ -408,19 +437,17 @@ class reset_tests extends extra_tests;
     env.apb.read_ok(REG_FSP_STATUS, value);
 
     case (domain)
+      // The acknowledge is kept through the reset, and the switch runs
+      // again, so the target's rows are in place
       DOMAIN_CORE: begin
-        tb_log::check(
-            value[1:0] == live || value[1:0] == target, $sformatf(
-            "core reset in a switch from %0d to %0d: FSP_STATUS 0x%08h", live, target, value));
-        tb_log::info($sformatf("core reset in a switch: set point %0d live", value[1:0]));
-        // the controller model took the target at the acknowledge
-        if (value[1:0] != env.ctrl.live_fsp) begin
-          env.ctrl.live_fsp = value[1:0];
-          env.eyes.load(value[1:0], env.ctrl.trained);
-          env.ref_.core_reset();
-          foreach (env.ctrl.trained[r, l]) env.ctrl.trained[r][l] = 1'b0;
-        end
-        after_core_reset("core reset in a switch");
+        tb_log::check(value[1:0] == target, $sformatf(
+                      "core reset in a switch from %0d to %0d: FSP_STATUS 0x%08h",
+                      live,
+                      target,
+                      value
+                      ));
+        after_core_reset("core reset in a switch", fsp_codes[target], 1);
+        compare_windows(fsp_windows[target], "core reset in a switch");
       end
       DOMAIN_APB: begin
         tb_log::check(value[1:0] == target, $sformatf(
@@ -474,8 +501,12 @@ class reset_tests extends extra_tests;
     env.wait_cycles(rand_range(0, remeasure ? 120 : 16));
     reset_domain(domain, STATE_TRACKING, first);
     check_first_access(domain, STATE_TRACKING, first);
+    // The sub-sequence makes no training commit, so the kept bus reloads
+    // nothing. A re-measure commit before the reset has replaced the live
+    // read windows, which the next switch writes back.
     if (domain == DOMAIN_CORE) begin
-      after_core_reset(remeasure ? "core reset in a re-measure" : "core reset in a round");
+      after_core_reset(remeasure ? "core reset in a re-measure" : "core reset in a round", prior, 1);
+      if (remeasure) read_windows(fsp_windows[env.ctrl.live_fsp]);
       return;
     end
 
@@ -514,7 +545,7 @@ class reset_tests extends extra_tests;
     check_first_access(domain, STATE_COLLAPSE_SAVE, first);
     if (domain == DOMAIN_CORE) begin
       env.ctrl.lp_hold_manual = 1'b0;
-      after_core_reset("core reset in a collapse save");
+      after_core_reset("core reset in a collapse save", prior, 1);
       return;
     end
 
@@ -579,7 +610,7 @@ class reset_tests extends extra_tests;
       forget_sets();
       if (!restored) begin
         check_reset_ports("always-on reset in a restore, nothing restored");
-        env.ref_.core_reset();
+        env.ref_.power_on_reset();
         foreach (env.profiles[p]) env.profiles[p] = default_profile();
         foreach (env.ctrl.trained[r, l]) env.ctrl.trained[r][l] = 1'b0;
         check_fsp_status("always-on reset in a restore", 0);

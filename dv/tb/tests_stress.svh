@@ -772,7 +772,7 @@ class close_tests extends extra_tests;
       0: begin
         env.core_reset(rand_range(12, 60));
         env.wait_cycles(40);
-        check_reset_values("stress core reset");
+        check_reset_registers("stress core reset");
         env.init_block();
         table_ready = 1'b0;
         forget_training();
