@@ -150,13 +150,17 @@ Bus kept through a core reset
    the block is out of reset and ``i_trn_gnt`` is high, the live set
    point's rows are reloaded as under Reload when the cut run made a
    training commit (a re-measure commit does not count) since
-   ``o_trn_req`` last rose. ``o_trn_req`` then falls, at most R + 6 cycles
-   after the first such cycle, where R = 16 * ``NUM_RANKS`` is the number
-   of live rows (later when the set-point store is still busy with a
-   switch). Until the release cycle that follows, STATUS.busy is
-   high, STATUS bit 1 (bus held) is high while the kept bus is granted, START,
-   RESUME and a retrain are ignored, a sub-sequence request waits, no
-   PHY update is requested and no low-power request is acknowledged. A
+   ``o_trn_req`` last rose. Read beats of the cut run can still come back,
+   so the block keeps the bus for the read timeout T (SEQ_CFG, 1,024
+   cycles after the reset). ``o_trn_req`` falls no earlier than T + 2
+   cycles after the first cycle out of reset, and no later than the later
+   of that cycle and R + 6 cycles after the first cycle out of reset with
+   ``i_trn_gnt`` high, where R = 16 * ``NUM_RANKS`` is the number of live
+   rows (later when the set-point store is still busy with a switch).
+   Until the release cycle that follows, STATUS.busy is high, STATUS
+   bit 1 (bus held) is high while the kept bus is granted, START, RESUME
+   and a retrain are ignored, a sub-sequence request waits, no PHY update
+   is requested and no low-power request is acknowledged. A
    controller update is not acknowledged while the kept bus is granted,
    and is acknowledged while the kept request still waits for its grant,
    as for a sequence. Likewise, in every cycle in which ``i_trn_gnt`` is
@@ -164,10 +168,13 @@ Bus kept through a core reset
    STATUS.busy is high, START, RESUME and a retrain are ignored and a
    sub-sequence request waits.
 
-   The exit sub-sequence of a cut search step does not run, so the DRAM
-   is left in the mode the run had put it in (a training mode or a trial
-   DRAM write Vref). Firmware must bring it back, for example with a
-   sequence that starts at the step's exit sub-sequence.
+   The exit sub-sequence of a cut search step does not run, nor the rest
+   of a cut re-measure sub-sequence, so the DRAM is left in the mode the
+   run had put it in (a training mode, the RDC pattern or a trial DRAM
+   write Vref). STATUS and ERR_INFO are reset with the core, so the block
+   does not tell which run was cut. Firmware that resets the core while a
+   run may be in progress must bring the DRAM back itself, for example
+   with a sequence of the exit entries of its table.
 
 Switch kept through a core reset
    When a core reset begins while the acknowledge of a set-point switch
@@ -176,14 +183,17 @@ Switch kept through a core reset
    request, which is still up, as a new controller update, and the
    acknowledge stays high until that update drops it. When the cut swap
    had not yet made the target live, the switch runs again from its
-   start and its acknowledge drops within 200 cycles of the end of the
-   reset (or of the release of a kept bus). Its write-back follows the
+   start. When no kept bus is granted as the block leaves reset, it
+   starts at once and its acknowledge drops within 200 cycles of the end
+   of the reset. A kept bus that is granted then holds it off until
+   ``o_trn_req`` falls, and the 200 cycles count from that cycle. Its write-back follows the
    rules of a switch, so it is left out when the reset cut the load of
-   rows (see Live set stored). When the cut swap had made the target
-   live, the new update is one for the live FSP. A
-   core reset in the last cycle of the acknowledge lets it drop on time.
-   Until the acknowledge has been taken over, START, RESUME and a retrain
-   are ignored and a sub-sequence request waits.
+   rows (see Live set stored). A reset that begins after the cycle in
+   which the last loaded row shows finds the swap complete, with the
+   target live and the stored flag set, and the new update is one for the
+   live FSP. A core reset in the last cycle of the acknowledge lets it
+   drop on time. Until the acknowledge has been taken over, START, RESUME
+   and a retrain are ignored and a sub-sequence request waits.
 
 APB reset alone
    Only the APB half of the bridge is reset. The core keeps running,
@@ -1825,7 +1835,9 @@ l/2 when l is even and its DQO oscillator when l is odd. Each keeps a
 with a valid bit, and at most one step in flight. The baselines are live
 state and a core reset keeps them. A core reset forgets the counts and
 the steps in flight, and a code that a cut step had already moved keeps
-its new value.
+its new value while the baseline stays where it was. The next count then
+owes that step again, so such a code ends one step ahead of its
+oscillator's account.
 
 Rounds
    A round runs the oscillator start sub-sequence (SUBSEQ bits 6:0),
@@ -2406,7 +2418,11 @@ Collapse save
    it again once the reset has ended, as for a SAVE, so ``o_lp_ack`` is
    never raised for a collapse without the retention flag. When
    ``i_lp_req`` falls without a core reset after the save, the retention
-   flag is cleared, because the copy is stale from then on.
+   flag is cleared, because the copy is stale from then on. It is cleared
+   at the end of the first cycle in which ``i_lp_req`` is low. A core
+   reset that begins in that cycle or earlier is therefore the end of a
+   power collapse (see Restore), and one that begins later is a plain
+   core reset.
 
 Restore
    A core reset that ends with the retention flag set is taken as the end
@@ -2669,11 +2685,15 @@ Requests that meet
        unless the target was already live (see Switch kept through a core
        reset)
    * - core reset while ``o_phyupd_req`` is up
-     - ``o_phyupd_req`` drops in the second cycle of the reset, granted or
-       not, and the pending steps are forgotten. A window whose cycle (the
-       cycle after the grant) is not before the first cycle of the reset
-       moves no code. Codes moved by an earlier window stay, and they
-       showed while the request was high.
+     - the pending steps are forgotten. A request that is not yet
+       acknowledged in the first cycle of the reset stays up through the
+       reset and after it until its acknowledge. Its window applies
+       nothing, and it drops in the third cycle after the grant, or after
+       the block leaves reset when the acknowledge came during the reset.
+       A granted request drops in the second cycle of the reset. A window
+       whose cycle (the cycle after the grant) is not before the first
+       cycle of the reset moves no code. Codes moved by an earlier window
+       stay, and they showed while the request was high.
    * - core reset during the acknowledge of a controller update for the
        live FSP
      - the acknowledge drops in the second cycle of the reset. A reset

@@ -83,6 +83,10 @@ header for software is `sw/thn_regs.h`.
   commit, pending steps batched into PHY-update windows of one fine step (a
   step against the pending one cancels it), and the PHY-update and
   controller-update handshakes.
+- A core reset alone keeps every code, window, Vref and baseline. A bus
+  borrow that it cuts keeps the bus until the trial codes are gone and the
+  live set point's rows are reloaded where the run had committed, and a
+  switch that it cuts keeps its acknowledge and runs again.
 - Four set points in a single-port set-point SRAM with an atomic SAVE
   (spare bank per set point), a switch that writes the old set point back
   and loads the new one within 200 cycles of the grant, and a retention copy
@@ -161,8 +165,8 @@ specification's.
 | Coverage of the RTL, both builds, unit and top-level tests merged | 98.9% of lines (974 of 985), 99.3% of branches (1,208 of 1,216), every exclusion with its reason. Covergroups: 294 of 316 bins hit in the last full run, which failed `make coverage` on one bin (a low-power request during training) that random timing had hit before and no longer did. `top_lp_rules` now raises that request on purpose and hits the bin on both builds, and the full merge was not run again | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
-| Update rules of thn_apply | full proof by k-induction (depth 4) at one rank with two tracked pins | proved | `make formal` |
-| Atomic SAVE of thn_fsp under any reset or request | full proof by k-induction (depth 4) at one rank | proved | `make formal` |
+| Update rules of thn_apply, codes held through a core reset | full proof by k-induction (depth 4) at one rank with two tracked pins, a core reset free in every cycle | proved | `make formal` |
+| Atomic SAVE of thn_fsp under any reset or request, flags of the live set through a core reset | full proof by k-induction (depth 4) at one rank | proved | `make formal` |
 | Switch of thn_fsp, request to done | at most 64 cycles at one rank (3 * rows + 16, 112 in the default build), bounded proof to 72 cycles | 200 cycles from the grant | `make formal` |
 | Register bridge with both clocks free: no access lost, taken twice or taken in reset, PREADY within 14 APB cycles | bounded proof to 50 solver steps, with the core clock at least as fast as the APB clock | proved | `make formal` |
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
@@ -258,7 +262,7 @@ to M7, parents up to M8, `thn_top` up to M9).
 
 | Parent | Children placed as macros | Laid out with the parent |
 |---|---|---|
-| `thn_top` | `thn_cmp`, `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_seq`, `thn_eye`, `thn_apply`, `thn_drift`, `thn_patgen` | `thn_gate`, `thn_pm`, the two reset synchronizers |
+| `thn_top` | `thn_cmp`, `thn_regs`, `thn_fsp`, `thn_lvl`, `thn_seq`, `thn_eye`, `thn_apply`, `thn_drift`, `thn_patgen` | `thn_gate`, `thn_pm`, `thn_keep`, the two reset synchronizers |
 | `thn_eye` | `thn_eye_pin` (72 instances), `thn_eye_span`, `thn_eye_ctrl` | `thn_eye_center`, `thn_eye_first`, the eight `thn_eye_tree` |
 | `thn_apply` | `thn_apply_ovr`, `thn_apply_lane` (8 instances) | `thn_apply_ctrl`, `thn_apply_row`, `thn_apply_res`, `thn_apply_store` outside its lanes |
 | `thn_drift` | `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` | `thn_drift_nudge` |
@@ -523,6 +527,22 @@ gate-level `top_smoke` and a whole-block synthesis of the final RTL are
 release criteria that are not met.
 
 Design limits:
+- A core reset that cuts a search step cannot run its exit sub-sequence,
+  nor the rest of a cut re-measure sub-sequence, because their place in
+  the table is sequencer state. The DRAM is left in its training mode, RDC
+  pattern or trial write Vref when the kept bus is released, and STATUS
+  and ERR_INFO, reset with the core, do not say which run was cut, so
+  firmware must bring the DRAM back from its own knowledge of the table.
+  Keeping the exit entry in the live domain and running it on the kept
+  bus was judged too large for this change.
+- A core reset forgets an oscillator step that a window had applied to
+  some of its 18 codes only, while the kept baseline does not move. The
+  next count owes the step again, so the codes that had moved end one
+  step ahead of the oscillator's account, and every such reset can add
+  one more. The nudge does not remove a single step.
+- The live flops are held through a core reset and are not on the
+  always-on supply, so a power-up of the core supply must come with the
+  always-on reset or after a collapse save (see Clocks and resets).
 - An abort wakes a sleeping sequencer for one cycle but does not clear a
   wait in progress. The wait after a frame and a WAIT entry carry DRAM
   timing, so the wait runs to its end with the sequencer clock closed, and
