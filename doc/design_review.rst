@@ -600,3 +600,128 @@ below. The unit cases named here are those of the drift unit testbench.
      - ``drift_walk_same_rank``, ``drift_walk_other_rank``,
        ``drift_walk_hold_ranks``, ``seq_unit`` (re-measure END under a
        walk), ``top_walk_two_ranks``
+
+Codes kept through a core reset, the first round and the low-power take
+-----------------------------------------------------------------------
+
+Four changes of the interface (codes, bus and switch kept through a core
+reset, a PHY-update batch that ends when no step is pending, the first
+oscillator round due at once after a baseline commit, and a run taken in
+the cycle a low-power request is first seen) were read by a reviewer with
+no part in them, from the requirements, the plan and the changed
+specification only. The findings and what became of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or the reason for none
+     - Covered by
+   * - R1
+     - A core reset cuts a write eye with reads in flight. With no commit
+       the kept bus could be released at once, so the block's own read
+       beats came back on the controller's bus, and the DRAM was left at
+       its trial write Vref or in a training mode, with STATUS and
+       ERR_INFO reset so that firmware could not tell which step was cut.
+     - high
+     - The kept bus is released only after the read timeout's reset value
+       (1,024 cycles) has passed under the grant. The exit sub-sequence is
+       not run after a reset, because the sequencer's state is gone, and
+       the DRAM mode is listed as a design limit in the README.
+     - ``thn_keep_released_drained`` (assertion, every top-level reset
+       test); no test shows the DRAM mode
+   * - R2
+     - A switch acknowledged while the block's bus request waited for its
+       grant is cut by a core reset. Its rerun waited for the release of
+       the kept bus, which a controller that grants only after its own
+       frequency change never gives, so both hung.
+     - high
+     - The rerun starts as soon as the block leaves reset unless a kept
+       bus is already granted, and its 200 cycles count from the end of
+       the reset.
+     - none for the ungranted request. ``top_reset_state_switch`` and its
+       ``_min`` row cut a switch with no bus request
+   * - R3
+     - An oscillator step that moved one code of a channel and not yet
+       the other is cut by a core reset. The baseline is kept, the step
+       forgotten, and the next count owes it again, so the moved code ends
+       one step ahead.
+     - medium
+     - Not fixed. A cut step would have to complete in the reset or its
+       record be kept in the live domain. Listed in the README and in the
+       specification (Oscillator tracking).
+     - none
+   * - R4
+     - A core reset dropped ``o_phyupd_req`` before its acknowledge,
+       against the port rule that the request stays up until acknowledged.
+     - medium
+     - The request is kept through the reset until its acknowledge, and
+       its window applies nothing.
+     - ``thn_keep_phyupd_until_grant`` (assertion)
+   * - R5
+     - A core reset in the last acknowledge cycle of a switch was counted
+       as cutting its load, which cleared the stored flag and lost the
+       tracking updates of the next write-back.
+     - low
+     - The cut range of Live set stored ends with the last row's load.
+     - none for the last cycle. ``top_reset_state_switch`` cuts a switch at
+       a random point of its first 16 cycles
+   * - R6
+     - A core reset that begins in the cycle ``i_lp_req`` falls after a
+       collapse save had no stated outcome.
+     - low
+     - The flag is cleared at the end of the first cycle with ``i_lp_req``
+       low, and a reset that begins in that cycle or earlier is the end of
+       a collapse.
+     - specification only
+   * - R7
+     - The lag term of the minimal build's error budget holds only for an
+       undisturbed step. A guard-band drop re-asks the step behind another
+       batching age, and a round can wait behind a re-measure.
+     - medium
+     - See the Error budget of the specification for the terms as now
+       stated. The tracking target is measured by ``top_track_drift_min``.
+     - ``top_track_drift_min``
+   * - R8
+     - The trained-center term of 0.5 is not a bound, because rounding to
+       the nearest code already takes the whole 0.5.
+     - medium
+     - See the Error budget of the specification. The worst trained center
+       is measured by ``top_train_accuracy_min``.
+     - ``top_train_accuracy_min``
+   * - R9
+     - A switch or low-power entry that cancels the first round after
+       training uses up its due state, so a set point can be stored with
+       invalid baselines and its drift is never owed after a switch back.
+     - medium
+     - See Oscillator tracking, First round after a commit.
+     - ``drift_unit``
+   * - R10
+     - A step handed to the nudge by a second drop is overwritten by the
+       next re-measure's walk, and the code can lag about 2.9 steps until
+       a periodic re-measure.
+     - medium
+     - Not fixed, listed in the README. The handed direction would need a
+       count of its own that the walk adds.
+     - none
+   * - R11
+     - After a core reset or a restore, a low-power request that is still
+       high holds nothing back, so a round or a START can borrow the bus
+       while the DRAM is in self-refresh.
+     - medium
+     - Not fixed in this change, because the rule predates it. Listed in
+       the README.
+     - none
+   * - R12
+     - A retrain or sub-sequence request that meets a low-power request in
+       one take cycle had no stated outcome, and a table row contradicted
+       the new rule.
+     - medium
+     - The Low power section states that a retrain whose take cycle is the
+       cycle after the request is taken is forgotten and any other waits,
+       and the table row names the wait for ``i_lp_req`` low.
+     - ``top_lp_take_retrain``, ``top_lp_take_round`` and their
+       ``_min`` rows
