@@ -684,10 +684,14 @@ Layout:
   `thn_apply_row` (8,866 ports at 3%) spent over two hours in placement in
   its last run as a child and did not finish. It is now laid out with
   `thn_apply`.
-- Under the present port budget `thn_seq` and `thn_eye_ctrl` fail in
-  synthesis on paths that pass them without a register, and so does
-  `o_clk_en` in the whole block (see Partition). Their layouts will fail
-  setup on those paths until the RTL registers them.
+- `thn_seq`, `thn_lvl`, `thn_eye_ctrl`, `thn_drift_osc` and
+  `thn_drift_queue` have paths from their inputs to their outputs without
+  a register and are now laid out with their parents (see Partition), so
+  those paths are timed only in a parent's layout and in the whole-block
+  synthesis. The own logic of `thn_drift` (+0.8 ps), `thn_drift_nudge`
+  (+13.6 ps), the own logic of `thn_eye` (+70.2 ps) and
+  `thn_patgen_lane` (+102.3 ps) meet their ports by less than the 300 ps
+  that placement takes.
 - The partition tree holds for the default build only. A child is laid out
   with its default parameters, and in the minimal build `thn_eye` sizes
   `thn_eye_span` by lanes and its pins have no edge scanner.
@@ -717,22 +721,14 @@ Other limits:
   proves it for `thn_lvl` and `thn_gate` by induction. For `thn_eye` the
   proof is bounded to 24 cycles (421 s alone on this machine), because its
   induction does not close from the ports.
-- The whole block was synthesized on the present RTL (614,455 cells,
-  units kept, `make synth`). Its worst register-to-register path ends in
-  the debt of `thn_drift_nudge` (+378.7 ps, from
-  `make synth THN_CROSS_LIMIT=900`), and it fails only at its clock
-  enable outputs under the present port budget (see Partition). The
-  minimal build has not been synthesized on the present RTL.
-- The own logic of `thn_apply` (41,546 cells with `thn_apply_row` and
-  `thn_apply_res`) is above the 40,000 cells of a layout leaf (see
-  Partition). A cut that keeps the first readout stage of the row and
-  result muxes in `thn_apply_lane` would bring it under, and has not been
-  made.
-- The own logic of `thn_drift` with the nudge inside it measured 38,595
-  cells (+618.0 ps, `make synth THN_UNIT=thn_drift THN_MACROS=1`) with the
-  first version of the walk. The final nudge, proved equal to it, has
-  2,401 fewer cells in its own synthesis, and `thn_drift` was not
-  synthesized again.
+- The whole block was last synthesized (614,455 cells, units kept,
+  `make synth`) on the RTL before the present rules for PHY-update
+  batching, a core reset, a run taken under a low-power request and the
+  first oscillator round, and the partitions those touch were not
+  synthesized again (see Partition). Its worst register-to-register path
+  ends in the debt of `thn_drift_nudge` (+378.7 ps, from
+  `make synth THN_CROSS_LIMIT=900`). The minimal build has not been
+  synthesized on the present RTL.
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
