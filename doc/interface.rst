@@ -1771,12 +1771,36 @@ Rounds
    made no earlier than the interval or run time and, when nothing holds
    them back, no more than 2 cycles later.
 
+First round after a commit
+   A commit that invalidates a baseline (see Baselines) makes the next
+   round due at once. Its start sub-sequence is asked for without waiting
+   for the interval, in the first cycle in which oscillator tracking is
+   enabled and the other conditions above hold, and when nothing holds it
+   back no more than 2 cycles later. The round stays due through a
+   switch, low power and disabled oscillator tracking, until a start
+   sub-sequence is asked for. If that round is cancelled other than by
+   such a commit, the next one waits for the interval again. The interval
+   of the round after it counts from its end as above.
+
+   Commits come only while a run holds the bus, so the request waits for
+   the run's release cycle r. With oscillator tracking enabled in the
+   configuration the run started with, the start sub-sequence is taken in
+   cycle r + 2, and when TRACK_CFG was written during the run to enable it,
+   in cycle r + 3 (see Configuration shadowing). When a TRACK_CFG write
+   made while no sequence runs enables it later, the start sub-sequence is
+   taken in cycle x + 2, where x is the take cycle that a CTRL write with
+   the same setup edge would have. A re-measure due in the same cycle goes
+   first (see Re-measure and retrain requests).
+
 Cancel
    A set-point switch, a low-power request being accepted or acknowledged,
-   or disabling oscillator tracking cancels a round in progress. A round
-   waiting for its run time ends at once. A round whose sub-sequence was
-   asked for lets it run, and nothing more of the round follows. Count bytes are taken only while
-   the read sub-sequence of a round that has not been cancelled runs.
+   disabling oscillator tracking or a commit that invalidates a baseline
+   cancels a round in progress. A round waiting for its run time ends at
+   once. A round whose sub-sequence was asked for lets it run, and nothing
+   more of the round follows. Count bytes are taken only while the read
+   sub-sequence of a round that has not been cancelled runs. A commit
+   cancels from the cycle after it, so no baseline is taken from
+   oscillators that ran before the commit.
 
 Counts
    A count is two MRR values (see Mode-register reads) of one rank and
@@ -1792,7 +1816,8 @@ Baselines
    codes (a re-measure commit excepted) of a rank invalidates the DQI
    baselines of that rank for every channel with a lane in the commit's
    lane mask, and a commit of read codes does the same for the DQO
-   baselines. The first round after training therefore takes the
+   baselines. The first round after training, which the commit makes due
+   at once (see First round after a commit), therefore takes the
    baselines. The set-point store saves and loads baselines with their
    valid bits (see Set points). A load replaces the baseline and valid bit
    and forgets the oscillator's count and step.
@@ -2116,7 +2141,7 @@ Error budget
 The tracking target is that every applied read code stays within 2 fine
 steps of its pin's true center while the eye drifts by one fine step per
 20,000 cycles, with edge jitter of up to 3 fine steps. We split the 2
-steps into four terms, and the recommended settings below are chosen so
+steps into five terms, and the recommended settings below are chosen so
 that the terms add up to less than 2. The figures assume the traffic of
 the target (random reads in half the cycles, spread over four channels
 and two ranks), which gives each pin and rank at least one read beat per
@@ -2142,22 +2167,28 @@ probability (J + x) / 2J, so its mean contribution to a filter sum is
        nearest code) and the re-measured center are within half a step.
    * - Dither around a fractional center
      - 1.0
-     - 0.94
-     - One wrong-way filter step (below). An oscillator steps once its
-       count has moved one threshold, which is 15/16 of a step.
+     - 1.0
+     - One wrong-way filter step (below). An oscillator steps once the
+       difference of two whole counts reaches one threshold, which can take
+       a whole step of drift.
    * - Lag behind the ramp
      - 0.22
-     - 0.33
-     - Filter lag and batching age, or round interval, run time and
-       batching age, at one step per 20,000 cycles.
+     - 0.37
+     - Filter lag and batching age, or a round, the wait for its count and
+       the batching age, at one step per 20,000 cycles.
    * - Rounding to a code
      - 0.5
      - 0
      - A code sits up to half a step from a fractional center. In the
        minimal build it is part of the center term.
+   * - Drift into the first baseline
+     - 0
+     - 0.03
+     - The filters keep no baseline. The oscillators count from the drift
+       of the first round after training (below).
    * - Sum
      - 1.72
-     - 1.77
+     - 1.90
      -
 
 In-band filter
@@ -2191,14 +2222,37 @@ In-band filter
 Oscillator and nudge
    With the step threshold equal to the oscillator's counts per fine step
    (8 in the reference DRAM), one oscillator step is one fine step of
-   mean drift. Between rounds the eye moves by (interval + run time) /
-   20,000 and the step then waits up to the batching age, so an interval
-   of 4,096 cycles gives (4,096 + 512 + 2,048) / 20,000 = 0.33. The
-   interval of 8,192 of the reset value gives 0.54 and a sum of 1.98,
-   which has no margin. The nudge distance of 1 leaves the code within one
-   step of the re-measured center, so the nudge does not chase the
-   fraction of a step that the oscillator has not yet owed. The periodic
-   re-measure only has to catch static error, so its interval is long.
+   mean drift. A count and its baseline are whole counts, so their
+   difference can still be one count short of the threshold when the
+   drift since the baseline is almost a whole threshold. The code then
+   lags by up to one step before the step is owed.
+
+   Counts are one round apart: the interval, the run time and the two
+   sub-sequences, about 4,770 cycles with an interval of 4,096 and the
+   sub-sequences of the tracking test. A count is read up to the run time
+   and the read sub-sequence after the oscillators ran, and its step then
+   waits up to the batching age and the grant. The lag is therefore
+   (4,096 + 2 x 512 + 2,048 + about 300) / 20,000 = 0.37. The interval of
+   8,192 of the reset value gives 0.58 and a sum of 2.11, over the target.
+   The nudge distance of 1 leaves the code within one step of the
+   re-measured center, so the nudge does not chase the fraction of a step
+   that the oscillator has not yet owed. The periodic re-measure only has
+   to catch static error, so its interval is long.
+
+First baseline
+   A commit of read codes invalidates the DQO baselines, and the first
+   count after it becomes the baseline (see Baselines). The oscillator
+   then follows the drift since that count, so the drift between the
+   commit and the count stays in every later step. A re-measure and the
+   nudge take it out only where it leaves the code more than the nudge
+   distance from the re-measured center, so the budget counts it in full.
+   The round after the commit is due at once (see First round after a
+   commit), and its count is taken at most the start sub-sequence and the
+   run time after the training run's release, about 550 cycles or 0.03 of
+   a step. This holds when oscillator tracking is enabled by the end of
+   the training run. Each cycle from the release to a later enable adds
+   1/20,000 of a step, so an enable 2,000 cycles after the release takes
+   the whole margin of 0.10.
 
 Recommended settings
    .. list-table::
