@@ -167,6 +167,8 @@ module thn_drift
   logic     [ TIMER_W-1:0] timer_nxt;
   logic                    cancel_r;  // round cancelled, waiting for its sub-sequence
   logic                    cancel_nxt;
+  logic                    baseline_due_r;  // a commit forgot a baseline, next round at once
+  logic                    baseline_due_nxt;
   logic                    remeasure_r;  // re-measure waiting for the bus
   logic                    remeasure_nxt;
   logic                    retrain_r;  // retrain start waiting for an idle sequencer
@@ -213,13 +215,14 @@ module thn_drift
   end
 
   assign free   = !sub_req_r && !i_seq_busy && !i_bus_held && !i_lp_active && !i_switch;
-  assign cancel = i_switch || i_lp_active || !osc_on;
+  assign cancel = i_switch || i_lp_active || !osc_on || (|forget_r);
   assign take   = round_r == RND_READ && !cancel_r && !cancel;
 
   always_comb begin
     round_nxt = round_r;
     timer_nxt = timer_r;
     cancel_nxt = cancel_r;
+    baseline_due_nxt = baseline_due_r || (|forget_r);
     remeasure_nxt = (remeasure_r || remeasure_ask) && !remeasure_clear;
     measured_nxt = measured_r || (sub_req_r && sub_remeasure_r && remeasure_commit);
     again_nxt         = (again_r || (remeasure_ask && sub_req_r && sub_remeasure_r
@@ -280,7 +283,8 @@ module thn_drift
       sub_req_nxt       = 1'b1;
       sub_idx_nxt       = i_cfg.remeasure_idx;
       sub_remeasure_nxt = 1'b1;
-    end else if (free && round_r == RND_IDLE && osc_on && timer_r >= i_cfg.osc_interval) begin
+    end else if (free && round_r == RND_IDLE && osc_on
+        && (timer_r >= i_cfg.osc_interval || baseline_due_r)) begin
       sub_req_nxt = 1'b1;
       sub_idx_nxt = i_cfg.osc_start_idx;
       round_nxt   = RND_START;
@@ -293,6 +297,11 @@ module thn_drift
       retrain_start_nxt = 1'b1;
       retrain_nxt       = 1'b0;
     end
+
+    // A start ends the due round, unless a commit forgets a baseline again
+    if (round_r == RND_IDLE && round_nxt == RND_START) begin
+      baseline_due_nxt = |forget_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -301,6 +310,7 @@ module thn_drift
       timer_r         <= '0;
       period_r        <= '0;
       cancel_r        <= 1'b0;
+      baseline_due_r  <= 1'b0;
       remeasure_r     <= 1'b0;
       measured_r      <= 1'b0;
       again_r         <= 1'b0;
@@ -315,6 +325,7 @@ module thn_drift
       timer_r         <= timer_nxt;
       period_r        <= period_nxt;
       cancel_r        <= cancel_nxt;
+      baseline_due_r  <= baseline_due_nxt;
       remeasure_r     <= remeasure_nxt;
       measured_r      <= measured_nxt;
       again_r         <= again_nxt;
@@ -605,6 +616,18 @@ module thn_drift
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     round_r == RND_RUN && !osc_on |=> round_r == RND_IDLE)
   else $error("thn_drift: a round kept running with the oscillators disabled");
+
+  thn_drift_baseline_due_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|forget_r) |=> baseline_due_r)
+  else $error("thn_drift: a forgotten baseline did not make the next round due");
+
+  thn_drift_baseline_round_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    baseline_due_r && free && !remeasure_r && round_r == RND_IDLE && osc_on |=> o_sub_req
+      && !o_sub_remeasure && o_sub_idx == $past(
+      i_cfg.osc_start_idx
+  ))
+  else $error("thn_drift: the round after a forgotten baseline waited for the interval");
 
   thn_drift_walk_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

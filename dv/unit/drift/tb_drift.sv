@@ -1039,6 +1039,10 @@ module tb_drift #(
   bit       round_cancelled = 1'b0;
   int       rounds = 0;
   int       blocked_since = -1;
+  bit       baseline_due = 1'b0;  // a commit forgot a baseline, the next start is due at once
+  int       forgot_commit = -100;  // last commit that forgot a baseline
+  bit       commit_cancel = 1'b0;  // that commit was in the last cycle, the round is cut
+  int       due_free = 0;  // cycles in which the due start could have been asked for
 
   // BEAT DRIVER SETTINGS
   int       beat_percent = 0;
@@ -1145,9 +1149,13 @@ module tb_drift #(
         if (sub_idx != REMEASURE_IDX) fail("re-measure request with the wrong entry");
       end else if (sub_idx == START_IDX) begin
         if (round_phase != 0) fail("oscillator start asked for in the middle of a round");
-        if (cycle < round_since + int'(cfg.osc_interval)) fail("oscillator start too early");
-        if (blocked_since < 0 && cycle > round_since + int'(cfg.osc_interval) + 2)
+        if (!baseline_due && cycle < round_since + int'(cfg.osc_interval))
+          fail("oscillator start too early");
+        if (!baseline_due && blocked_since < 0 && cycle > round_since + int'(cfg.osc_interval) + 2)
           fail("oscillator start late");
+        // A commit up to two cycles before the request makes the next one due
+        if (cycle - forgot_commit > 2) baseline_due = 1'b0;
+        due_free = 0;
         round_phase = 1;
         round_cancelled = 1'b0;
       end else if (sub_idx == READ_IDX) begin
@@ -1164,6 +1172,10 @@ module tb_drift #(
       serve_rem   = sub_remeasure;
       serve_delay = 2 + $urandom_range(6);
       serve_byte  = 0;
+    end
+    if (due_free > 2 && !sub_req) begin
+      fail("oscillator start after a commit that forgot a baseline waited");
+      due_free = 0;
     end
 
     // Inputs of this cycle
@@ -1196,6 +1208,7 @@ module tb_drift #(
       model_applied(trk_applied, cycle);
     end
 
+    commit_cancel = forgot_commit == cycle - 1;
     if (serving) begin
       if (serve_delay > 0) begin
         serve_delay--;
@@ -1211,7 +1224,8 @@ module tb_drift #(
           mrr_lane  = lane_t'(lane);
           mrr_dst   = high ? 2'd2 : 2'd1;
           mrr_data  = high ? 8'(hidden[rank][lane] >> 8) : 8'(hidden[rank][lane]);
-          if (round_phase == 3 && !round_cancelled && !do_switch && !lp_active && cfg.osc_en) begin
+          if (round_phase == 3 && !round_cancelled && !do_switch && !lp_active && cfg.osc_en
+              && !commit_cancel) begin
             model_byte(rank, lane, high, int'(mrr_data), cycle);
           end
         end
@@ -1224,7 +1238,7 @@ module tb_drift #(
         if (serve_rem) begin
           // A re-measure leaves the round alone
         end else if (round_phase == 1 && !round_cancelled && !do_switch && !lp_active
-            && cfg.osc_en) begin
+            && cfg.osc_en && !commit_cancel) begin
           round_phase = 2;
           round_since = cycle;
         end else begin
@@ -1241,7 +1255,7 @@ module tb_drift #(
     bus_held = serving || hold_bus;
 
     // Round cancel
-    if (do_switch || lp_active || !cfg.osc_en) begin
+    if (do_switch || lp_active || !cfg.osc_en || commit_cancel) begin
       if (round_phase == 2) begin
         round_phase = 0;
         round_since = cycle;
@@ -1254,6 +1268,12 @@ module tb_drift #(
       blocked_since = cycle;
     end else if (blocked_since >= 0 && cycle - blocked_since > 3 && !sub_req) begin
       blocked_since = -1;
+    end
+    if (baseline_due && cycle - forgot_commit >= 2 && round_phase == 0 && cfg.osc_en
+        && !(seq_busy || bus_held || lp_active || do_switch || sub_req || serving)) begin
+      due_free++;
+    end else begin
+      due_free = 0;
     end
 
     // Beats
@@ -1322,8 +1342,11 @@ module tb_drift #(
       automatic int rank = int'(commit_data.rank);
       automatic int kind = target_e'(commit_data.target) == TGT_WR ? KIND_WR : KIND_RD;
       automatic bit codes = target_e'(commit_data.target) inside {TGT_RD, TGT_WR};
+      automatic bit forgets = 1'b0;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         automatic bit chan_hit = commit_data.lane_mask[lane] || commit_data.lane_mask[lane^1];
+        automatic bit loaded = base_load && int'(base_sel.rank) == rank
+            && int'(base_sel.lane) == lane;
         // A commit of a code clears its pending step
         if (codes && commit_data.lane_mask[lane]) begin
           for (int pin = lane * PINS_PER_LANE; pin < (lane + 1) * PINS_PER_LANE; pin++) begin
@@ -1339,14 +1362,20 @@ module tb_drift #(
             base_ok[rank][lane] = 1'b0;
             forget_osc(rank, lane);
             base_change[rank][lane] = cycle;
+            forgets = forgets || !loaded;
           end
         end else if (target_e'(commit_data.target) == TGT_WR) begin
           if (lane % 2 == 0 && chan_hit) begin
             base_ok[rank][lane] = 1'b0;
             forget_osc(rank, lane);
             base_change[rank][lane] = cycle;
+            forgets = forgets || !loaded;
           end
         end
+      end
+      if (forgets && rank < NUM_RANKS) begin
+        baseline_due  = 1'b1;
+        forgot_commit = cycle;
       end
     end
 
@@ -1406,6 +1435,9 @@ module tb_drift #(
     round_phase = 0;
     round_since = cycle + 2;
     blocked_since = -1;
+    baseline_due = 1'b0;
+    forgot_commit = -100;
+    due_free = 0;
     last_done = -1;
     for (int rank = 0; rank < MAX_RANKS; rank++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -1748,7 +1780,7 @@ module tb_drift #(
 
   // Commit of one rank and a lane mask, of codes or of read windows only
   task automatic code_commit(input int rank, input lane_mask_t lanes, input bit win_only = 1'b0,
-                             input target_e target = TGT_RD);
+                             input target_e target = TGT_RD, input int held = 1);
     commit_once = 1'b1;
     commit_next = '0;
     commit_next.target = 3'(target);
@@ -1756,7 +1788,7 @@ module tb_drift #(
     commit_next.lane_mask = lanes;
     commit_next.win_only = win_only;
     hold_bus = 1'b1;
-    step_cycle();
+    run(held);
     hold_bus = 1'b0;
   endtask
 
@@ -2577,6 +2609,67 @@ module tb_drift #(
     run(20);
   endtask
 
+  // FIRST ROUND AFTER A BASELINE COMMIT
+  // A commit that forgets a baseline makes the next start due at once, also
+  // when the oscillators are enabled only after it, and cuts a round whose
+  // oscillators ran before it. The interval of 3,000 would hold every one of
+  // these requests back.
+  task automatic baseline_commit(input target_e target, input lane_mask_t lanes, input int held);
+    requests.delete();
+    code_commit(0, lanes, 1'b0, target, held);
+  endtask
+
+  task automatic case_baseline_round();
+    $display("[cycle %0d] first round after a baseline commit", cycle);
+    reset_all();
+    cfg.osc_en = 1'b1;
+    cfg.osc_interval = 16'd3000;
+    cfg.osc_run = 16'd40;
+    osc_set_hidden(1000, 0);
+    wait_rounds(1, 4000);
+    run(200);
+
+    // Read commit while the bus is held, start at the release
+    baseline_commit(TGT_RD, 8'b0000_0001, 100);
+    if (requests.size() != 0) fail("sub-sequence asked for while the bus was held");
+    if (osc_valid[0][1]) fail("DQO baseline of channel 0 still valid after the read commit");
+    hidden[0][1] = 1100;
+    wait_request("start after a read commit", START_IDX);
+    wait_rounds(1, 400);
+    if (!osc_valid[0][1] || osc_base[0][1] != 16'd1100)
+      fail($sformatf("DQO baseline %0d after the round, expected 1100", osc_base[0][1]));
+
+    // Write commit with the oscillators disabled, start at the enable
+    run(100);
+    cfg.osc_en = 1'b0;
+    baseline_commit(TGT_WR, 8'b0000_0100, 50);
+    run(500);
+    if (requests.size() != 0) fail("round asked for with the oscillators disabled");
+    cfg.osc_en = 1'b1;
+    round_since = cycle;
+    wait_request("start at the enable after a write commit", START_IDX);
+    wait_rounds(1, 400);
+    if (!osc_valid[0][2]) fail("DQI baseline of channel 1 not taken again");
+
+    // Commit while the oscillators run: the read of that round never follows
+    for (int waited = 0; waited < 4000 && round_phase != 2; waited++) step_cycle();
+    if (round_phase != 2) fail("no round reached its run time");
+    run(10);
+    baseline_commit(TGT_RD, 8'b0000_0010, 100);
+    wait_request("start after a commit in the run time", START_IDX);
+    foreach (requests[index]) begin
+      if (requests[index].idx == READ_IDX) fail("read of a round cut by a commit asked for");
+    end
+    wait_rounds(1, 400);
+    if (!osc_valid[0][1]) fail("DQO baseline of channel 0 not taken again");
+
+    // The interval counts from the end of that round
+    requests.delete();
+    run(2900);
+    if (requests.size() != 0) fail("round asked for before the interval had passed");
+    wait_rounds(1, 400);
+  endtask
+
   // WALK CASES
   // Walks under a guard band of 4 and a nudge distance of 1. Distances of
   // 0 and 4 hold a code, 10 and 16 give it a debt of +2, 20 and 20 none.
@@ -2936,6 +3029,7 @@ module tb_drift #(
     if (every_case) case_remeasure();
     if (every_case) case_remeasure_again();
     if (every_case) case_timer_saturation();
+    if (every_case) case_baseline_round();
     if (case_name == "walk_late_step") case_walk_late_step();
     if (case_name == "walk_switch") case_walk_switch();
     if (case_name == "walk_reload") case_walk_reload();
