@@ -437,6 +437,16 @@ cover it. A test marked "planned" does not exist yet.
        must move exactly when its distance toward the step is above the
        band, and RETRAIN must be set by the dropped write steps.
      - ``top_cover_track``
+   * - first_round
+     - A read commit while the bus is held, a write commit with oscillator
+       tracking disabled and enabled later, and a read commit during a
+       round's run time. The unit model checks every start request against
+       the interval, or against the round that such a commit makes due at
+       once, which must be asked for within 2 cycles of the first cycle that
+       allows it. The read of the round cut by the commit must not follow,
+       the new baselines must be the counts of the round after the commit,
+       and the next round waits for the interval from its end.
+     - ``drift_unit``, ``drift_unit_min``, ``drift_unit_lane``
    * - step_errors
      - Errors that the DRAM and the PHY cause, at the top level. Every
        answer of an MRR entry is lost, one read burst of a read eye on all
