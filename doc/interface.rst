@@ -1771,16 +1771,19 @@ Rounds
    made no earlier than the interval or run time and, when nothing holds
    them back, no more than 2 cycles later.
 
-First round after a commit
-   A commit that invalidates a baseline (see Baselines) makes the next
-   round due at once. Its start sub-sequence is asked for without waiting
-   for the interval, in the first cycle in which oscillator tracking is
-   enabled and the other conditions above hold, and when nothing holds it
-   back no more than 2 cycles later. The round stays due through a
-   switch, low power and disabled oscillator tracking, until a start
-   sub-sequence is asked for. If that round is cancelled other than by
-   such a commit, the next one waits for the interval again. The interval
-   of the round after it counts from its end as above.
+Due round
+   A commit that invalidates a baseline (see Baselines), and a load that
+   gives a baseline a clear valid bit (a switch, a reload or the restore
+   after a power collapse), make a round due at once. While a round is
+   due, its start sub-sequence is asked for without waiting for the
+   interval, in the first cycle in which oscillator tracking is enabled
+   and the other conditions above hold, and when nothing holds it back no
+   more than 2 cycles later. The round stays due until the read
+   sub-sequence of a round that was not cancelled ends. A switch, low
+   power, disabled oscillator tracking or a cancelled round in between
+   therefore leave it due, and the restore brings it back with the
+   invalid baselines it loads. The interval of the round after the one
+   that ends it counts from its end as above.
 
    Commits come only while a run holds the bus, so the request waits for
    the run's release cycle r. With oscillator tracking enabled in the
@@ -1817,9 +1820,9 @@ Baselines
    baselines of that rank for every channel with a lane in the commit's
    lane mask, and a commit of read codes does the same for the DQO
    baselines. The first round after training, which the commit makes due
-   at once (see First round after a commit), therefore takes the
-   baselines. The set-point store saves and loads baselines with their
-   valid bits (see Set points). A load replaces the baseline and valid bit
+   at once (see Due round), therefore takes the baselines. The set-point
+   store saves and loads baselines with their valid bits (see Set
+   points). A load replaces the baseline and valid bit
    and forgets the oscillator's count and step.
 
 Owed steps
@@ -2140,10 +2143,13 @@ Error budget
 
 The tracking target is that every applied read code stays within 2 fine
 steps of its pin's true center while the eye drifts by one fine step per
-20,000 cycles, with edge jitter of up to 3 fine steps. We split the 2
-steps into five terms, and the recommended settings below are chosen so
-that the terms add up to less than 2. The figures assume the traffic of
-the target (random reads in half the cycles, spread over four channels
+20,000 cycles, with edge jitter of up to 3 fine steps. We split the
+error into five terms. With the recommended settings below the in-band
+terms add up to 1.72 for an undisturbed loop. The oscillator terms add
+up to 2.08 when the worst delay of each kind falls on one step, which
+is over the target, so the minimal build holds it only while they do not
+all fall on one step. The figures assume the traffic of the target
+(random reads in half the cycles, spread over four channels
 and two ranks), which gives each pin and rank at least one read beat per
 16 cycles (beat rate 1/16). With the jitter uniform over plus and minus
 J = 3 steps, a beat whose code sits x steps after the true center gives
@@ -2162,9 +2168,10 @@ probability (J + x) / 2J, so its mean contribution to a filter sum is
    * - Trained center error
      - 0
      - 0.5
-     - The filter removes it. Without in-band tracking, the trained center
-       (edges voted over the bursts of a point, center rounded to the
-       nearest code) and the re-measured center are within half a step.
+     - The filter removes it. Without in-band tracking, the worst trained
+       center measured with the recommended settings (below). Rounding to
+       the nearest code alone can take the whole half step, so this is a
+       measured figure and not a bound.
    * - Dither around a fractional center
      - 1.0
      - 1.0
@@ -2173,9 +2180,10 @@ probability (J + x) / 2J, so its mean contribution to a filter sum is
        a whole step of drift.
    * - Lag behind the ramp
      - 0.22
-     - 0.37
-     - Filter lag and batching age, or a round, the wait for its count and
-       the batching age, at one step per 20,000 cycles.
+     - 0.55
+     - Filter lag and batching age, or a round, the wait for its count, a
+       re-measure ahead of it, the batching age and a retry after a drop at
+       the guard band, at one step per 20,000 cycles.
    * - Rounding to a code
      - 0.5
      - 0
@@ -2188,7 +2196,7 @@ probability (J + x) / 2J, so its mean contribution to a filter sum is
        of the first round after training (below).
    * - Sum
      - 1.72
-     - 1.90
+     - 2.08
      -
 
 In-band filter
@@ -2217,7 +2225,9 @@ In-band filter
    holds the budget, so no rate path is built. The hysteresis only keeps a
    code whose center lies near a half step from stepping back and forth,
    and a larger H would delay the undoing of a wrong step, so it stays at
-   a sixth of T.
+   a sixth of T. The column leaves out the beats that a round or a
+   re-measure keeps from the filters while it holds the bus, and the
+   batching age that a step dropped at the guard band waits again.
 
 Oscillator and nudge
    With the step threshold equal to the oscillator's counts per fine step
@@ -2231,9 +2241,24 @@ Oscillator and nudge
    sub-sequences, about 4,770 cycles with an interval of 4,096 and the
    sub-sequences of the tracking test. A count is read up to the run time
    and the read sub-sequence after the oscillators ran, and its step then
-   waits up to the batching age and the grant. The lag is therefore
-   (4,096 + 2 x 512 + 2,048 + about 300) / 20,000 = 0.37. The interval of
-   8,192 of the reset value gives 0.58 and a sum of 2.11, over the target.
+   waits up to the batching age and the grant. The budget takes a grant
+   within 50 cycles of the request (the controller model of the tests
+   grants within 2 to 40). The lag of an undisturbed step is therefore
+   (4,096 + 2 x 512 + 2,048 + about 350 for the sub-sequences and the
+   grant) / 20,000 = 0.38, and the interval of 8,192 of the reset value
+   makes it 0.58.
+
+   Two delays come on top. A round that waits behind a re-measure (about
+   1,300 cycles for one rank) is counted 0.07 later. An oscillator step
+   that a window drops at the guard band is asked for again after that
+   window and waits one more batching age and grant, 0.10, while its
+   re-measure runs. With both, the lag is 0.55.
+
+   The trained center term is the worst of ``top_train_accuracy_min``
+   (64 lanes over 8 trainings with jitter 3 and 32 fine passes). The
+   voted edges can be off by part of a step and the rounding adds up to
+   half a step on top, so a single training can exceed it.
+
    The nudge distance of 1 leaves the code within one step of the
    re-measured center, so the nudge does not chase the fraction of a step
    that the oscillator has not yet owed. The periodic re-measure only has
@@ -2246,13 +2271,11 @@ First baseline
    commit and the count stays in every later step. A re-measure and the
    nudge take it out only where it leaves the code more than the nudge
    distance from the re-measured center, so the budget counts it in full.
-   The round after the commit is due at once (see First round after a
-   commit), and its count is taken at most the start sub-sequence and the
-   run time after the training run's release, about 550 cycles or 0.03 of
-   a step. This holds when oscillator tracking is enabled by the end of
+   The round after the commit is due at once (see Due round), and its
+   count is taken at most the start sub-sequence and the run time after
+   the training run's release, about 550 cycles or 0.03 of a step. This holds when oscillator tracking is enabled by the end of
    the training run. Each cycle from the release to a later enable adds
-   1/20,000 of a step, so an enable 2,000 cycles after the release takes
-   the whole margin of 0.10.
+   1/20,000 of a step.
 
 Recommended settings
    .. list-table::
