@@ -439,13 +439,15 @@ cover it. A test marked "planned" does not exist yet.
      - ``top_cover_track``
    * - first_round
      - A read commit while the bus is held, a write commit with oscillator
-       tracking disabled and enabled later, and a read commit during a
-       round's run time. The unit model checks every start request against
-       the interval, or against the round that such a commit makes due at
-       once, which must be asked for within 2 cycles of the first cycle that
-       allows it. The read of the round cut by the commit must not follow,
-       the new baselines must be the counts of the round after the commit,
-       and the next round waits for the interval from its end.
+       tracking disabled and enabled later, a read commit during a round's
+       run time, a switch that cancels the due round before its count, and
+       a load of an invalid baseline. The unit model checks every start
+       request against the interval, or against the round that such a
+       commit or load makes due, which must be asked for within 2 cycles of
+       the first cycle that allows it. The read of the round cut by the
+       commit must not follow, the new baselines must be the counts of the
+       round after the commit, and the next round waits for the interval
+       from the end of the round that took them.
      - ``drift_unit``, ``drift_unit_min``, ``drift_unit_lane``
    * - step_errors
      - Errors that the DRAM and the PHY cause, at the top level. Every

@@ -167,8 +167,9 @@ module thn_drift
   logic     [ TIMER_W-1:0] timer_nxt;
   logic                    cancel_r;  // round cancelled, waiting for its sub-sequence
   logic                    cancel_nxt;
-  logic                    baseline_due_r;  // a commit forgot a baseline, next round at once
+  logic                    baseline_due_r;  // a baseline was forgotten, next round at once
   logic                    baseline_due_nxt;
+  logic                    baseline_lost;  // a commit or load leaves a baseline invalid
   logic                    remeasure_r;  // re-measure waiting for the bus
   logic                    remeasure_nxt;
   logic                    retrain_r;  // retrain start waiting for an idle sequencer
@@ -199,6 +200,9 @@ module thn_drift
   logic                    again_nxt;
   logic                    held_handover_r;  // a held code dropped a DQO step twice
 
+  // BASELINES TO TAKE AGAIN
+  assign baseline_lost = (|forget_r) || (i_base_load && !i_base_valid);
+
   // PERIODIC RE-MEASURE
   assign remeasure_end = sub_req_r && i_sub_done && sub_remeasure_r;
   assign remeasure_clear = i_switch || rd_commit || i_base_load;
@@ -222,7 +226,7 @@ module thn_drift
     round_nxt = round_r;
     timer_nxt = timer_r;
     cancel_nxt = cancel_r;
-    baseline_due_nxt = baseline_due_r || (|forget_r);
+    baseline_due_nxt = baseline_due_r || baseline_lost;
     remeasure_nxt = (remeasure_r || remeasure_ask) && !remeasure_clear;
     measured_nxt = measured_r || (sub_req_r && sub_remeasure_r && remeasure_commit);
     again_nxt         = (again_r || (remeasure_ask && sub_req_r && sub_remeasure_r
@@ -298,9 +302,9 @@ module thn_drift
       retrain_nxt       = 1'b0;
     end
 
-    // A start ends the due round, unless a commit forgets a baseline again
-    if (round_r == RND_IDLE && round_nxt == RND_START) begin
-      baseline_due_nxt = |forget_r;
+    // Only a round that read its counts ends the due round
+    if (sub_req_r && i_sub_done && !sub_remeasure_r && take) begin
+      baseline_due_nxt = baseline_lost;
     end
   end
 
@@ -618,7 +622,7 @@ module thn_drift
   else $error("thn_drift: a round kept running with the oscillators disabled");
 
   thn_drift_baseline_due_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|forget_r) |=> baseline_due_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) baseline_lost |=> baseline_due_r)
   else $error("thn_drift: a forgotten baseline did not make the next round due");
 
   thn_drift_baseline_round_at_once :

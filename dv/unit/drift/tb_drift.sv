@@ -1039,8 +1039,9 @@ module tb_drift #(
   bit       round_cancelled = 1'b0;
   int       rounds = 0;
   int       blocked_since = -1;
-  bit       baseline_due = 1'b0;  // a commit forgot a baseline, the next start is due at once
+  bit       baseline_due = 1'b0;  // a baseline was forgotten, the next start is due at once
   int       forgot_commit = -100;  // last commit that forgot a baseline
+  int       lost_at = -100;  // cycle in which the block sees the last forgotten baseline
   bit       commit_cancel = 1'b0;  // that commit was in the last cycle, the round is cut
   int       due_free = 0;  // cycles in which the due start could have been asked for
 
@@ -1153,8 +1154,6 @@ module tb_drift #(
           fail("oscillator start too early");
         if (!baseline_due && blocked_since < 0 && cycle > round_since + int'(cfg.osc_interval) + 2)
           fail("oscillator start late");
-        // A commit up to two cycles before the request makes the next one due
-        if (cycle - forgot_commit > 2) baseline_due = 1'b0;
         due_free = 0;
         round_phase = 1;
         round_cancelled = 1'b0;
@@ -1197,6 +1196,10 @@ module tb_drift #(
       base_ok[rank][lane] = base_valid;
       forget_osc(rank, lane);
       base_change[rank][lane] = cycle;
+      if (!base_valid) begin
+        baseline_due = 1'b1;
+        lost_at = cycle;
+      end
     end
     sub_done = 1'b0;
     mrr_valid = 1'b0;
@@ -1242,6 +1245,11 @@ module tb_drift #(
           round_phase = 2;
           round_since = cycle;
         end else begin
+          // A round that read its counts ends the due round
+          if (round_phase == 3 && !round_cancelled && !do_switch && !lp_active && cfg.osc_en
+              && !commit_cancel && lost_at != cycle) begin
+            baseline_due = 1'b0;
+          end
           round_phase = 0;
           round_since = cycle;
           rounds++;
@@ -1269,7 +1277,7 @@ module tb_drift #(
     end else if (blocked_since >= 0 && cycle - blocked_since > 3 && !sub_req) begin
       blocked_since = -1;
     end
-    if (baseline_due && cycle - forgot_commit >= 2 && round_phase == 0 && cfg.osc_en
+    if (baseline_due && cycle > lost_at && round_phase == 0 && cfg.osc_en
         && !(seq_busy || bus_held || lp_active || do_switch || sub_req || serving)) begin
       due_free++;
     end else begin
@@ -1376,6 +1384,7 @@ module tb_drift #(
       if (forgets && rank < NUM_RANKS) begin
         baseline_due  = 1'b1;
         forgot_commit = cycle;
+        lost_at       = cycle + 1;
       end
     end
 
@@ -1437,6 +1446,7 @@ module tb_drift #(
     blocked_since = -1;
     baseline_due = 1'b0;
     forgot_commit = -100;
+    lost_at = -100;
     due_free = 0;
     last_done = -1;
     for (int rank = 0; rank < MAX_RANKS; rank++) begin
@@ -2668,6 +2678,30 @@ module tb_drift #(
     run(2900);
     if (requests.size() != 0) fail("round asked for before the interval had passed");
     wait_rounds(1, 400);
+
+    // A switch cancels the due round before its count, which leaves it due
+    baseline_commit(TGT_RD, 8'b0000_0100, 50);
+    for (int waited = 0; waited < 400 && round_phase != 2; waited++) step_cycle();
+    if (round_phase != 2) fail("the due round did not reach its run time");
+    run(5);
+    step_cycle(1'b1);
+    wait_request("start after a switch cut the due round", START_IDX);
+    wait_rounds(1, 400);
+    if (!osc_valid[0][3]) fail("DQO baseline of channel 1 not taken after the switch");
+
+    // A load of an invalid baseline makes the next round due
+    run(100);
+    requests.delete();
+    load_once  = 1'b1;
+    base_sel   = '{rank: '0, lane: lane_t'(5)};
+    base_value = '0;
+    base_valid = 1'b0;
+    wait_request("start after a load of an invalid baseline", START_IDX);
+    wait_rounds(1, 400);
+    if (!osc_valid[0][5]) fail("DQO baseline of channel 2 not taken after the load");
+    requests.delete();
+    run(2800);
+    if (requests.size() != 0) fail("round asked for before the interval had passed");
   endtask
 
   // WALK CASES
