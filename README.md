@@ -553,6 +553,14 @@ Design limits:
   build uses) moved a code away from its center in 801 of 52,983 steps of
   the jitter case of `drift_unit_lane`. No code got more than 1.5 fine
   steps from its center.
+- A DQO step that a controller-update window drops a second time, while
+  the re-measure that its first drop asked for waits for its grant, is
+  handed to the nudge as a debt of one. That re-measure's walk then
+  replaces the debt with one formed from the re-measured offset, and with
+  the nudge distance of 1 an offset of 1.5 steps gives none, so the step
+  is lost. The code can then lag by about 2.9 fine steps until a periodic
+  re-measure finds it 2 or more steps from its center. This was found by
+  review, and no test reaches this order of events.
 - A search unit's failing-pin output is meaningful only with its step-done
   output. `thn_lvl` shows the previous failure's slot while a later step
   runs, which the sequencer never reads (found while proving M045
