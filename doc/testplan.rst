@@ -133,6 +133,29 @@ cover it. A test marked "planned" does not exist yet.
        last measured window.
      - ``apply_unit``, ``apply_unit_min``, formal ``thn_apply``, every
        ``top_`` test
+   * - batching
+     - Rank 0 of channel 0 trained, in-band tracking with threshold 4,
+       hysteresis 0 and guard band 2, and controller reads whose edge bits
+       the test sets on one pin, so the beat of each step is known. A lone
+       step must raise ``o_phyupd_req`` no earlier than the batching age
+       after the first cycle the step can be pending (7 cycles after its
+       beat) and no more than 2 x ``NUM_RANKS`` + 17 cycles later, and its
+       window must move that code alone by one. No request may rise
+       for twice the age and more when the step is cancelled by an
+       opposite one, cleared by a read-eye commit of its lane, discarded by
+       a switch, or cleared by the reload of a chain that commits and then
+       fails with PROFILE. When the first of two pending steps is
+       cancelled, the request must still come at the age of the first and
+       its window must move only the other code. After each case a new
+       lone step must count its own age. The minimal build has no filters,
+       so these tests run on the default build only. In both builds a DQO
+       oscillator step of rank 0 and channel 0, with in-band tracking off,
+       raises its request at the age when alone, and none when a read eye
+       of its lanes commits first.
+     - ``top_batch_cancel``, ``top_batch_cancel_one``,
+       ``top_batch_commit_clear``, ``top_batch_switch_clear``,
+       ``top_batch_reload_clear``, ``top_batch_osc_commit``,
+       ``top_batch_osc_commit_min``
    * - update_rows
      - The row readout matches the live state in row format with windows
        saturated to 127, a row load replaces every live field of its rank
@@ -190,6 +213,45 @@ cover it. A test marked "planned" does not exist yet.
        ``top_reset_state_switch``, ``top_reset_state_round``,
        ``top_reset_state_remeasure``, ``top_reset_state_collapse``,
        ``top_reset_state_restore``
+   * - core_reset_live
+     - Both ranks trained with every step and saved, so every kind of code
+       port is away from its reset value. Three core resets of 4 to 20
+       cycles at random moments of controller reads, with the APB clock
+       stopped around those shorter than 4 of its cycles and the
+       controller's handshakes and reads going on through them. Every code
+       port is compared with the saved set in every cycle from the SAVE to
+       the end of the test. Live reads and writes are checked after each
+       reset, FSP_STATUS must keep the live FSP, the valid bit and the
+       stored flag, and a switch to an untrained set point and back must
+       find the saved codes and windows.
+     - ``top_reset_core_live``, ``top_reset_core_live_min``
+   * - core_reset_kept_bus
+     - Set point 0 trained with every step and saved, then four chains on
+       a changed device, each cut by a core reset: two in the first rank of
+       CA training before any commit, two in a later step after CA
+       training at least has committed. ``o_trn_req`` must stay high
+       without a frame through the reset and fall at most R + 6 cycles
+       after the block leaves reset. The code ports must hold through the
+       reset and show the saved set from the release on, and the stored
+       flag must be set. Firmware then takes the DRAM out of every training
+       mode with the committed write Vref, whose deposited operands must be
+       the saved ones, and live reads and writes are checked. Between the
+       reset and the release the ports may change freely, since the
+       specification lets the kept bus drop the trial codes and reload.
+     - ``top_reset_core_cut_train``, ``top_reset_core_cut_train_min``
+   * - core_reset_first_access
+     - Set points 0 and 1 trained with every step and saved. Four core
+       resets in traffic, each followed in the first APB cycle by a write
+       of INTR_ENABLE or a read of RES_CODE, and in the first core cycle by
+       a controller update, for the live FSP and a switch in turn. A
+       refused access must have no effect and read 0, a completed one must
+       take effect, and RES_CODE must read the kept codes. The update must
+       be acknowledged within 8 cycles of the end of the reset, which is a
+       bound of the test, since the specification gives no exact cycle.
+       One for the live FSP must hold its acknowledge for exactly 2 cycles
+       and move no code, and a switch must show the other set point's
+       saved codes within 200 cycles.
+     - ``top_reset_core_first_access``, ``top_reset_core_first_access_min``
    * - patterns
      - Every pattern and DMI mode against an independent generator, for
        the write and the expected stream. Address frames with their burst

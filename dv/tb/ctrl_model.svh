@@ -45,6 +45,7 @@ class ctrl_model;
   bit lp_hold_manual;  // the test drops i_lp_req itself
   bit offer_in_phyupd;  // a forced offer may start inside a PHY-update window
   bit lp_in_ctrlupd;  // a forced low-power request may start under a controller update
+  bit run_through_reset;  // keep the handshakes and the traffic through a core reset of the block
   longint switch_grant_cycle;
   bit switching;  // a granted switch whose acknowledge is still high
 
@@ -86,7 +87,7 @@ class ctrl_model;
   function void step(longint cycle);
     bit quiet;
 
-    if (!vif.rst_n) begin
+    if (!vif.rst_n && !run_through_reset) begin
       vif.trn_gnt = 1'b0;
       vif.phyupd_ack = 1'b0;
       return;

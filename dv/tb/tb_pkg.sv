@@ -34,6 +34,7 @@ package tb_pkg;
   `include "tests_meet.svh"
   `include "tests_hold.svh"
   `include "tests_walk.svh"
+  `include "tests_apply.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */

@@ -14,6 +14,8 @@ typedef class dmi_tests;
 typedef class meet_tests;
 typedef class inband_hold_tests;
 typedef class walk_tests;
+typedef class core_reset_tests;
+typedef class batch_tests;
 
 // Register description for reset-value and lock checks
 typedef struct {
@@ -1251,6 +1253,8 @@ task automatic run_test(tb_env env, string name);
       else if (meet_tests::knows(name)) meet_tests::run(env, name);
       else if (inband_hold_tests::knows(name)) inband_hold_tests::run(env, name);
       else if (walk_tests::knows(name)) walk_tests::run(env, name);
+      else if (core_reset_tests::knows(name)) core_reset_tests::run(env, name);
+      else if (batch_tests::knows(name)) batch_tests::run(env, name);
       else tb_log::error($sformatf("unknown test %s", name));
     end
   endcase
