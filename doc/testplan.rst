@@ -236,8 +236,9 @@ cover it. A test marked "planned" does not exist yet.
        flag must be set. Firmware then takes the DRAM out of every training
        mode with the committed write Vref, whose deposited operands must be
        the saved ones, and live reads and writes are checked. Between the
-       reset and the release the ports may change freely, since the
-       specification lets the kept bus drop the trial codes and reload.
+       reset and the release a port may change once to drop its trial code
+       and, after a commit, once more for the reload, to values the test
+       does not predict.
      - ``top_reset_core_cut_train``, ``top_reset_core_cut_train_min``
    * - core_reset_first_access
      - Set points 0 and 1 trained with every step and saved. Four core

@@ -10,6 +10,8 @@ class port_watch;
   bit running;
   bit free_now;  // set by the test in the cycles the rules let the ports move
   bit free_any;  // a kept bus may show any code until its release
+  int change_limit;  // changes of one element allowed while free_any is set
+  int changes[int];
   bit free_on_ack;  // a switch may load next_expected while o_ctrlupd_ack is high
   code_set_t next_expected;
   bit prev_ack;
@@ -90,6 +92,17 @@ class port_watch;
           int want = element(expected, kind, r, index);
           int last = element(previous, kind, r, index);
           if (seen != last) moves++;
+          if (free_any && seen != last) begin
+            int key = (kind * MAX_RANKS + r) * 128 + index;
+            changes[key] = changes.exists(key) ? changes[key] + 1 : 1;
+            if (changes[key] > change_limit && shown < 2 && bad_cycles < 12)
+              report(cycle, $sformatf("%s[%0d][%0d] changed %0d times under the kept bus, to %0d",
+                                      kind_name(kind), r, index, changes[key], seen));
+            if (changes[key] > change_limit) begin
+              errors++;
+              shown++;
+            end
+          end
           if (seen == want || free_any) continue;
           if (free && seen == last) continue;
           errors++;
@@ -318,7 +331,8 @@ class core_reset_tests extends extra_tests;
   // without a frame (Clocks and resets, Bus kept through a core reset). The
   // code ports hold their values until the block leaves reset, may then
   // drop the trial codes and load the saved rows while the kept bus is
-  // held, and show the saved set from the release on. Firmware then takes
+  // held, so each changes at most once for each of the two, and show the
+  // saved set from the release on. Firmware then takes
   // the DRAM out of its training modes with the committed write Vref, and
   // the controller reads and writes again.
   task test_reset_core_cut_train();
@@ -413,6 +427,8 @@ class core_reset_tests extends extra_tests;
     join
     env.wait_cycles(2);
     watch.expected = saved[0];
+    watch.changes.delete();
+    watch.change_limit = after_commit ? 2 : 1;
     watch.free_any = 1'b1;
     release_limit = reset_end + 2 + 16 * build.num_ranks + 6 + 1;
     while (env.vif.trn_req && env.cycle <= release_limit + 200) begin
