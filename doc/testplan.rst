@@ -230,8 +230,8 @@ cover it. A test marked "planned" does not exist yet.
        a changed device, each cut by a core reset: two in the first rank of
        CA training before any commit, two in a later step after CA
        training at least has committed. ``o_trn_req`` must stay high
-       without a frame through the reset and fall at most R + 6 cycles
-       after the block leaves reset. The code ports must hold through the
+       without a frame through the reset and fall the read timeout (1,024
+       cycles) plus 2 after the block leaves reset, within 2 cycles. The code ports must hold through the
        reset and show the saved set from the release on, and the stored
        flag must be set. Firmware then takes the DRAM out of every training
        mode with the committed write Vref, whose deposited operands must be

@@ -123,6 +123,7 @@ endclass
 class core_reset_tests extends extra_tests;
   localparam int SETTLE_CYCLES = 200;  // cycles the ports are watched before firmware acts
   localparam int ACK_LIMIT = 8;  // reset end to the acknowledge of an update offered then
+  localparam int READ_TIMEOUT = 1024;  // SEQ_CFG after a core reset
   port_watch watch;
   code_set_t saved[NUM_FSP];
   window_set_t saved_windows[NUM_FSP];
@@ -361,6 +362,7 @@ class core_reset_tests extends extra_tests;
     int trigger;
     int moved = 0;
     longint limit;
+    longint release_first;
     longint release_limit;
     string when;
 
@@ -410,9 +412,11 @@ class core_reset_tests extends extra_tests;
     tb_log::info(when);
 
     // The reset: every port holds until the block leaves reset, 2 cycles
-    // after i_rst_n rises. The release follows within R + 6 cycles of the
-    // first cycle out of reset with the grant, and the controller keeps the
-    // grant. The DRAM is left in its training mode.
+    // after i_rst_n rises. The bus is kept for the read timeout T of the
+    // reset SEQ_CFG, so o_trn_req falls T + 2 cycles after the first cycle
+    // out of reset, or R + 6 cycles after the first such cycle with the
+    // grant when that is later. The controller keeps the grant, and the
+    // DRAM is left in its training mode.
     env.dram_check_on_release = 1'b0;
     start_watch(at_cut, when);
     fork
@@ -430,14 +434,15 @@ class core_reset_tests extends extra_tests;
     watch.changes.delete();
     watch.change_limit = after_commit ? 2 : 1;
     watch.free_any = 1'b1;
-    release_limit = reset_end + 2 + 16 * build.num_ranks + 6 + 1;
+    release_first = reset_end + 2 + READ_TIMEOUT + 2 - 2;
+    release_limit = reset_end + 2 + max_int(READ_TIMEOUT + 2, 16 * build.num_ranks + 6) + 2;
     while (env.vif.trn_req && env.cycle <= release_limit + 200) begin
       check_kept_bus({when, ", after the reset"});
       env.wait_cycles(1);
     end
-    tb_log::check(!env.vif.trn_req && env.cycle <= release_limit, $sformatf(
-                  "%s: o_trn_req fell in cycle %0d, the reset ended in cycle %0d and the limit is %0d",
-                  when, env.cycle, reset_end, release_limit));
+    tb_log::check(!env.vif.trn_req && env.cycle >= release_first && env.cycle <= release_limit,
+                  $sformatf("%s: o_trn_req fell in cycle %0d, the reset ended in cycle %0d, expected %0d to %0d",
+                  when, env.cycle, reset_end, release_first, release_limit));
     tb_log::info($sformatf("%s: kept bus released %0d cycles after the reset", when,
                            env.cycle - reset_end));
     while (env.vif.trn_gnt) env.wait_cycles(1);
