@@ -35,6 +35,7 @@ package tb_pkg;
   `include "tests_hold.svh"
   `include "tests_walk.svh"
   `include "tests_take.svh"
+  `include "tests_apply.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */
