@@ -456,11 +456,14 @@ build root, whose folders the flow names after the parent.
 | `thn_eye_ctrl` | 5,531 | 654.0 | 44% | 5,719 of 5,719 | 0 | +693.1 ps | +85.2 ps | +908.2 ps | +22.0 ps | 128 to 155 ps | 65 to 78 ps |
 | `thn_gate` | 8,333 | 780.0 | 9% | 7,257 of 7,257 | 0 | +500.5 ps | +90.1 ps | +798.4 ps | +32.2 ps | 113 to 144 ps | 64 to 78 ps |
 | `thn_lvl` | 13,712 | 1,486.0 | 17% | 12,583 of 12,583 | 0 | +445.3 ps | +91.5 ps | +761.9 ps | +31.9 ps | 124 to 160 ps | 71 to 90 ps |
+| `thn_regs` | 21,145 | 2,499.0 | 23% | 21,809 of 21,809 | 0 | +171.9 ps | +39.3 ps | +459.5 ps | +29.2 ps | 90 to 263 ps | 56 to 150 ps |
 
 Each row was measured with `make pnr THN_UNIT=<partition> BUILD_ROOT=<dir>`
 and then `syn/report.py --build-root <dir> <partition>`. The
 `thn_eye_pin` row was taken before the pin took over its edge scanner, and
-`thn_gate` is now laid out with `thn_top`. The other three were taken
+`thn_gate` and `thn_lvl` are now laid out with `thn_top`, and
+`thn_eye_ctrl` with `thn_eye`. The `thn_regs` row was taken on the present
+RTL under the present constraints. The other three were taken
 on earlier RTL under the former port budget (a fifth of the period in and
 out, a minimum input delay of 5%, no driving cell or load) and with the
 bridge untimed. `thn_apply_ovr` has not
@@ -570,10 +573,12 @@ Targets missed (each after two attempts, with its best figure):
   200 cells per code remain (the debt, the outstanding step and its stage,
   the hold, and the step up, none and down formed ahead of the late
   oscillator gain).
-- The layout sign-off (`make pnr`) is missed after two attempts. Of the
-  16 leaves of the default build, three are laid out to the end on
-  earlier RTL, `thn_fsp` and `thn_regs` were still in detailed routing,
-  and no parent has been laid out (see Layout below).
+- The layout sign-off (`make pnr`) is missed. Of the leaves of the
+  present tree, `thn_regs` is laid out to the end on the present RTL and
+  constraints, `thn_apply_ovr` and `thn_eye_pin` on earlier RTL, the
+  partitions that the core-reset and batching changes touch
+  (`thn_apply_lane`, `thn_fsp`) were not laid out again, and no parent
+  has been laid out (see Layout below).
 - `top_smoke` has not run to its end on the whole-block netlist after two
   attempts. Of the partition netlists, the 13 modules whose RTL is not
   changing have been run in place of their RTL, and `top_smoke` passed
@@ -671,11 +676,13 @@ Layout:
   floorplan on the present RTL again had 4,300 violations after the first
   pass and 3,372 halfway through the second when these results were
   taken, on a machine loaded by simulations, and had not finished.
-- `thn_regs` needs a die perimeter of 400 um for its 4,164 ports, which
-  the default 40% utilization did not give (the pin placer stopped). At
-  20% its layout on the present RTL reached detailed routing, where these
-  results were taken. A first run at 20% was lost with the shell that ran
-  it, and the second was started late.
+- `thn_regs` is laid out to the end on the present RTL and constraints
+  (the table above, with the register bridge timed). A first run under the
+  first composing budget (40% in, 70% out, minimum delays 2% of each
+  clock's period) routed every net with no violation but failed hold at
+  the fast corner by 3.7 ps on its APB read-data outputs, which that
+  budget gave a 100 ps hold requirement. The minimum delays are now 35 ps
+  on both clocks and hold is repaired with 10 ps to spare.
 - The layout of the parent `thn_drift` (`THN_MACROS=1`) was stopped in
   the first detailed routing pass of its first child, `thn_drift_filter`
   (33,847 cells in synthesis, 4,640 violations at 90% of the pass, no
