@@ -280,6 +280,7 @@ class track_monitor;
   int autonomous[$];
   bit full_sequence[int];  // a retrain runs exit sub-sequences
   int unsigned plans_started[int];
+  longint plan_first_cycle[int];
 
   // applied read centers
   bit check_centers;
@@ -288,10 +289,18 @@ class track_monitor;
   int max_error;  // 1/256 fine steps
   int max_error_rank;
   int max_error_pin;
+  longint max_error_cycle;
   int unsigned center_checks;
   int unsigned center_errors;
   code_t [MAX_RANKS-1:0][NUM_PINS-1:0] last_rd_code;
   int cycles_since_held;
+  // stretches of cycles in which a code is beyond the limit
+  bit over[MAX_RANKS][NUM_PINS];
+  longint over_since[MAX_RANKS][NUM_PINS];
+  int over_worst[MAX_RANKS][NUM_PINS];
+  int unsigned excursions;
+  int unsigned excursions_shown = 40;
+  int unsigned excursion_starts[int];  // by period of 250,000 cycles of the ramp
 
   // clock enables
   bit measure_enables;
@@ -386,7 +395,9 @@ class track_monitor;
           max_error = error;
           max_error_rank = r;
           max_error_pin = p;
+          max_error_cycle = cycle;
         end
+        track_excursion(cycle, r, p, error);
         if (error > limit) begin
           center_errors++;
           if (center_errors <= 10)
@@ -411,7 +422,36 @@ class track_monitor;
     end
   endfunction
 
+  // Without per-bit deskew the pins of a lane share the code, and pin 0
+  // stands for the lane
+  function void track_excursion(longint cycle, int r, int p, int error);
+    if (!build.per_bit_deskew && p % PINS_PER_LANE != 0) return;
+    if (error > limit) begin
+      if (!over[r][p]) over_since[r][p] = cycle;
+      if (!over[r][p]) excursion_starts[int'((cycle - drift.ramp_origin) / 250_000)]++;
+      over_worst[r][p] = (over[r][p] && over_worst[r][p] > error) ? over_worst[r][p] : error;
+      over[r][p] = 1'b1;
+      return;
+    end
+    if (!over[r][p]) return;
+    over[r][p] = 1'b0;
+    excursions++;
+    if (excursions <= excursions_shown)
+      tb_log::info($sformatf(
+                   "rank %0d pin %0d over %0.2f fine steps from cycle %0d to %0d of the ramp, worst %0.2f",
+                   r,
+                   p,
+                   real'(limit) / DRIFT_FRAC,
+                   over_since[r][p] - drift.ramp_origin,
+                   cycle - drift.ramp_origin,
+                   real'(over_worst[r][p]) / DRIFT_FRAC
+                   ));
+  endfunction
+
   function void reset_statistics();
+    foreach (over[r, p]) over[r][p] = 1'b0;
+    excursions = 0;
+    excursion_starts.delete();
     max_error = 0;
     center_checks = 0;
     center_errors = 0;
@@ -431,6 +471,7 @@ class track_monitor;
       plan_flow(autonomous[i], full_sequence.exists(autonomous[i]), items);
       if (items.size() != 0 && sb.frame_matches(items[0], vif.trn_valid)) begin
         plans_started[autonomous[i]]++;
+        if (!plan_first_cycle.exists(autonomous[i])) plan_first_cycle[autonomous[i]] = cycle;
         if (autonomous[i] == ref_.remeasure_flow) ref_.remeasure_begin();
         if (plans_started[autonomous[i]] <= 3 || plans_started[autonomous[i]] % 100 == 0)
           tb_log::info($sformatf(

@@ -268,6 +268,7 @@ class track_tests extends tb_train_tests;
   int el_threshold = 16;
   int el_hysteresis = 4;
   int upd_age = 2048;
+  longint ramp_start;
 
   function new(tb_env env);
     super.new(env);
@@ -351,6 +352,11 @@ class track_tests extends tb_train_tests;
   // updates are granted clear of a bus borrow, whose trial codes would hide
   // the steps of a window from it.
   task program_tracking(bit inband, bit oscillator, bit retrain);
+    write_tracking(inband, oscillator, retrain);
+    follow_tracking(inband);
+  endtask
+
+  task write_tracking(bit inband, bit oscillator, bit retrain);
     env.apb.write_ok(REG_SUBSEQ, {
                      1'b0,
                      7'(flows.train_start),
@@ -368,11 +374,15 @@ class track_tests extends tb_train_tests;
     env.apb.write_ok(
         REG_TRACK_CFG, {
         8'(el_hysteresis), 8'(el_threshold), 2'b0, 6'(guard), 5'b0, retrain, oscillator, inband});
+  endtask
+
+  // From the cycle in which the block uses the settings
+  function void follow_tracking(bit inband);
     env.ref_.nudge_guard = guard;
     env.ref_.follow_oscillators(inband, osc_threshold);
     env.ref_.inband.follow(inband, el_threshold, el_hysteresis);
     env.ctrl.phyupd_outside_borrow = !env.ctrl.phyupd_in_borrow;
-  endtask
+  endfunction
 
   // Periodic re-measure interval and nudge distance
   task program_nudge(int interval, int distance);
@@ -525,10 +535,32 @@ class track_tests extends tb_train_tests;
     end
   endfunction
 
+  // The tracking settings are written while the training runs, so the block
+  // takes them up when the training ends (see Configuration shadowing), and
+  // the ramp and the center checks start in the release cycle of the training
+  task track_from_release(int period, int sign);
+    ramp_start = -1;
+    while (!(env.vif.trn_req && env.vif.trn_gnt)) env.wait_cycles(1);
+    write_tracking(build.inband_tracking, 1'b1, 1'b0);
+    program_nudge(250_000, 1);
+    tb_log::check(env.vif.trn_req && env.vif.trn_gnt,
+                  "the training ended before the tracking settings were written");
+    while (env.vif.trn_req || env.vif.trn_gnt) env.wait_cycles(1);
+    ramp_start = env.cycle;
+    env.drift.start_ramp(period, sign);
+    env.ref_.inband.prepare();
+    follow_tracking(build.inband_tracking);
+    env.monitor.reset_statistics();
+    env.monitor.check_centers = 1'b1;
+
+  endtask
+
   // TRACKING TARGET
   // A ramp of one fine step per 20,000 cycles and edge jitter of 3 fine
   // steps over 5,000,000 cycles of random reads. The minimal build tracks
-  // with the DQO oscillators, the default build in-band.
+  // with the DQO oscillators, the default build in-band. Tracking and the
+  // ramp start together at the end of training, so the drift that the first
+  // baselines take in counts against the target.
   task test_track_drift();
     eye_result_t expected;
     longint cycles = 5_000_000;
@@ -542,25 +574,25 @@ class track_tests extends tb_train_tests;
     env.drift.jitter = 3;
     foreach (env.drift.wr_coef[r, p]) env.drift.wr_coef[r][p] = 0;
     build_tracking_table();
-    train_read_eye(expected);
-    if (!expected.passed) return;
-    env.phy.jitter = 3;
     // recommended settings of the error budget
     el_threshold = 48;
     el_hysteresis = 8;
     if (!build.inband_tracking) osc_interval = 4096;
-    program_tracking(build.inband_tracking, 1'b1, 1'b0);
-    program_nudge(250_000, 1);
-    env.watchdog_limit = env.cycle + cycles + 400_000;
+    fork
+      track_from_release(20_000, 1);
+    join_none
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    start = ramp_start;
+    tb_log::check(start >= 0, "the drift ramp did not start at the end of training");
+    env.phy.jitter = 3;
+    env.watchdog_limit = start + cycles + 400_000;
     env.ctrl.traffic_percent = 50;
-    wait_osc_rounds(1);
 
-    env.drift.start_ramp(20_000, 1);
-    env.monitor.reset_statistics();
-    env.monitor.check_centers = 1'b1;
     env.monitor.measure_enables = 1'b1;
-    start = env.cycle;
-    run_stopped(cycles);
+    tb_log::info($sformatf("traffic started %0d cycles after the end of training",
+                           env.cycle - start));
+    run_stopped(start + cycles - env.cycle);
     env.monitor.measure_enables = 1'b0;
     env.monitor.check_centers   = 1'b0;
 
@@ -570,6 +602,22 @@ class track_tests extends tb_train_tests;
         env.sb.live_beats_checked, env.sb.phyupd_requests,
         env.monitor.plans_started[flows.osc_read], env.monitor.plans_started[flows.remeasure]);
     report_centers("drift ramp");
+    $display("TRACK MAX ERROR AT CYCLE %0d OF THE RAMP, %0d CHECKS OVER 2 FINE STEPS, FIRST OSCILLATOR READ AT CYCLE %0d",
+             env.monitor.max_error_cycle - start, env.monitor.center_errors,
+             env.monitor.plan_first_cycle.exists(flows.osc_read) ?
+                 env.monitor.plan_first_cycle[flows.osc_read] - start : -1);
+    begin
+      string starts = "";
+      for (int period = 0; period < int'((cycles + 249_999) / 250_000); period++)
+      starts = {
+        starts,
+        $sformatf(
+            " %0d",
+            env.monitor.excursion_starts.exists(period) ? env.monitor.excursion_starts[period] : 0
+        )
+      };
+      $display("TRACK CODES GOING OVER 2 FINE STEPS BY 250,000 CYCLES OF THE RAMP:%s", starts);
+    end
     report_enables();
     tb_log::check(env.monitor.center_errors == 0, $sformatf(
                   "%0d applied read codes more than 2 fine steps from the true center",
