@@ -1330,8 +1330,11 @@ class ref_model;
 
   // Low power acknowledged cancels a round. A request that is up but not
   // yet acknowledged may be taken as accepted, so its round is left open.
+  // A commit that invalidates a baseline cancels the round in progress, and
+  // a read sub-sequence that waited behind the run then takes no counts.
   function void osc_cycle(longint cycle, bit lp_req, bit lp_ack, bit released);
     now = cycle;
+    if (released && training_due) foreach (osc_cut[r, c]) osc_cut[r][c] = 1'b1;
     if (released) training_due = 1'b0;
     foreach (osc_cut[r, c]) begin
       if (lp_ack) osc_cut[r][c] = 1'b1;

@@ -64,6 +64,7 @@ class scoreboard;
   int unsigned ctrlupd_acks;
   int unsigned phyupd_requests;
   longint trn_req_fall_cycle;
+  longint trn_req_rise_cycle;
   bit retrain_at_release;  // RETRAIN level when o_trn_req last fell
   longint trn_gnt_fall_cycle;
   longint trn_gnt_rise_cycle;
@@ -608,6 +609,7 @@ class scoreboard;
       retrain_at_release = vif.intr[INTR_RETRAIN];
       tb_log::check(vif.trn_gnt === 1'b1, "o_trn_req dropped before its grant");
     end
+    if (!prev_trn_req && vif.trn_req) trn_req_rise_cycle = cycle;
     if (prev_trn_gnt && !vif.trn_gnt) trn_gnt_fall_cycle = cycle;
     if (!prev_trn_gnt && vif.trn_gnt) trn_gnt_rise_cycle = cycle;
 

@@ -221,6 +221,7 @@ class tb_tests;
 
   task check_outcome(eye_result_t expected, bit done, bit failed);
     logic [31:0] value;
+    longint sequence_end = env.end_cycle;
     env.apb.read_ok(REG_ERR_INFO, value);
     tb_log::info($sformatf(
                  "sequence ended: done %0b error %0b ERR_INFO 0x%08h, reference passed %0b cause %0d pin %0d, %0d points",
@@ -252,9 +253,12 @@ class tb_tests;
       tb_log::check(value[3:0] == CAUSE_NONE, $sformatf(
                     "ERR_INFO cause %0d after a passing sequence", value[3:0]));
     end
+    // A round that the sequence's commit made due may already have raised
+    // o_trn_req again (see First round after a commit)
     env.apb.read_ok(REG_STATUS, value);
-    tb_log::check(value[1:0] == 2'b00, $sformatf("STATUS busy/bus held 0x%08h after the end", value
-                  ));
+    if (env.sb.trn_req_rise_cycle <= sequence_end)
+      tb_log::check(value[1:0] == 2'b00, $sformatf(
+                    "STATUS busy/bus held 0x%08h after the end", value));
     if (expected.passed)
       tb_log::check(value[16+DEP_RD_EYE], $sformatf(
                     "STATUS passed steps 0x%02h lacks the read eye", value[21:16]));

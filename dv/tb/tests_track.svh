@@ -539,6 +539,8 @@ class track_tests extends tb_train_tests;
   // takes them up when the training ends (see Configuration shadowing), and
   // the ramp and the center checks start in the release cycle of the training
   task track_from_release(int period, int sign);
+    longint released;
+    longint limit;
     ramp_start = -1;
     while (!(env.vif.trn_req && env.vif.trn_gnt)) env.wait_cycles(1);
     write_tracking(build.inband_tracking, 1'b1, 1'b0);
@@ -553,6 +555,26 @@ class track_tests extends tb_train_tests;
     env.monitor.reset_statistics();
     env.monitor.check_centers = 1'b1;
 
+    // The training's commit makes the first round due at once. With the
+    // enable written during the run, its start sub-sequence is taken in
+    // cycle r + 3 of the release cycle r and raises o_trn_req two cycles
+    // later (see First round after a commit). The grant is seen here one
+    // cycle after the cycle it belongs to.
+    released = env.sb.trn_gnt_fall_cycle - 1;
+    if (released < env.sb.trn_req_fall_cycle) released = env.sb.trn_req_fall_cycle;
+    limit = env.cycle + 200;
+    while (env.cycle < limit && !env.monitor.plan_first_cycle.exists(flows.osc_start))
+      env.wait_cycles(1);
+    tb_log::check(env.monitor.plan_first_cycle.exists(flows.osc_start)
+                  && env.sb.trn_req_rise_cycle == released + 5
+                  && env.monitor.plan_first_cycle[flows.osc_start] > env.sb.trn_req_rise_cycle,
+                  $sformatf(
+                  "first oscillator round after training: o_trn_req rose in cycle %0d, expected %0d (release cycle %0d), oscillator start frames %0s",
+                  env.sb.trn_req_rise_cycle,
+                  released + 5,
+                  released,
+                  env.monitor.plan_first_cycle.exists(flows.osc_start) ? "seen" : "not seen"
+                  ));
   endtask
 
   // TRACKING TARGET
