@@ -587,6 +587,7 @@ class track_tests extends tb_train_tests;
     eye_result_t expected;
     longint cycles = 5_000_000;
     longint start;
+    longint ran;
     int train_jitter = 3;
     void'($value$plusargs("TRACK_CYCLES=%d", cycles));
     void'($value$plusargs("GUARD=%d", guard));
@@ -615,12 +616,19 @@ class track_tests extends tb_train_tests;
     tb_log::info($sformatf("traffic started %0d cycles after the end of training",
                            env.cycle - start));
     run_stopped(start + cycles - env.cycle);
+    ran = env.cycle - start;
     env.monitor.measure_enables = 1'b0;
     env.monitor.check_centers   = 1'b0;
 
+    // No window may open once the filter model has closed its steps, and
+    // the one in progress is checked six cycles after its grant
+    env.ctrl.phyupd_hold = 1'b1;
+    while (env.vif.phyupd_ack) env.wait_cycles(1);
+    env.wait_cycles(8);
+
     $display(
         "TRACK CYCLES %0d, guard band %0d, drift %0.2f fine steps, live beats %0d, PHY updates %0d, oscillator rounds %0d, re-measures %0d",
-        env.cycle - start, guard, real'(env.drift.temperature) / DRIFT_FRAC,
+        ran, guard, real'(env.drift.temperature) / DRIFT_FRAC,
         env.sb.live_beats_checked, env.sb.phyupd_requests,
         env.monitor.plans_started[flows.osc_read], env.monitor.plans_started[flows.remeasure]);
     report_centers("drift ramp");
