@@ -275,10 +275,16 @@ cover it. A test marked "planned" does not exist yet.
    * - tracking
      - Drift of one fine step per 20,000 cycles with jitter of 3 steps:
        every applied read center within 2 steps of the true center over 5
-       million cycles with no read error, a fine code carried across a UI
-       boundary, write-side drift followed by the DQI oscillators, a
-       re-measure at the guard band, a retrain past the oscillator
-       threshold, and jitter with no drift, where the codes hold. Live reads
+       million cycles with no read error. The ramp and the center checks
+       start in the release cycle of the training. The tracking settings
+       are written while the training runs, so tracking starts with the
+       ramp and the drift taken into the first baselines counts, and the
+       first oscillator round must raise ``o_trn_req`` in the fifth cycle
+       after the release cycle (First round after a commit in the
+       specification). Further tests carry a fine code across a UI
+       boundary, follow write-side drift with the DQI oscillators,
+       re-measure at the guard band, retrain past the oscillator
+       threshold, and hold the codes under jitter with no drift. Live reads
        stop at a step change of the delay that leaves a code outside its
        eye, which no tracking can follow. After a
        delay jump of 12 fine steps, a retrain that fails on one narrow eye
@@ -666,24 +672,24 @@ own seed and on seed 11.
      - Seed 11
      - Checked by
    * - Applied as every choice predicted
-     - 68,425
-     - 68,264
+     - 68,443
+     - 68,701
      - the window, exactly
    * - Met a pending step of its own direction
-     - 1,446
-     - 1,447
+     - 1,452
+     - 1,469
      - the window, exactly: the code moves once for both
    * - Cancelled by a step against it before its window
      - 0
      - 0
      - the window, exactly: the code stays
    * - Dropped at the guard band or the code range as predicted
+     - 32
      - 34
-     - 33
      - the window, exactly: the code stays
    * - Applied, arrival band undecided at the grant
-     - 6
-     - 8
+     - 10
+     - 9
      - the move must be that of a choice the band allows
    * - Applied or dropped, guard band undecided
      - 0
@@ -695,8 +701,8 @@ own seed and on seed 11.
      - 0
      - every move of the code must be that of a choice left
    * - In flight or pending at the end of the run
-     - 24
-     - 17
+     - 22
+     - 4
      - at most two per code
    * - Cleared by a switch, read commit, row load or reset, or made for a
        code the reference no longer follows

@@ -156,8 +156,8 @@ specification's.
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 319,563 core cycles on the default build (both ranks), 159,961 on the minimal build, with the read and write eyes at the recommended 32 fine passes | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.180, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
-| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles, jitter up to 3 fine steps, recommended settings | maximum error 1.82 fine steps on the default build (9,219,744 checks), where every one of the 69,657 in-band steps falls in a class that the loop-filter model checks (68,191 applied as predicted, 1,410 merged with a pending step of their direction, 34 dropped as predicted, 11 applied where the arrival band left the window open, the rest still in flight at the end; see the test plan), and 1.79 on the minimal build (4,485,096 checks), with 17,928 oscillator steps checked. No read data error. Seeds 11, 22, 33, 44 and 55 were last run on the RTL before the nudge walk and the sequencer staging: default 1.97, 1.78, 1.90, 1.78, 1.88, minimal 1.81, 1.91, 1.87, 1.84, 1.80 | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
-| Clock enables low in steady traffic with tracking, same runs (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 98.59%, 98.28%, 98.00%, 98.28% (558 oscillator rounds, 30 re-measures), minimal build 98.34%, 98.89%, 98.38%, 98.89% (1,047 oscillator rounds, 40 re-measures, at the recommended interval of 4,096 cycles). The five more seeds were last run before the sequencer staging (lowest thn_seq figure 97.76% default, 97.14% minimal) | at least 97% each | `top_track_drift`, `top_track_drift_min` |
+| Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles from the release cycle of the training, jitter up to 3 fine steps, recommended settings written during the training | maximum error 1.96 fine steps on the default build (9,195,840 checks), where every one of the 69,959 in-band steps falls in a class that the loop-filter model checks (68,443 applied as predicted, 1,452 merged with a pending step of their direction, 32 dropped as predicted, 10 applied where the arrival band left the window open, the rest still in flight at the end; see the test plan), and 1.90 on the minimal build (4,485,168 checks), with 17,928 oscillator steps checked. The first oscillator round raises its request in the fifth cycle after the release, and its count is read 555 (minimal) and 577 (default) cycles after it. No read data error. Seeds 11, 22, 33, 44 and 55: default 1.99, 2.00, 1.89, 1.84, 1.81, minimal 1.89, 1.87, 1.80, 1.80, 1.79. The in-band loop has little margin. With the earlier timing of the first oscillator round, which shifts the random traffic, the default build reached 2.09 on seed 11 and 2.05 on seed 33, and that loop has not changed since | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
+| Clock enables low in steady traffic with tracking, same runs (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 98.60%, 98.33%, 98.05%, 98.33% (557 oscillator rounds, 29 re-measures), minimal build 98.37%, 99.06%, 98.54%, 99.06% (1,047 oscillator rounds, 34 re-measures, at the recommended interval of 4,096 cycles). Lowest figures over the five more seeds: default 98.41%, 98.33%, 98.03%, 98.33%, minimal 98.27%, 98.99%, 98.43%, 98.99% | at least 97% each | `top_track_drift`, `top_track_drift_min`; the extra seeds as above |
 | Coverage of the RTL, both builds, unit and top-level tests merged | 98.9% of lines (974 of 985), 99.3% of branches (1,208 of 1,216), every exclusion with its reason. Covergroups: 294 of 316 bins hit in the last full run, which failed `make coverage` on one bin (a low-power request during training) that random timing had hit before and no longer did. `top_lp_rules` now raises that request on purpose and hits the bin on both builds, and the full merge was not run again | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
