@@ -280,9 +280,9 @@ cover it. A test marked "planned" does not exist yet.
        are written while the training runs, so tracking starts with the
        ramp and the drift taken into the first baselines counts, and the
        first oscillator round must raise ``o_trn_req`` in the fifth cycle
-       after the release cycle (First round after a commit in the
-       specification). Further tests carry a fine code across a UI
-       boundary, follow write-side drift with the DQI oscillators,
+       after the release cycle (Due round in the specification). Further
+       tests carry a fine code across a UI boundary, follow write-side
+       drift with the DQI oscillators,
        re-measure at the guard band, retrain past the oscillator
        threshold, and hold the codes under jitter with no drift. Live reads
        stop at a step change of the delay that leaves a code outside its

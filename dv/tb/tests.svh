@@ -254,7 +254,7 @@ class tb_tests;
                     "ERR_INFO cause %0d after a passing sequence", value[3:0]));
     end
     // A round that the sequence's commit made due may already have raised
-    // o_trn_req again (see First round after a commit)
+    // o_trn_req again (see Due round)
     env.apb.read_ok(REG_STATUS, value);
     if (env.sb.trn_req_rise_cycle <= sequence_end)
       tb_log::check(value[1:0] == 2'b00, $sformatf(

@@ -558,8 +558,8 @@ class track_tests extends tb_train_tests;
     // The training's commit makes the first round due at once. With the
     // enable written during the run, its start sub-sequence is taken in
     // cycle r + 3 of the release cycle r and raises o_trn_req two cycles
-    // later (see First round after a commit). The grant is seen here one
-    // cycle after the cycle it belongs to.
+    // later (see Due round). The grant is seen here one cycle after the
+    // cycle it belongs to.
     released = env.sb.trn_gnt_fall_cycle - 1;
     if (released < env.sb.trn_req_fall_cycle) released = env.sb.trn_req_fall_cycle;
     limit = env.cycle + 200;
