@@ -173,7 +173,7 @@ specification's.
 | No point request of a search unit in the cycle of its step done or Vref-set request, the rule the sequencer proof assumes | full proof by k-induction (depth 4) for `thn_lvl` and `thn_gate`, bounded proof to 24 cycles for `thn_eye` (one rank, per-lane windows), all inputs free | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
 | Planted test bugs | 98 rows: 78 killed, 18 proved equivalent by eqy, 2 waived with reasons (M067 left the table because the line of `thn_top` it named changed). `make mutants` was last run in full before the present core-reset, batching, low-power take and first-round changes. Since then only the rows on moved lines of `thn_apply_ctrl`, `thn_seq_ctrl`, `thn_seq_walk` and `thn_drift` were run again, and each was killed | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI run on a clean clone with an empty HOME | The last run, on a machine loaded by two layouts and other builds, took 1,809 s for `make test COVERAGE=1` (227 tests, no unlisted failure), 19 s for `make coverage` (failed on the bin above, since covered), 1,126 s for `make lint` and 1,953 s for `make elab` beside it (both passed). It was stopped in `make mutants` by the loss of the shell that ran it, together with `make formal`, of which the `thn_seq` and `thn_fsp` proofs had passed and the `thn_regs` proof was at step 49 of 50 after 37 minutes. `make mutants` then ran alone on the final tree in 1,032 s and passed. The whole run was not repeated | about 30 minutes | `.ci/run` |
+| CI run on a clean clone with an empty HOME | Not run on the present tree. The last full run, on earlier RTL and a machine loaded by two layouts, took 1,809 s for `make test COVERAGE=1`, 1,126 s for `make lint` and 1,953 s for `make elab` beside it, and was stopped in `make mutants`. On the present tree `make lint` and `make elab` passed, and the unit and top-level tests of the changed units were run one by one | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
 
