@@ -317,7 +317,7 @@ module thn_apply_fv
     pending_q <= !init && (pend_up != '0 || pend_down != '0);
     for (int kind = 0; kind < NUM_KINDS; kind++) begin
       for (int pin = 0; pin < MOVING_PINS; pin++) begin
-        if (init || discard_now || commit_kind[kind]) begin
+        if (!rst_n || discard_now || commit_kind[kind]) begin
           pend_up[kind][pin]   <= 1'b0;
           pend_down[kind][pin] <= 1'b0;
         end else if (!window_now && ((step_up[kind][pin] && pend_down[kind][pin])
