@@ -590,6 +590,13 @@ gate-level `top_smoke` and a whole-block synthesis of the final RTL are
 release criteria that are not met.
 
 Design limits:
+- After a core reset or a restore, a low-power request that is still high
+  holds nothing back, so an oscillator round or a START can borrow the
+  bus while the DRAM is in self-refresh.
+- A retrain whose take cycle is the cycle after a low-power request is
+  taken is forgotten, and its held code raises no second retrain event.
+  A handshake that keeps the retrain request until it is taken would fix
+  this and the START and RESUME case below.
 - A core reset that cuts a search step cannot run its exit sub-sequence,
   nor the rest of a cut re-measure sub-sequence, because their place in
   the table is sequencer state. The DRAM is left in its training mode, RDC
