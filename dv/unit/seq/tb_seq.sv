@@ -495,20 +495,23 @@ module tb_seq
     return 1'b1;
   endfunction
 
-  always @(posedge clk) begin
+  // Beats are driven on the falling edge, after every rising-edge process
+  // has scheduled its beats, so that a beat due in the next cycle is never
+  // missed by the order in which the simulator runs those processes. The
+  // counter has already moved to the next cycle there.
+  always @(negedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       i_rd_valid[lane]   <= 1'b0;
       i_rd_capture[lane] <= 1'b0;
       i_rd_ui0[lane]     <= 8'($urandom);
-      // A beat due in the next cycle is driven now.
-      if (beats[lane].size() != 0 && beats[lane][0].at == now + 1) begin
+      if (beats[lane].size() != 0 && beats[lane][0].at == now) begin
         i_rd_valid[lane]   <= 1'b1;
         i_rd_capture[lane] <= beats[lane][0].capture;
         i_rd_ui0[lane]     <= beats[lane][0].data;
         if (beats[lane][0].is_read) pending[lane]--;
         void'(beats[lane].pop_front());
       end
-      while (beats[lane].size() != 0 && beats[lane][0].at <= now) begin
+      while (beats[lane].size() != 0 && beats[lane][0].at < now) begin
         fail($sformatf("beat on lane %0d scheduled in the past", lane));
         void'(beats[lane].pop_front());
       end
