@@ -261,6 +261,58 @@ cover it. A test marked "planned" does not exist yet.
        and move no code, and a switch must show the other set point's
        saved codes within 200 cycles.
      - ``top_reset_core_first_access``, ``top_reset_core_first_access_min``
+   * - core_reset_kept_phyupd
+     - Set point 0 trained and saved, oscillator tracking on, and a DQO
+       count one threshold off its baseline, so a step of 18 read codes
+       raises ``o_phyupd_req``. The controller holds back the acknowledge
+       and the test gives it at an offset from the first reset cycle: 3 to
+       0 cycles before it, in the reset, around the rise of ``i_rst_n`` and
+       the first cycle out of reset, and up to 40 cycles later, with resets
+       of 4 to 20 cycles. A request granted before the reset must drop in
+       the third cycle after its grant or in the second reset cycle, and
+       only a window before the reset may move codes, by one step on lanes
+       0 and 1 of rank 0 in the second cycle after the grant. A request
+       still waiting in the first reset cycle must stay up until its grant
+       and drop in the third cycle after it, or within 4 cycles of the
+       first cycle out of reset for a grant in the reset (a bound of the
+       test), and no code may move. Every cycle is compared.
+     - ``top_keep_phyupd``, ``top_keep_phyupd_min``
+   * - core_reset_kept_bus_drain
+     - Set point 0 trained and saved, and the live set changed by a read
+       eye of lanes 0 and 1 without a SAVE. A run of two read eyes, lanes 2
+       and 3 first, is cut by a core reset while the bus is granted, in
+       the first eye at its first read or near its end, and in the second
+       eye 1 to 3 reads after the commit of the first. ``o_trn_req`` must
+       fall exactly T + 2 cycles after the first cycle out of reset, with
+       no frame after the first reset cycle. The code ports must hold the
+       trial codes through the first cycle out of reset and show the live
+       codes from the cycle after. With no commit of the cut run they stay
+       on the changed live set. After a commit every element may change
+       once, from the predicted live set with the first eye's commit to
+       set point 0, which all show at the release. STATUS.busy and bus
+       held are read high under the kept bus and low after it, START and
+       RESUME written under it must not start a run, and a low-power
+       request or a controller update for the live FSP raised under it is
+       acknowledged only after the release.
+     - ``top_keep_bus``, ``top_keep_bus_min``
+   * - core_reset_kept_switch
+     - Set points 0 and 1 trained and saved on different devices. The
+       controller withholds ``i_trn_gnt``, a sequence is started and the
+       controller switches set point, which is acknowledged at once. A core
+       reset of 4 to 20 cycles begins in the first three acknowledge
+       cycles, around the cycle in which the last loaded row shows, or in
+       the last two cycles. The acknowledge must stay high through the
+       reset and drop within 200 cycles of its end, or on time for a reset
+       in its last cycle, with the target's saved codes shown in its last
+       cycle and no second acknowledge after the controller drops its
+       request. Every element may change once, from the old set point to
+       the target. A controller update for the live FSP must then be
+       acknowledged for 2 cycles while the kept request waits, and the
+       grant comes from 200 cycles before to 400 cycles after the cycle in
+       which R + 6 passes T + 2. The release is checked against both
+       bounds, with no frame and no code change. A final switch checks that
+       no cut switch wrote back into its old set point.
+     - ``top_keep_switch``, ``top_keep_switch_min``
    * - patterns
      - Every pattern and DMI mode against an independent generator, for
        the write and the expected stream. Address frames with their burst

@@ -488,7 +488,9 @@ class scoreboard;
       prev_lp_ack = vif.lp_ack;
       prev_trn_req = vif.trn_req;
       prev_trn_gnt = vif.trn_gnt;
-      phyupd_grant_age = -1;
+      // A request kept through the reset may be acknowledged in it, and
+      // then drops after the block leaves reset
+      phyupd_grant_age = (vif.phyupd_req && vif.phyupd_ack) ? 0 : -1;
       ctrlupd_seen_ack = 1'b0;
       ctrlupd_ack_cycles = 0;
       lp_low_cycles = 0;

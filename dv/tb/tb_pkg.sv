@@ -36,6 +36,7 @@ package tb_pkg;
   `include "tests_walk.svh"
   `include "tests_take.svh"
   `include "tests_apply.svh"
+  `include "tests_keep.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */

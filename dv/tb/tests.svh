@@ -17,6 +17,7 @@ typedef class walk_tests;
 typedef class take_tests;
 typedef class core_reset_tests;
 typedef class batch_tests;
+typedef class keep_tests;
 
 // Register description for reset-value and lock checks
 typedef struct {
@@ -1325,6 +1326,7 @@ task automatic run_test(tb_env env, string name);
       else if (take_tests::knows(name)) take_tests::run(env, name);
       else if (core_reset_tests::knows(name)) core_reset_tests::run(env, name);
       else if (batch_tests::knows(name)) batch_tests::run(env, name);
+      else if (keep_tests::knows(name)) keep_tests::run(env, name);
       else tb_log::error($sformatf("unknown test %s", name));
     end
   endcase
