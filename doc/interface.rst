@@ -2837,8 +2837,9 @@ Requests that meet
      - the pending steps are forgotten. A request that is not yet
        acknowledged in the first cycle of the reset stays up through the
        reset and after it until its acknowledge. Its window applies
-       nothing, and it drops in the third cycle after the grant, or after
-       the block leaves reset when the acknowledge came during the reset.
+       nothing, and it drops in the third cycle after the grant, or in the
+       third cycle after the first cycle out of reset when the acknowledge
+       came during the reset.
        A granted request drops in the second cycle of the reset. A window
        whose cycle (the cycle after the grant) is not before the first
        cycle of the reset moves no code. Codes moved by an earlier window

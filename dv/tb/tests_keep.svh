@@ -22,7 +22,6 @@ typedef struct {
 class keep_tests extends core_reset_tests;
   localparam int UPDATE_AGE = 256;
   localparam int ROUND_INTERVAL = 2048;
-  localparam int DROP_LIMIT = 4;  // first cycle out of reset to the drop of a request granted in the reset
   localparam int LP_LIMIT = 64;  // grant fall to o_lp_ack, a bound of the test
   localparam int SWITCH_LIMIT = 200;
   localparam int CHANGE_LANES = 8'h03;
@@ -404,8 +403,8 @@ class keep_tests extends core_reset_tests;
       earliest = grant + 3;
       latest = grant + 3;
     end else begin
-      earliest = out_of_reset;
-      latest = out_of_reset + DROP_LIMIT;
+      earliest = out_of_reset + 3;
+      latest = out_of_reset + 3;
     end
     tb_log::check(first_level("o_phyupd_req", 1'b0, reset_begin - 4, grant) < 0, $sformatf(
                   "%s: o_phyupd_req low before the grant", when));
