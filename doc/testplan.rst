@@ -49,7 +49,9 @@ cover it. A test marked "planned" does not exist yet.
        and persistent), windows that touch either end of the sweep, codes
        near 0 and 1023, and no window at all.
      - ``top_two_region``, ``top_lone_fail``, ``top_edge_of_range``, ``top_no_window``,
-       ``eye_unit``, ``eye_lone_point``, ``eye_lane_lone_point``
+       ``eye_unit``, ``eye_lone_point``, ``eye_lane_lone_point``,
+       ``eye_short_run``, ``eye_lane_short_run`` (a run of one coarse
+       point, whose scans must keep each other's failures out)
    * - wr_eye
      - The eye search on the write codes and the DRAM write Vref, in both
        deskew builds: a Vref-set run before every row and before the fine
@@ -336,6 +338,8 @@ cover it. A test marked "planned" does not exist yet.
        the first code on must commit 906. The unit that does not own the
        step must keep every output at 0.
      - ``lvl_unit``, ``gate_unit``, ``top_ca_train``, ``top_wck_lvl``,
+       ``top_cover_ca_patterns`` (every pattern field of a CA-training
+       step trains the same codes),
        ``top_gate``, ``top_rd_lat``, ``top_level_errors`` (a latency profile
        past code 63, an overflowing gate offset, a lane without a WCK edge
        and a channel without a CA window)
@@ -490,7 +494,8 @@ cover it. A test marked "planned" does not exist yet.
        counting when an exit frame with a wait of 200 cycles leaves, and a
        core reset clears a counting wait.
      - ``top_track_sleep_cancel``, ``top_mrr_answer_skew``, ``seq_unit``,
-       ``pm_unit``
+       ``pm_unit``, ``seq_mrr_unit`` (the MRR capture's room when beats
+       stay owed after a flush)
    * - borrow_collisions
      - A waiting PHY update granted while a re-measure drives trial read
        codes, and a controller update that arrives while a retrain's bus
@@ -707,7 +712,8 @@ cover it. A test marked "planned" does not exist yet.
        port.
      - ``drift_walk_late_step``, ``drift_walk_switch``,
        ``drift_walk_reload``, ``drift_walk_same_rank``,
-       ``drift_walk_other_rank``
+       ``drift_walk_other_rank``, ``drift_walk_hold_ranks`` (walks of
+       both ranks ending in one cycle, each raising its own event)
    * - walk_late_window
      - In-band tracking off. Before each periodic re-measure one channel's
        read delay moves one step, so its DQO step is pending, and one of
