@@ -234,17 +234,21 @@ class tracking_rule_tests extends track_tests;
     while (env.cycle < limit && !env.vif.intr[INTR_SEQ_ERROR] && !env.vif.intr[INTR_SEQ_DONE])
       env.wait_cycles(1);
     while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+    tb_log::check(!env.vif.trn_req && !env.vif.trn_gnt, $sformatf(
+                  "re-measure (abort %0b) did not release the bus", abort));
     tb_log::check(env.vif.intr[INTR_SEQ_ERROR] && !env.vif.intr[INTR_SEQ_DONE], $sformatf(
                   "re-measure (abort %0b) ended with o_intr %05b", abort, env.vif.intr));
     env.wait_cycles(4);
     env.apb.read_ok(REG_ERR_INFO, err_info);
   endtask
 
-  // The sub-sequence leaves the passed-step record and STATUS.aborted alone
+  // The sub-sequence leaves the passed-step record and STATUS.aborted alone.
+  // Busy and bus held are not compared, because a round or re-measure that
+  // the stopped re-measure held back is taken right after its release.
   task check_status_kept(logic [31:0] prior, string when);
     logic [31:0] value;
     env.apb.read_ok(REG_STATUS, value);
-    tb_log::check(value[2:0] == prior[2:0] && value[21:16] == prior[21:16], $sformatf(
+    tb_log::check(value[2] == prior[2] && value[21:16] == prior[21:16], $sformatf(
                   "%s: STATUS 0x%08h, before it 0x%08h", when, value, prior));
   endtask
 
