@@ -73,12 +73,24 @@ THN_NETLIST = $(BUILD_ROOT)/results/asap7/$(THN_UNIT)_$(THN_BUILD)/base/1_2_yosy
 include syn/partition.mk
 THN_PARENTS = $(patsubst THN_CHILDREN_%,%,$(filter THN_CHILDREN_%,$(.VARIABLES)))
 THN_TREE = $(foreach parent,$(THN_PARENTS),$(parent) {$(THN_CHILDREN_$(parent))})
-synth pnr: $(FLOW_HOME)/Makefile
+synth: $(FLOW_HOME)/Makefile
 	mkdir -p $(BUILD_ROOT)
-	$(ORFS) $(if $(filter synth,$@),$(THN_NETLIST) BLOCKS=,all)
-	$(if $(filter synth,$@),THN_NETLIST=$(THN_NETLIST) THN_TREE="$(THN_TREE)" \
+	$(ORFS) $(THN_NETLIST) BLOCKS=
+	THN_NETLIST=$(THN_NETLIST) THN_TREE="$(THN_TREE)" \
 	  THN_SDC=$(CURDIR)/syn/constraint.sdc sta -no_splash -exit syn/sta_synth.tcl \
-	  | tee $(BUILD_ROOT)/sta_synth.txt | grep -A3 -E "^(worst slack|tns)")
+	  | tee $(BUILD_ROOT)/sta_synth.txt | grep -A3 -E "^(worst slack|tns)"
+
+# The layout of a parent takes the netlist of its own logic from make synth
+# into <BUILD_ROOT>/own/<parent>. The flow's own synthesis would read each
+# child as its timing model, which has none of the parameters that the
+# parent passes, and stop at the hierarchy check.
+THN_OWN_ROOT = $(BUILD_ROOT)/own
+THN_OWN_PARENTS = $(if $(filter 1,$(THN_MACROS)),$(if $(filter thn_top,$(THN_UNIT)),$(THN_PARENTS),$(filter $(THN_UNIT),$(THN_PARENTS))))
+pnr: $(FLOW_HOME)/Makefile
+	mkdir -p $(BUILD_ROOT)
+	$(foreach parent,$(THN_OWN_PARENTS),$(MAKE) synth THN_UNIT=$(parent) THN_MACROS=1 \
+	  BUILD_ROOT=$(THN_OWN_ROOT)/$(parent) || exit 1;)
+	$(ORFS) all $(if $(THN_OWN_PARENTS),THN_OWN_ROOT=$(THN_OWN_ROOT))
 
 # Gate-level runs take the netlist of make synth on the default build.
 # GLS_UNITS puts the flat netlist of each named module in place of its RTL,

@@ -61,6 +61,12 @@ override export ADDITIONAL_LIBS = $(THN_RAM_LIBS) $(THN_CHILD_MODELS:=_WC.lib)
 $(THN_CHILD_MODELS:=_WC.lib): %_WC.lib: %.lef
 $(THN_CHILD_MODELS:=_BC.lib): %_BC.lib: %.lef
 
+# The netlist of a parent's own logic comes from make synth, run by make pnr
+# before the layout with the children as black boxes.
+ifneq ($(THN_OWN_ROOT),)
+export SYNTH_NETLIST_FILES = $(THN_OWN_ROOT)/$(THN_UNIT)/results/$(PLATFORM)/$(THN_UNIT)_$(THN_BUILD)/base/1_2_yosys.v
+endif
+
 # Leaves route up to M7. Each parent routes one layer above its children so
 # that its nets can cross them.
 export MAX_ROUTING_LAYER = $(if $(filter thn_top,$(THN_UNIT)),M9,M8)
