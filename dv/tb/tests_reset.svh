@@ -488,8 +488,12 @@ class reset_tests extends extra_tests;
     ) ? env.monitor.plans_started[flow] : 0;
     apb_access_t first;
     longint limit;
+    // The run time covers the 256-cycle run that the start sub-sequence
+    // asks of the DRAM. A shorter one reads the count registers before the
+    // run ends, which still hold 0 in the first round after training, and
+    // the due round takes that as the baseline.
     osc_interval = 1024;
-    osc_run = 64;
+    osc_run = 320;
     program_tracking(1'b0, 1'b1, 1'b0);
     if (remeasure) program_nudge(1500, 15);
     limit = env.cycle + 40_000;
