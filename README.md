@@ -329,40 +329,48 @@ with `THN_MACROS=1` for a parent's own logic, at the slow corner before
 placement, under the present port budget. Ports are counted in the
 netlist. The utilization is the estimate above, and for a parent it
 counts the area of its children too, since they sit inside its die. The
-synthesis ran on the RTL before the present rules for a core reset, a
-run taken under a low-power request and the first oscillator round, which
-touch `thn_apply_lane`,
-`thn_apply`, `thn_fsp`, `thn_drift` and the own logic of `thn_top`, and
-those partitions were not synthesized again. Ports and utilization are
-from the tree before `thn_seq`, `thn_lvl`, `thn_eye_ctrl`,
-`thn_drift_osc` and `thn_drift_queue` joined their parents, and are left
-out where that moved them. Every partition is under the 40,000 cells of a
-leaf and meets its ports.
+cell count of a parent's own logic includes one cell for each child
+instance. The rows of `thn_apply_lane`, `thn_fsp` and the own logic of
+`thn_apply`, `thn_drift` and `thn_top` were measured on the present RTL.
+The other rows were measured on the RTL before the present rules for a
+core reset, PHY-update batching, a run taken under a low-power request
+and the first oscillator round, which do not touch those partitions.
+Their ports and utilization are from the tree before `thn_seq`,
+`thn_lvl`, `thn_eye_ctrl`, `thn_drift_osc` and `thn_drift_queue` joined
+their parents, and are left out where that moved them.
+
+Every partition meets its ports. The own logic of `thn_apply` is no
+longer under the 40,000 cells of a leaf. It grew from 39,262 to 40,513
+cells with these rules (40,504 without its nine child instances). Every
+other partition is under that size.
 
 | Partition | Cells | um2 | Worst setup slack | Ports | Utilization needed |
 |---|---:|---:|---:|---:|---:|
-| `thn_top`, own logic with `thn_seq`, `thn_lvl`, `thn_gate` and `thn_pm` | 26,122 | 4,120 | +585.7 ps | | |
+| `thn_top`, own logic with `thn_seq`, `thn_lvl`, `thn_gate`, `thn_pm` and `thn_keep` | 26,403 | 4,145 | +602.8 ps | 6,237 | over 40% |
 | `thn_cmp` | 27,072 | 3,923 | +289.2 ps | 4,760 | 30.0% |
 | `thn_regs` | 16,545 | 2,146 | +499.1 ps | 4,164 | 21.4% |
-| `thn_fsp` (with the 256x256 SRAM) | 13,465 | 4,358 | +299.8 ps | 2,994 | over 40% |
+| `thn_fsp` (with the 256x256 SRAM) | 13,460 | 4,358 | +305.7 ps | 2,995 | over 40% |
 | `thn_eye`, own logic with `thn_eye_ctrl` and `thn_eye_center` | 39,436 | 5,000 | +70.2 ps | | |
 | `thn_eye_pin` (one of 72, with its `thn_eye_edge`) | 1,856 | 237 | +359.2 ps | 243 | over 40% |
 | `thn_eye_span` | 19,927 | 3,112 | +488.5 ps | 2,611 | over 40% |
-| `thn_apply`, own logic with `thn_apply_row` and `thn_apply_res` | 39,262 | 4,380 | +368.4 ps | 13,254 | 22.0% |
+| `thn_apply`, own logic with `thn_apply_row` and `thn_apply_res` | 40,513 | 4,508 | +368.3 ps | 13,255 | 23.1% |
 | `thn_apply_ovr` | 1,807 | 621 | +505.6 ps | 1,663 | 38.9% |
-| `thn_apply_lane` (one of 8) | 16,775 | 2,134 | +386.0 ps | 2,620 | over 40% |
-| `thn_drift`, own logic with `thn_drift_osc` and `thn_drift_queue` | 31,538 | 4,060 | +0.8 ps | | |
+| `thn_apply_lane` (one of 8) | 18,669 | 2,293 | +160.0 ps | 2,622 | over 40% |
+| `thn_drift`, own logic with `thn_drift_osc` and `thn_drift_queue` | 32,045 | 4,106 | +33.0 ps | 6,664 | over 40% |
 | `thn_drift_filter` | 33,847 | 3,960 | +207.4 ps | | |
 | `thn_drift_nudge` | 31,946 | 3,750 | +13.6 ps | | |
 | `thn_patgen`, own logic | 696 | 91 | +462.5 ps | 4,458 | over 40% |
 | `thn_patgen_lane` (one of 8) | 7,809 | 1,009 | +102.3 ps | 926 | over 40% |
 
 Seven partitions keep less than the 300 ps that placement takes: the own
-logic of `thn_drift` (from its queued clears to `o_busy`), the nudge (to
-its `o_busy` and `o_walk`), the own logic of `thn_eye` (to
-`o_commit_data`), `thn_patgen_lane` (from its mode, seed and point-start
-inputs into its data registers), `thn_drift_filter`, `thn_cmp` and
-`thn_fsp`. Their output paths need a register, and their input paths a
+logic of `thn_drift` (from its queued steps to `o_busy`, and from the
+queue's kind register and the clear registers through the clear mask to
+`o_trk_up` and `o_trk_down`, 145 endpoints under 300 ps), `thn_apply_lane`
+(from its pending steps through the OR of `o_trk_pending`, its only
+endpoint), the nudge (to its `o_busy` and `o_walk`), the own logic of
+`thn_eye` (to `o_commit_data`), `thn_patgen_lane` (from its mode, seed
+and point-start inputs into its data registers), `thn_drift_filter` and
+`thn_cmp`. Their output paths need a register, and their input paths a
 register stage, before they can be signed off one by one.
 
 `thn_lvl`, `thn_regs`, `thn_fsp` and `thn_cmp` keep their lower
@@ -746,11 +754,11 @@ Other limits:
 - The whole block was last synthesized (614,455 cells, units kept,
   `make synth`) on the RTL before the present rules for PHY-update
   batching, a core reset, a run taken under a low-power request and the
-  first oscillator round, and the partitions those touch were not
-  synthesized again (see Partition). Its worst register-to-register path
-  ends in the debt of `thn_drift_nudge` (+378.7 ps, from
-  `make synth THN_CROSS_LIMIT=900`). The minimal build has not been
-  synthesized on the present RTL.
+  first oscillator round. Its worst register-to-register path ends in
+  the debt of `thn_drift_nudge` (+378.7 ps, from
+  `make synth THN_CROSS_LIMIT=900`). The partitions those rules touch
+  were synthesized again one by one on the present RTL (see Partition),
+  but neither build of the whole block has been.
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
