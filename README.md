@@ -182,24 +182,23 @@ Setup slack is taken at the slow corner before placement, with ideal
 clocks and no wire load, on data paths only (the reset nets are not yet
 buffered). The whole block is synthesized with every module above the
 platform's keep size left in place, so the report gives cells and area per
-unit. Both builds were measured with `make synth` and
-`make synth THN_BUILD=min` on the RTL just before the nudge change
-described below.
+unit. Both builds were measured on the present RTL with `make synth` and
+`make synth THN_BUILD=min`.
 
 | Unit | Default cells | Default um2 | Minimal cells | Minimal um2 |
 |---|---:|---:|---:|---:|
-| `thn_drift` (with `thn_drift_nudge`, 114,385 and 7,120 cells) | 183,366 | 22,342 | 25,089 | 3,093 |
-| `thn_eye` | 175,371 | 23,564 | 151,854 | 20,754 |
-| `thn_apply` | 174,962 | 22,106 | 70,272 | 8,775 |
-| `thn_patgen` | 63,171 | 8,164 | 61,067 | 7,975 |
-| `thn_cmp` | 27,072 | 3,923 | 27,072 | 3,923 |
-| `thn_regs` (core half) | 15,634 | 2,046 | 15,634 | 2,046 |
-| `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,465 | 4,358 | 13,310 | 4,344 |
-| `thn_lvl` | 13,428 | 1,566 | 13,405 | 1,562 |
-| `thn_gate` | 13,227 | 1,555 | 13,204 | 1,551 |
-| `thn_seq` (with two 128x64 SRAMs, 688 um2) | 11,825 | 2,198 | 11,606 | 2,168 |
-| top level with `thn_pm` and `thn_regs_apb` | 3,357 | 344 | 3,357 | 344 |
-| Total | 694,878 | 92,166 | 405,870 | 56,534 |
+| `thn_apply` | 189,097 | 23,297 | 76,738 | 9,432 |
+| `thn_eye` | 180,117 | 23,929 | 150,050 | 20,618 |
+| `thn_drift` (with `thn_drift_nudge`, 35,369 and 3,050 cells) | 104,106 | 12,414 | 21,106 | 2,583 |
+| `thn_patgen` | 62,568 | 8,106 | 63,083 | 8,149 |
+| `thn_cmp` | 27,476 | 3,971 | 27,476 | 3,971 |
+| `thn_regs` (core half) | 15,777 | 2,055 | 15,763 | 2,055 |
+| `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,459 | 4,362 | 13,285 | 4,334 |
+| `thn_lvl` | 13,397 | 1,561 | 13,344 | 1,558 |
+| `thn_gate` | 13,196 | 1,550 | 13,143 | 1,547 |
+| `thn_seq` (with two 128x64 SRAMs, 688 um2) | 12,814 | 2,311 | 12,317 | 2,269 |
+| top level with `thn_pm`, `thn_keep` and `thn_regs_apb` | 3,530 | 370 | 3,532 | 370 |
+| Total | 635,537 | 83,926 | 409,837 | 56,886 |
 
 Kept modules also stop constants and unused outputs at their ports, so the
 counts above are upper bounds.
@@ -213,11 +212,24 @@ counts above are upper bounds.
 | `thn_drift_nudge` with the shared walk, first version (34,347 cells) | +544.7 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift_nudge` with the shared walk, present RTL (31,946 cells) | +523.3 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift` own logic, with the first version of the walk (38,595 cells) | +618.0 ps | | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
-| `thn_top`, default, units kept, RTL before the present rules for PHY-update batching, a core reset, a run taken under a low-power request and the first oscillator round, present constraints (614,455 cells, 82,150 um2) | +329.7 ps | +3,819.3 ps | `make synth` |
+| `thn_top`, default, units kept, present RTL and constraints | +288.8 ps | +3,815.7 ps | `make synth` |
+| `thn_top`, minimal, units kept, present RTL and constraints | +386.7 ps | +3,815.7 ps | `make synth THN_BUILD=min` |
 
-In both builds every path under 300 ps ended in the debt register of
-`thn_drift_nudge` and came through the oscillator steps that `thn_drift`
-hands over to the nudge. In the default build the worst paths of 850 debt
+The default build of the whole block keeps less than the 300 ps margin on
+one endpoint. Its worst path runs from the MRR head register of `thn_seq`
+to the clock enable output `o_clk_en[0]` (+288.8 ps), and the same path
+is the worst of the minimal build (+386.7 ps). In the kept netlist the
+head register reaches its logic through six buffers inside
+`thn_seq_mrr` (342 ps). The path lies wholly in the own logic of
+`thn_top`, where every path has at least +602.8 ps when it is synthesized
+flat, as it is laid out (see Partition). The worst register-to-register
+path of the default build ends in the debt of `thn_drift_nudge`
+(+346.3 ps).
+
+Before the nudge change, every path under 300 ps in both builds ended
+in the debt register of `thn_drift_nudge` and came through the
+oscillator steps that `thn_drift` hands over to the nudge. In the
+default build the worst paths of 850 debt
 bits started at the commit flop of the gate search in `thn_gate` and ran
 through the commit OR of `thn_top` and the forget decode of `thn_drift`,
 so that the step reached the nudge after 860 ps and crossed three
@@ -415,15 +427,15 @@ corner, and a larger figure would fail the outputs at the fast corner. The
 port timing assumes that the parent balances its children's trees, which
 no parent layout has checked yet.
 
-In the whole block (`make synth`, units kept, on the RTL of the table
-above less the present batching rule) the worst setup slack under these
-constraints is +329.7 ps. In its crossings (`make synth
-THN_CROSS_LIMIT=900`) the own logic of the parents takes up to 377 ps
-between two leaves, on the commit of `thn_eye_ctrl` through `thn_eye`,
-`thn_top` and `thn_apply` into the read codes of `thn_apply_lane`
-(+717.8 ps), more than the tenth of the period. Such a crossing is timed
-only in the parent's layout, against its children's timing models, and
-in the whole-block synthesis.
+In the crossings of the whole block (`make synth THN_CROSS_LIMIT=900`,
+default build) no path below +900 ps runs from one leaf through a
+parent into another leaf. The own logic of the parents takes up to
+780 ps on a path into a leaf, from the wake timer of `thn_pm` through
+`thn_top` and `thn_drift` into `thn_drift_nudge` (+672.4 ps), and 344 ps
+from the commit of `thn_gate` through `thn_top` and `thn_apply` into the
+codes of a `thn_apply_lane` (+659.2 ps). Such a crossing is timed only in
+the parent's layout, against its children's timing models, and in the
+whole-block synthesis.
 
 The register bridge bounds every path from a register of one clock to a
 register of the other to one period of the receiving clock (1,739 ps into
@@ -751,14 +763,9 @@ Other limits:
   proves it for `thn_lvl` and `thn_gate` by induction. For `thn_eye` the
   proof is bounded to 24 cycles (421 s alone on this machine), because its
   induction does not close from the ports.
-- The whole block was last synthesized (614,455 cells, units kept,
-  `make synth`) on the RTL before the present rules for PHY-update
-  batching, a core reset, a run taken under a low-power request and the
-  first oscillator round. Its worst register-to-register path ends in
-  the debt of `thn_drift_nudge` (+378.7 ps, from
-  `make synth THN_CROSS_LIMIT=900`). The partitions those rules touch
-  were synthesized again one by one on the present RTL (see Partition),
-  but neither build of the whole block has been.
+- The default build of the whole block (`make synth`, units kept) has
+  +288.8 ps on its worst path, to `o_clk_en[0]`, which is under the
+  300 ps margin (see Synthesis and layout partition).
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
