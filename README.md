@@ -182,24 +182,23 @@ Setup slack is taken at the slow corner before placement, with ideal
 clocks and no wire load, on data paths only (the reset nets are not yet
 buffered). The whole block is synthesized with every module above the
 platform's keep size left in place, so the report gives cells and area per
-unit. Both builds were measured with `make synth` and
-`make synth THN_BUILD=min` on the RTL just before the nudge change
-described below.
+unit. Both builds were measured on the present RTL with `make synth` and
+`make synth THN_BUILD=min`.
 
 | Unit | Default cells | Default um2 | Minimal cells | Minimal um2 |
 |---|---:|---:|---:|---:|
-| `thn_drift` (with `thn_drift_nudge`, 114,385 and 7,120 cells) | 183,366 | 22,342 | 25,089 | 3,093 |
-| `thn_eye` | 175,371 | 23,564 | 151,854 | 20,754 |
-| `thn_apply` | 174,962 | 22,106 | 70,272 | 8,775 |
-| `thn_patgen` | 63,171 | 8,164 | 61,067 | 7,975 |
-| `thn_cmp` | 27,072 | 3,923 | 27,072 | 3,923 |
-| `thn_regs` (core half) | 15,634 | 2,046 | 15,634 | 2,046 |
-| `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,465 | 4,358 | 13,310 | 4,344 |
-| `thn_lvl` | 13,428 | 1,566 | 13,405 | 1,562 |
-| `thn_gate` | 13,227 | 1,555 | 13,204 | 1,551 |
-| `thn_seq` (with two 128x64 SRAMs, 688 um2) | 11,825 | 2,198 | 11,606 | 2,168 |
-| top level with `thn_pm` and `thn_regs_apb` | 3,357 | 344 | 3,357 | 344 |
-| Total | 694,878 | 92,166 | 405,870 | 56,534 |
+| `thn_apply` | 189,097 | 23,297 | 76,738 | 9,432 |
+| `thn_eye` | 180,117 | 23,929 | 150,050 | 20,618 |
+| `thn_drift` (with `thn_drift_nudge`, 35,369 and 3,050 cells) | 104,106 | 12,414 | 21,106 | 2,583 |
+| `thn_patgen` | 62,568 | 8,106 | 63,083 | 8,149 |
+| `thn_cmp` | 27,476 | 3,971 | 27,476 | 3,971 |
+| `thn_regs` (core half) | 15,777 | 2,055 | 15,763 | 2,055 |
+| `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,459 | 4,362 | 13,285 | 4,334 |
+| `thn_lvl` | 13,397 | 1,561 | 13,344 | 1,558 |
+| `thn_gate` | 13,196 | 1,550 | 13,143 | 1,547 |
+| `thn_seq` (with two 128x64 SRAMs, 688 um2) | 12,814 | 2,311 | 12,317 | 2,269 |
+| top level with `thn_pm`, `thn_keep` and `thn_regs_apb` | 3,530 | 370 | 3,532 | 370 |
+| Total | 635,537 | 83,926 | 409,837 | 56,886 |
 
 Kept modules also stop constants and unused outputs at their ports, so the
 counts above are upper bounds.
@@ -213,11 +212,24 @@ counts above are upper bounds.
 | `thn_drift_nudge` with the shared walk, first version (34,347 cells) | +544.7 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift_nudge` with the shared walk, present RTL (31,946 cells) | +523.3 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift` own logic, with the first version of the walk (38,595 cells) | +618.0 ps | | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
-| `thn_top`, default, units kept, RTL before the present rules for PHY-update batching, a core reset, a run taken under a low-power request and the first oscillator round, present constraints (614,455 cells, 82,150 um2) | +329.7 ps | +3,819.3 ps | `make synth` |
+| `thn_top`, default, units kept, present RTL and constraints | +288.8 ps | +3,815.7 ps | `make synth` |
+| `thn_top`, minimal, units kept, present RTL and constraints | +386.7 ps | +3,815.7 ps | `make synth THN_BUILD=min` |
 
-In both builds every path under 300 ps ended in the debt register of
-`thn_drift_nudge` and came through the oscillator steps that `thn_drift`
-hands over to the nudge. In the default build the worst paths of 850 debt
+The default build of the whole block keeps less than the 300 ps margin on
+one endpoint. Its worst path runs from the MRR head register of `thn_seq`
+to the clock enable output `o_clk_en[0]` (+288.8 ps), and the same path
+is the worst of the minimal build (+386.7 ps). In the kept netlist the
+head register reaches its logic through six buffers inside
+`thn_seq_mrr` (342 ps). The path lies wholly in the own logic of
+`thn_top`, where every path has at least +602.8 ps when it is synthesized
+flat, as it is laid out (see Partition). The worst register-to-register
+path of the default build ends in the debt of `thn_drift_nudge`
+(+346.3 ps).
+
+Before the nudge change, every path under 300 ps in both builds ended
+in the debt register of `thn_drift_nudge` and came through the
+oscillator steps that `thn_drift` hands over to the nudge. In the
+default build the worst paths of 850 debt
 bits started at the commit flop of the gate search in `thn_gate` and ran
 through the commit OR of `thn_top` and the forget decode of `thn_drift`,
 so that the step reached the nudge after 860 ps and crossed three
@@ -329,40 +341,48 @@ with `THN_MACROS=1` for a parent's own logic, at the slow corner before
 placement, under the present port budget. Ports are counted in the
 netlist. The utilization is the estimate above, and for a parent it
 counts the area of its children too, since they sit inside its die. The
-synthesis ran on the RTL before the present rules for a core reset, a
-run taken under a low-power request and the first oscillator round, which
-touch `thn_apply_lane`,
-`thn_apply`, `thn_fsp`, `thn_drift` and the own logic of `thn_top`, and
-those partitions were not synthesized again. Ports and utilization are
-from the tree before `thn_seq`, `thn_lvl`, `thn_eye_ctrl`,
-`thn_drift_osc` and `thn_drift_queue` joined their parents, and are left
-out where that moved them. Every partition is under the 40,000 cells of a
-leaf and meets its ports.
+cell count of a parent's own logic includes one cell for each child
+instance. The rows of `thn_apply_lane`, `thn_fsp` and the own logic of
+`thn_apply`, `thn_drift` and `thn_top` were measured on the present RTL.
+The other rows were measured on the RTL before the present rules for a
+core reset, PHY-update batching, a run taken under a low-power request
+and the first oscillator round, which do not touch those partitions.
+Their ports and utilization are from the tree before `thn_seq`,
+`thn_lvl`, `thn_eye_ctrl`, `thn_drift_osc` and `thn_drift_queue` joined
+their parents, and are left out where that moved them.
+
+Every partition meets its ports. The own logic of `thn_apply` is no
+longer under the 40,000 cells of a leaf. It grew from 39,262 to 40,513
+cells with these rules (40,504 without its nine child instances). Every
+other partition is under that size.
 
 | Partition | Cells | um2 | Worst setup slack | Ports | Utilization needed |
 |---|---:|---:|---:|---:|---:|
-| `thn_top`, own logic with `thn_seq`, `thn_lvl`, `thn_gate` and `thn_pm` | 26,122 | 4,120 | +585.7 ps | | |
+| `thn_top`, own logic with `thn_seq`, `thn_lvl`, `thn_gate`, `thn_pm` and `thn_keep` | 26,403 | 4,145 | +602.8 ps | 6,237 | over 40% |
 | `thn_cmp` | 27,072 | 3,923 | +289.2 ps | 4,760 | 30.0% |
 | `thn_regs` | 16,545 | 2,146 | +499.1 ps | 4,164 | 21.4% |
-| `thn_fsp` (with the 256x256 SRAM) | 13,465 | 4,358 | +299.8 ps | 2,994 | over 40% |
+| `thn_fsp` (with the 256x256 SRAM) | 13,460 | 4,358 | +305.7 ps | 2,995 | over 40% |
 | `thn_eye`, own logic with `thn_eye_ctrl` and `thn_eye_center` | 39,436 | 5,000 | +70.2 ps | | |
 | `thn_eye_pin` (one of 72, with its `thn_eye_edge`) | 1,856 | 237 | +359.2 ps | 243 | over 40% |
 | `thn_eye_span` | 19,927 | 3,112 | +488.5 ps | 2,611 | over 40% |
-| `thn_apply`, own logic with `thn_apply_row` and `thn_apply_res` | 39,262 | 4,380 | +368.4 ps | 13,254 | 22.0% |
+| `thn_apply`, own logic with `thn_apply_row` and `thn_apply_res` | 40,513 | 4,508 | +368.3 ps | 13,255 | 23.1% |
 | `thn_apply_ovr` | 1,807 | 621 | +505.6 ps | 1,663 | 38.9% |
-| `thn_apply_lane` (one of 8) | 16,775 | 2,134 | +386.0 ps | 2,620 | over 40% |
-| `thn_drift`, own logic with `thn_drift_osc` and `thn_drift_queue` | 31,538 | 4,060 | +0.8 ps | | |
+| `thn_apply_lane` (one of 8) | 18,669 | 2,293 | +160.0 ps | 2,622 | over 40% |
+| `thn_drift`, own logic with `thn_drift_osc` and `thn_drift_queue` | 32,045 | 4,106 | +33.0 ps | 6,664 | over 40% |
 | `thn_drift_filter` | 33,847 | 3,960 | +207.4 ps | | |
 | `thn_drift_nudge` | 31,946 | 3,750 | +13.6 ps | | |
 | `thn_patgen`, own logic | 696 | 91 | +462.5 ps | 4,458 | over 40% |
 | `thn_patgen_lane` (one of 8) | 7,809 | 1,009 | +102.3 ps | 926 | over 40% |
 
 Seven partitions keep less than the 300 ps that placement takes: the own
-logic of `thn_drift` (from its queued clears to `o_busy`), the nudge (to
-its `o_busy` and `o_walk`), the own logic of `thn_eye` (to
-`o_commit_data`), `thn_patgen_lane` (from its mode, seed and point-start
-inputs into its data registers), `thn_drift_filter`, `thn_cmp` and
-`thn_fsp`. Their output paths need a register, and their input paths a
+logic of `thn_drift` (from its queued steps to `o_busy`, and from the
+queue's kind register and the clear registers through the clear mask to
+`o_trk_up` and `o_trk_down`, 145 endpoints under 300 ps), `thn_apply_lane`
+(from its pending steps through the OR of `o_trk_pending`, its only
+endpoint), the nudge (to its `o_busy` and `o_walk`), the own logic of
+`thn_eye` (to `o_commit_data`), `thn_patgen_lane` (from its mode, seed
+and point-start inputs into its data registers), `thn_drift_filter` and
+`thn_cmp`. Their output paths need a register, and their input paths a
 register stage, before they can be signed off one by one.
 
 `thn_lvl`, `thn_regs`, `thn_fsp` and `thn_cmp` keep their lower
@@ -407,15 +427,15 @@ corner, and a larger figure would fail the outputs at the fast corner. The
 port timing assumes that the parent balances its children's trees, which
 no parent layout has checked yet.
 
-In the whole block (`make synth`, units kept, on the RTL of the table
-above less the present batching rule) the worst setup slack under these
-constraints is +329.7 ps. In its crossings (`make synth
-THN_CROSS_LIMIT=900`) the own logic of the parents takes up to 377 ps
-between two leaves, on the commit of `thn_eye_ctrl` through `thn_eye`,
-`thn_top` and `thn_apply` into the read codes of `thn_apply_lane`
-(+717.8 ps), more than the tenth of the period. Such a crossing is timed
-only in the parent's layout, against its children's timing models, and
-in the whole-block synthesis.
+In the crossings of the whole block (`make synth THN_CROSS_LIMIT=900`,
+default build) no path below +900 ps runs from one leaf through a
+parent into another leaf. The own logic of the parents takes up to
+780 ps on a path into a leaf, from the wake timer of `thn_pm` through
+`thn_top` and `thn_drift` into `thn_drift_nudge` (+672.4 ps), and 344 ps
+from the commit of `thn_gate` through `thn_top` and `thn_apply` into the
+codes of a `thn_apply_lane` (+659.2 ps). Such a crossing is timed only in
+the parent's layout, against its children's timing models, and in the
+whole-block synthesis.
 
 The register bridge bounds every path from a register of one clock to a
 register of the other to one period of the receiving clock (1,739 ps into
@@ -743,14 +763,9 @@ Other limits:
   proves it for `thn_lvl` and `thn_gate` by induction. For `thn_eye` the
   proof is bounded to 24 cycles (421 s alone on this machine), because its
   induction does not close from the ports.
-- The whole block was last synthesized (614,455 cells, units kept,
-  `make synth`) on the RTL before the present rules for PHY-update
-  batching, a core reset, a run taken under a low-power request and the
-  first oscillator round, and the partitions those touch were not
-  synthesized again (see Partition). Its worst register-to-register path
-  ends in the debt of `thn_drift_nudge` (+378.7 ps, from
-  `make synth THN_CROSS_LIMIT=900`). The minimal build has not been
-  synthesized on the present RTL.
+- The default build of the whole block (`make synth`, units kept) has
+  +288.8 ps on its worst path, to `o_clk_en[0]`, which is under the
+  300 ps margin (see Synthesis and layout partition).
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
