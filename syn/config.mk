@@ -67,6 +67,10 @@ ifneq ($(THN_OWN_ROOT),)
 export SYNTH_NETLIST_FILES = $(THN_OWN_ROOT)/$(THN_UNIT)/results/$(PLATFORM)/$(THN_UNIT)_$(THN_BUILD)/base/1_2_yosys.v
 endif
 
+# The platform's power grid for a parent has a ring on M5 and M6, which needs
+# about 1.7 um between core and die, where the flow leaves 1 um by default.
+export CORE_MARGIN = 2
+
 # Leaves route up to M7. Each parent routes one layer above its children so
 # that its nets can cross them.
 export MAX_ROUTING_LAYER = $(if $(filter thn_top,$(THN_UNIT)),M9,M8)
