@@ -249,6 +249,9 @@ the store last left its idle state.
        (from the cycle after the first row load to the operation's done)
        clears the flag and sets the record.
      - ``thn_fsp_flags_kept_in_reset``, ``thn_fsp_cut_load_dirty``
+   * - A save done outside a cycle of the always-on reset comes with the
+       valid bit of the live set point, or the retention flag, set.
+     - ``thn_fsp_save_done_valid``, ``thn_fsp_ret_done_flag``
 
 Together these give the rule of the specification: the rows that can be
 read for a set point are always either all of its old rows with the old

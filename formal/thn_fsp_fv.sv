@@ -253,6 +253,11 @@ module thn_fsp_fv
       // A rename takes a spare whose every live row this operation wrote
       assert (!rename || &written);
 
+      // A save done that the parent passes on, outside an always-on reset,
+      // comes with the valid bit or the retention flag set
+      assert (!(save_done && aon_rst_n) || fsp_valid[live_fsp]);
+      assert (!(ret_save_done && aon_rst_n) || ret_valid);
+
       // A core reset keeps the stored flag and the commit record, and one
       // that cuts a load leaves the live set marked as changed
       if (!init_q && live_rst_q && !rst_n_q) begin

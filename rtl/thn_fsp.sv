@@ -11,7 +11,7 @@ module thn_fsp
 
     // Sequencer
     input  logic i_save_req,
-    output logic o_save_done,
+    output logic o_save_done,       // the parent masks it in an always-on reset
     input  logic i_reload_req,
     output logic o_reload_done,
     input  logic i_commit,
@@ -46,7 +46,7 @@ module thn_fsp
 
     // Collapse save
     input  logic i_ret_save_req,
-    output logic o_ret_save_done,
+    output logic o_ret_save_done,  // the parent masks it in an always-on reset
     input  logic i_lp_req,
 
     // Status
@@ -575,10 +575,12 @@ module thn_fsp
 
   assign redo = state_r == S_DONE && (op_r == OP_SAVE || op_r == OP_RET_SAVE)
              && (!aon_ok_r || !i_aon_rst_n);
-  assign o_save_done = state_r == S_DONE && op_r == OP_SAVE && !redo;
+  // The save dones leave out an always-on reset of their own cycle, which the
+  // parent masks, to keep the reset port off every path to an output port.
+  assign o_save_done = state_r == S_DONE && op_r == OP_SAVE && aon_ok_r;
   assign o_reload_done = state_r == S_DONE && op_r == OP_RELOAD;
   assign o_swap_done = state_r == S_DONE && op_r == OP_SWAP;
-  assign o_ret_save_done = state_r == S_DONE && op_r == OP_RET_SAVE && !redo;
+  assign o_ret_save_done = state_r == S_DONE && op_r == OP_RET_SAVE && aon_ok_r;
   assign o_fsp_untrained = o_swap_done && !loaded_r;
 
   assign o_live_fsp = live_fsp_r;
@@ -622,7 +624,7 @@ module thn_fsp
   else $error("thn_fsp: retention row written under a set flag");
 
   thn_fsp_save_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save_done && i_save_req |=> !i_save_req)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_save_done && i_aon_rst_n && i_save_req |=> !i_save_req)
   else $error("thn_fsp: save request held past its done");
 
   thn_fsp_reload_done_once :
@@ -634,8 +636,18 @@ module thn_fsp
   else $error("thn_fsp: swap request held past its done");
 
   thn_fsp_ret_done_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_save_done && i_ret_save_req |=> !i_ret_save_req)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_save_done && i_aon_rst_n && i_ret_save_req |=> !i_ret_save_req)
   else $error("thn_fsp: collapse-save request held past its done");
+
+  thn_fsp_save_done_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_aon_rst_n)
+    o_save_done |-> valid_r[live_fsp_r])
+  else $error("thn_fsp: SAVE done with the set point invalid");
+
+  thn_fsp_ret_done_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_aon_rst_n)
+    o_ret_save_done |-> ret_valid_r)
+  else $error("thn_fsp: collapse save done with the retention flag clear");
 
   thn_fsp_swap_target_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_req && !o_swap_done |=> $stable(

@@ -793,6 +793,9 @@ module thn_top
   );
 
   // SET POINTS AND RETENTION
+  logic fsp_save_done;
+  logic fsp_ret_save_done;
+
   thn_fsp #(
       .NUM_RANKS(NUM_RANKS)
   ) u_fsp (
@@ -801,7 +804,7 @@ module thn_top
       .i_aon_rst_n       (aon_rst_n),
       .i_live_rst_n      (live_rst_n),
       .i_save_req        (save_req),
-      .o_save_done       (save_done),
+      .o_save_done       (fsp_save_done),
       .i_reload_req      (reload_req),
       .o_reload_done     (reload_done),
       .i_commit          (commit_owned),
@@ -826,7 +829,7 @@ module thn_top
       .o_cfg_restore_data(cfg_restore_data),
       .o_lock_restore    (lock_restore),
       .i_ret_save_req    (ret_save_req),
-      .o_ret_save_done   (ret_save_done),
+      .o_ret_save_done   (fsp_ret_save_done),
       .i_lp_req          (i_lp_req),
       .o_live_fsp        (live_fsp),
       .o_fsp_valid       (fsp_valid),
@@ -837,6 +840,13 @@ module thn_top
       .o_hold            (hold),
       .o_busy            (fsp_busy)
   );
+
+  // An always-on reset in the cycle of a save done makes the store write the
+  // rows again, so the done is dropped here. The store leaves this term out
+  // because a path from its reset port to an output port could not meet its
+  // partition port budgets.
+  assign save_done     = fsp_save_done && aon_rst_n;
+  assign ret_save_done = fsp_ret_save_done && aon_rst_n;
 
   // The tracking unit's busy flag is for power monitoring in simulation only
   logic unused_top;

@@ -6,6 +6,8 @@ module tb_fsp #(
 
   localparam int SWITCH_BOUND = 196;  // 200 cycles from the grant, less the request and load stages
   localparam int RELOAD_QUICK = 3;
+  localparam int SAVE_ROWS = 2 * NUM_RANKS * NUM_LANES;
+  localparam int SAVE_BOUND = 4 * NUM_RANKS * 8 + 8;
 
   typedef lane_state_t [NUM_RANKS-1:0][NUM_LANES-1:0] snap_t;
   typedef osc_t [NUM_RANKS-1:0][NUM_LANES-1:0] base_t;
@@ -103,6 +105,13 @@ module tb_fsp #(
   // The live domain of the top level: a power-on reset, or a core reset
   // while the retention flag is set
   assign live_rst_n = rst_n || (aon_rst_n && !ret_valid);
+
+  // The save dones as the top level passes them on, masked with the
+  // always-on reset of the same cycle
+  logic save_done_seen;
+  logic ret_save_done_seen;
+  assign save_done_seen = save_done && aon_rst_n;
+  assign ret_save_done_seen = ret_save_done && aon_rst_n;
 
   int errors = 0;
 
@@ -355,10 +364,10 @@ module tb_fsp #(
       @(negedge clk);
       cycles++;
       if (row_load) last_load = cycles;
-      if (op == OP_RET && cycles >= 2 && ret_valid && !ret_save_done)
+      if (op == OP_RET && cycles >= 2 && ret_valid && !ret_save_done_seen)
         fail("retention flag set while the collapse save runs");
-      if ((op == OP_SAVE && save_done) || (op == OP_RELOAD && reload_done)
-          || (op == OP_SWAP && swap_done) || (op == OP_RET && ret_save_done))
+      if ((op == OP_SAVE && save_done_seen) || (op == OP_RELOAD && reload_done)
+          || (op == OP_SWAP && swap_done) || (op == OP_RET && ret_save_done_seen))
         break;
       if (cycles > limit) begin
         fail($sformatf("operation %0d not done in %0d cycles", op, limit));
@@ -840,13 +849,30 @@ module tb_fsp #(
     do_switch(0);
   endtask
 
+  // Waits up to 400 cycles for the done of a SAVE or a collapse save, as
+  // the store gives it or as the top level passes it on
+  task automatic wait_save(bit retention, bit masked, output int cycles);
+    logic done;
+    cycles = 0;
+    forever begin
+      if (masked) done = retention ? ret_save_done_seen : save_done_seen;
+      else done = retention ? ret_save_done : save_done;
+      if (done || cycles >= 400) break;
+      @(negedge clk);
+      cycles++;
+    end
+  endtask
+
   // An always-on reset anywhere in a SAVE or a collapse save, up to its
   // done. The save is written again after the reset, so it ends with the
   // valid bit of FSP 0 or the retention flag set and the rows in place.
+  // Every second pair of rounds puts the reset in the cycle of the done
+  // itself, where only the mask of the top level holds the done back.
   task automatic case_aon_reset_mid_save(int rounds);
     $display("case: always-on reset in the middle of a SAVE or a collapse save");
     for (int i = 0; i < rounds; i++) begin
-      bit    retention = 1'($urandom_range(0, 1));
+      bit    at_done = i % 4 >= 2;
+      bit    retention = at_done ? 1'(i % 2) : 1'($urandom_range(0, 1));
       bit    done = 1'b0;
       snap_t snap;
       int    wait_cycles;
@@ -858,12 +884,17 @@ module tb_fsp #(
       lp_req = retention;
       if (retention) ret_save_req = 1'b1;
       else save_req = 1'b1;
-      repeat ($urandom_range(
-          1, 2 * NUM_RANKS * NUM_LANES + 8
-      )) begin
-        @(negedge clk);
-        done = retention ? ret_save_done : save_done;
-        if (done) break;
+      if (at_done) begin
+        wait_save(retention, 1'b0, wait_cycles);
+        if (wait_cycles >= 400) fail("save before an always-on reset never ended");
+      end else begin
+        repeat ($urandom_range(
+            1, SAVE_ROWS + 8
+        )) begin
+          @(negedge clk);
+          done = retention ? ret_save_done_seen : save_done_seen;
+          if (done) break;
+        end
       end
       if (done) begin
         save_req     = 1'b0;
@@ -873,21 +904,20 @@ module tb_fsp #(
         @(negedge clk);
       end
       aon_rst_n = 1'b0;
-      repeat ($urandom_range(
-          1, 8
-      )) begin
-        @(negedge clk);
-        if (save_done || ret_save_done) fail("save done under an always-on reset");
-      end
+      repeat ($urandom_range(1, 8)) @(negedge clk);
       aon_rst_n = 1'b1;
       model.aon_reset();
+
+      // Every row is written again after the reset, within twice the save time
       if (!done) begin
-        wait_cycles = 0;
-        while (!(retention ? ret_save_done : save_done) && wait_cycles < 400) begin
-          @(negedge clk);
-          wait_cycles++;
-        end
+        wait_save(retention, 1'b1, wait_cycles);
         if (wait_cycles >= 400) fail("save cut by an always-on reset never ended");
+        else if (wait_cycles <= SAVE_ROWS)
+          fail($sformatf(
+               "save ended %0d cycles after an always-on reset, before its rows", wait_cycles));
+        else if (wait_cycles > 2 * SAVE_BOUND)
+          fail($sformatf(
+               "save ended %0d cycles after an always-on reset, past twice its time", wait_cycles));
         save_req     = 1'b0;
         ret_save_req = 1'b0;
         if (retention) model.ret_save(snap, cfg_image, lock);
