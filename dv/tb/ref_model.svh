@@ -185,6 +185,7 @@ class ref_model;
   function void core_reset();
     foreach (osc_known[r, l]) if (osc_flight[r][l] != 0) osc_lose(r, l);
     osc_restore();
+    osc_enable_reset();
     foreach (osc_cut[r, c]) begin
       osc_cut[r][c]  = 1'b0;
       osc_open[r][c] = 1'b0;
@@ -197,6 +198,7 @@ class ref_model;
     changed = 1'b0;
     stored = 1'b0;
     osc_reset();
+    osc_enable_reset();
     foreach (live_code[r, p]) live_code[r][p] = 0;
     foreach (live_vref[r, l]) live_vref[r][l] = 64;
     foreach (live_wr_code[r, p]) live_wr_code[r][p] = 0;
@@ -1239,6 +1241,27 @@ class ref_model;
   longint now;
   bit training_due;  // a predicted search step, whose reads are not a re-measure
 
+  // TRACK_CFG bit 1 as the block uses it. A write is in use from the first
+  // cycle with STATUS.busy low once it has reached the core. The reference
+  // only places that cycle between the start of the write and a quiet bus
+  // after its completion, so a step that would start in between may or may
+  // not be made (osc_maybe). Such a step counts as made once a code moves
+  // for it, and as not made once a window that would have applied it
+  // leaves its codes alone.
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  bit osc_enabled;
+  bit osc_enable_next;
+  bit osc_changing;
+  bit osc_change_reached;  // the write has completed
+  longint osc_change_from;
+  int osc_quiet_cycles;
+  bit osc_maybe[MAX_RANKS][NUM_LANES];
+  longint osc_decided[MAX_RANKS][NUM_LANES];  // last cycle in which the block starts the step
+  int unsigned osc_steps_maybe;
+  int unsigned osc_maybe_made;
+  int unsigned osc_maybe_not_made;
+  int unsigned osc_enable_changes;
+
   function void osc_reset();
     foreach (osc_known[r, l]) begin
       osc_known[r][l] = 1'b1;
@@ -1269,6 +1292,7 @@ class ref_model;
   function void osc_forget(int r, int l);
     osc_count[r][l]  = -1;
     osc_flight[r][l] = 0;
+    osc_maybe[r][l]  = 1'b0;
     foreach (osc_moved[r][l][k]) begin
       osc_moved[r][l][k] = 1'b0;
       osc_drops[r][l][k] = 0;
@@ -1280,6 +1304,74 @@ class ref_model;
     osc_configured = 1'b1;
     dqo_tracked = !(build.inband_tracking && inband_on);
     osc_threshold = threshold;
+  endfunction
+
+  // ENABLE
+  // A core reset returns TRACK_CFG to its reset value, oscillator off
+  function void osc_enable_reset();
+    osc_enabled = 1'b0;
+    osc_changing = 1'b0;
+    osc_change_reached = 1'b0;
+  endfunction
+
+  // Called before a TRACK_CFG write starts
+  function void osc_enable_begin(bit on);
+    if (!osc_changing && on == osc_enabled) return;
+    if (!osc_changing) osc_change_from = now;
+    osc_enable_next = on;
+    osc_changing = 1'b1;
+    osc_change_reached = 1'b0;
+    osc_quiet_cycles = 0;
+    osc_enable_changes++;
+    // A step started within its slack before the write may have been
+    // decided after it
+    if (!on) begin
+      foreach (osc_known[r, l])
+      if (osc_flight[r][l] != 0 && !osc_any_moved(r, l) && osc_decided[r][l] >= osc_change_from)
+        osc_maybe[r][l] = 1'b1;
+      foreach (osc_open[r, c]) osc_open[r][c] = 1'b1;
+    end else begin
+      foreach (osc_known[r, l]) if (osc_known[r][l]) osc_next_step(r, l);
+    end
+  endfunction
+
+  // Called once the write has completed
+  function void osc_enable_reached();
+    if (osc_changing) osc_change_reached = 1'b1;
+  endfunction
+
+  // The written value is in use. Four quiet cycles of the bus after the
+  // write show a cycle with STATUS.busy low, since a run raises o_trn_req
+  // two cycles after its take cycle. A retrain that saves first raises it
+  // later, and is not allowed for here.
+  function void osc_enable_watch(bit bus_quiet);
+    if (!osc_changing || !osc_change_reached) return;
+    osc_quiet_cycles = bus_quiet ? osc_quiet_cycles + 1 : 0;
+    if (osc_quiet_cycles < 4) return;
+    osc_changing = 1'b0;
+    osc_enabled  = osc_enable_next;
+    if (!osc_enabled) begin
+      // disabling cancels the round in progress
+      foreach (osc_cut[r, c]) osc_cut[r][c] = 1'b1;
+      return;
+    end
+    // every owed step is now in flight
+    foreach (osc_known[r, l]) begin
+      if (osc_maybe[r][l]) begin
+        osc_maybe[r][l] = 1'b0;
+        if (osc_pending[r][l] > now + STEP_SLACK) osc_pending[r][l] = now + STEP_SLACK;
+      end
+      if (osc_known[r][l]) osc_next_step(r, l);
+    end
+  endfunction
+
+  function bit osc_any_moved(int r, int l);
+    foreach (osc_moved[r][l][k]) if (osc_moved[r][l][k]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit osc_off();
+    return !osc_enabled && !osc_changing;
   endfunction
 
   // A commit of read codes invalidates the DQO baselines of its rank for
@@ -1349,6 +1441,7 @@ class ref_model;
   // a read sub-sequence that waited behind the run then takes no counts.
   function void osc_cycle(longint cycle, bit lp_req, bit lp_ack, bit released);
     now = cycle;
+    osc_enable_watch(!phy.vif.trn_req && !phy.vif.trn_gnt);
     if (released && training_due) foreach (osc_cut[r, c]) osc_cut[r][c] = 1'b1;
     if (released) training_due = 1'b0;
     foreach (osc_cut[r, c]) begin
@@ -1361,9 +1454,12 @@ class ref_model;
   function void dram_command(int r, int c, ca_frame_t frame, logic [7:0] value);
     int address;
     int kind;
+    // A start sub-sequence asked for before a disable still runs, and
+    // nothing more of its round follows
     if (lp5x_command(frame) == LP5X_MPC_OSC) begin
+      if (osc_off()) return;
       osc_cut[r][c]  = 1'b0;
-      osc_open[r][c] = 1'b0;
+      osc_open[r][c] = osc_changing && !osc_enable_next;
       return;
     end
     // The ranks of a re-measure that the reference follows. A re-measure it
@@ -1394,7 +1490,7 @@ class ref_model;
 
   function void osc_count_seen(int r, int l, int count, bit cut, bit open);
     if (r >= build.num_ranks || cut) return;
-    if (open) begin
+    if (open || (osc_maybe[r][l] && !osc_changing)) begin
       osc_lose(r, l);
       return;
     end
@@ -1432,6 +1528,7 @@ class ref_model;
     if (osc_flight[r][l] != 0 || osc_count[r][l] < 0 || osc_threshold == 0 || !osc_tracked(l))
       return;
     if (l % 2 == 1 && nudge_blocks(r, l)) return;
+    if (osc_off()) return;
     d = osc_count[r][l] - osc_base[r][l];
     if (d <= -osc_threshold) osc_flight[r][l] = 1;
     else if (d >= osc_threshold) osc_flight[r][l] = -1;
@@ -1441,6 +1538,20 @@ class ref_model;
     end
     osc_asked[r][l]   = now;
     osc_pending[r][l] = now + slack;
+    osc_decided[r][l] = now + slack;
+    osc_maybe[r][l]   = osc_changing && osc_flight[r][l] != 0;
+    if (osc_maybe[r][l]) osc_steps_maybe++;
+    // once enabled, the step is made, but when is not known yet
+    if (osc_maybe[r][l] && osc_enable_next) osc_pending[r][l] = NEVER;
+  endfunction
+
+  // A step that may not have been made was not: a window that would have
+  // applied it left its codes alone
+  function void osc_not_made(int r, int l);
+    osc_maybe_not_made++;
+    osc_flight[r][l] = 0;
+    osc_maybe[r][l]  = 1'b0;
+    osc_next_step(r, l);
   endfunction
 
   // Every code of the step moved or was handed to the nudge, so the
@@ -1475,6 +1586,10 @@ class ref_model;
       drop = step_drop(r, first + k, osc_flight[r][l]);
       // A re-measure commit in the window cycle keeps the step pending
       if (drop == DROP_NO && pending && grant + 1 == commit_window) continue;
+      if (drop == DROP_NO && pending && osc_maybe[r][l]) begin
+        osc_not_made(r, l);
+        return "";
+      end
       if (drop == DROP_NO && pending) begin
         string why = $sformatf(
             "read code rank %0d pin %0d kept its oscillator step %0d through the window of cycle %0d (count %0d, baseline %0d, step asked in cycle %0d, distances %0d and %0d written %s, %0d steps since)",
@@ -1491,6 +1606,12 @@ class ref_model;
         tb_log::info($sformatf(
                      "reference loses the oscillator of rank %0d lane %0d: window of cycle %0d, step asked in cycle %0d may not have been pending",
                      r, l, grant, osc_asked[r][l]));
+        osc_lose(r, l);
+        return "";
+      end
+      // A step that may not have been made cannot be told from a dropped one
+      if (osc_maybe[r][l]) begin
+        osc_windows_unknown++;
         osc_lose(r, l);
         return "";
       end
@@ -1520,6 +1641,8 @@ class ref_model;
     $display("FOLLOW oscillator steps checked %0d, nudge steps checked %0d, re-measures predicted %0d, hold events %0d (exact %0b)",
              osc_steps_checked, nudge_steps_checked, remeasures_predicted, hold_events, hold_exact);
     $display("FOLLOW drops seen but not checked against an unknown window %0d", drops_unchecked);
+    $display("FOLLOW oscillator enable changes %0d, steps started while one took effect %0d (made %0d, not made %0d)",
+             osc_enable_changes, osc_steps_maybe, osc_maybe_made, osc_maybe_not_made);
     $display("FOLLOW walk: window steps before the walk %0d, after it %0d, either %0d, codes left open %0d, hold events checked at the release %0d, walk ends checked %0d",
              walk_windows_before, walk_windows_after, walk_windows_open, walk_codes_open,
              walk_events_checked, walk_ends_checked);
@@ -1585,6 +1708,8 @@ class ref_model;
       return $sformatf("%s code rank %0d pin %0d stepped twice for one oscillator step",
                        write ? "write" : "read", r, pin);
     end
+    if (osc_maybe[r][l]) osc_maybe_made++;
+    osc_maybe[r][l] = 1'b0;
     osc_moved[r][l][k] = 1'b1;
     osc_moved_cycle[r][l][k] = now;
     osc_step_done(r, l);

@@ -371,9 +371,11 @@ class track_tests extends tb_train_tests;
     env.apb.write_ok(REG_OSC_THR, {4'b0, 12'(retrain_threshold), 8'b0, 8'(osc_threshold)});
     env.apb.write_ok(REG_UPD_CFG, {16'(upd_age), 14'b0, 2'd0});
     env.ref_.inband.prepare();
+    env.ref_.osc_enable_begin(oscillator);
     env.apb.write_ok(
         REG_TRACK_CFG, {
         8'(el_hysteresis), 8'(el_threshold), 2'b0, 6'(guard), 5'b0, retrain, oscillator, inband});
+    env.ref_.osc_enable_reached();
   endtask
 
   // From the cycle in which the block uses the settings
