@@ -658,6 +658,24 @@ cover it. A test marked "planned" does not exist yet.
        passed-step record stay as they were, and the failed rank keeps its
        windows.
      - ``top_remeasure_stop``
+   * - osc_disable
+     - In-band tracking off, no jitter, and DQO counts moved by the read
+       delay alone, so a delay of k fine steps owes k steps. Oscillator
+       tracking is disabled three times: with the first of four owed steps
+       pending under a held PHY update, with the third pending after one
+       window, and while a round waits for its run time after the delay
+       changed. The pending step must be applied and no later one made.
+       The cancelled round must run no read, and no round or PHY update may
+       start while tracking is disabled, which a controller update halfway
+       through confirms. After the first enable the count kept through
+       the disable must step again before the next round. After the last
+       one nothing may step before the next round's read, and that round
+       must make the steps that the new delay owes against the kept
+       baselines.
+       Every read code must end the given number of steps from its trained
+       value, the read window distances must follow, the write codes must
+       not move, and no live read may fail.
+     - ``top_osc_disable``, ``top_osc_disable_min``
    * - start_resume_meet
      - The second of two read eyes is aborted, then START and RESUME are
        written in one CTRL write. START must be taken: the whole sequence

@@ -1,4 +1,4 @@
-// IN-BAND FILTER AND RE-MEASURE STOP TESTS
+// IN-BAND FILTER, RE-MEASURE STOP AND OSCILLATOR DISABLE TESTS
 
 // A read step that the filter model asks for
 typedef struct {
@@ -24,12 +24,17 @@ class tracking_rule_tests extends track_tests;
   int upd_type;
   int unsigned request_cycles;
 
+  // OSCILLATOR DISABLE
+  code_set_t base_codes;
+  logic [31:0] base_window[MAX_RANKS][NUM_PINS];
+  int net_steps;  // read-code steps the test expects since training
+
   function new(tb_env env);
     super.new(env);
   endfunction
 
   static function bit knows(string name);
-    return name inside {"inband_filter", "remeasure_stop"};
+    return name inside {"inband_filter", "remeasure_stop", "osc_disable"};
   endfunction
 
   static task run(tb_env env, string name);
@@ -37,6 +42,7 @@ class tracking_rule_tests extends track_tests;
     case (name)
       "inband_filter": tests.test_inband_filter();
       "remeasure_stop": tests.test_remeasure_stop();
+      "osc_disable": tests.test_osc_disable();
       default: tb_log::error($sformatf("unknown tracking rule test %s", name));
     endcase
   endtask
@@ -316,5 +322,286 @@ class tracking_rule_tests extends track_tests;
                   ));
     env.phy.center[0][pin] -= 40;
     program_nudge(0, 1);
+  endtask
+
+  // OSCILLATOR DISABLE
+  // TRACK_CFG with only the oscillator enable changed. Returns once the
+  // reference is sure that the block uses the new value.
+  task write_oscillator_enable(bit on);
+    longint limit;
+    env.ref_.osc_enable_begin(on);
+    env.apb.write_ok(REG_TRACK_CFG, {
+                     8'(el_hysteresis), 8'(el_threshold), 2'b0, 6'(guard), 5'b0, 1'b0, on, 1'b0});
+    env.ref_.osc_enable_reached();
+    limit = env.cycle + 20_000;
+    while (env.cycle < limit && env.ref_.osc_changing) env.wait_cycles(1);
+    tb_log::check(!env.ref_.osc_changing, $sformatf(
+                  "oscillator enable %0b not in use 20,000 cycles after the write", on));
+    tb_log::info($sformatf("oscillator tracking %s from cycle %0d", on ? "enabled" : "disabled",
+                           env.cycle));
+  endtask
+
+  function int unsigned runs_of(int flow);
+    return env.monitor.plans_started.exists(flow) ? env.monitor.plans_started[flow] : 0;
+  endfunction
+
+  // Every read code net_steps from where the first round left it, every
+  // write code where it was
+  function void check_codes(string when);
+    int wrong = 0;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        int read_expected = int'(base_codes.rd_code[r][p]) + net_steps;
+        if (int'(env.vif.rd_code[r][p]) == read_expected
+            && env.vif.wr_code[r][p] == base_codes.wr_code[r][p])
+          continue;
+        wrong++;
+        if (wrong <= 4)
+          tb_log::error($sformatf(
+                        "%s: rank %0d pin %0d read/write code %0d/%0d, expected %0d/%0d (%0d steps since the first round)",
+                        when, r, p, env.vif.rd_code[r][p], env.vif.wr_code[r][p], read_expected,
+                        base_codes.wr_code[r][p], net_steps));
+      end
+    end
+    tb_log::check(wrong == 0, $sformatf("%s: %0d codes off", when, wrong));
+  endfunction
+
+  // The checks of the reference count only while it follows every oscillator
+  function void check_followed(string when);
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int l = 0; l < NUM_LANES; l++)
+      tb_log::check(env.ref_.osc_known[r][l], $sformatf(
+                    "%s: the reference no longer follows the oscillator of rank %0d lane %0d",
+                    when, r, l));
+    end
+  endfunction
+
+  // Distances from the live codes to the read windows of the training. An
+  // applied step up adds one to the left distance and takes one from the
+  // right.
+  task check_windows(bit keep, string when);
+    int wrong = 0;
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++) begin
+        logic [31:0] window;
+        int left;
+        int right;
+        env.apb.write_ok(REG_RES_SEL, {23'b0, 1'(r), 1'b0, 7'(p)});
+        env.apb.read_ok(REG_RES_RD_WIN, window);
+        if (keep) base_window[r][p] = window;
+        left  = int'(base_window[r][p][6:0]) + net_steps;
+        right = int'(base_window[r][p][14:8]) - net_steps;
+        if (window[6:0] == left && window[14:8] == right) continue;
+        wrong++;
+        if (wrong <= 4)
+          tb_log::error($sformatf(
+                        "%s: rank %0d pin %0d read window distances %0d and %0d, expected %0d and %0d",
+                        when, r, p, window[6:0], window[14:8], left, right));
+      end
+    end
+    tb_log::check(wrong == 0, $sformatf("%s: %0d read windows off", when, wrong));
+  endtask
+
+  // A controller update for the live set point opens a window that applies
+  // whatever is pending. The controller model offers it only with no live
+  // read outstanding, so traffic pauses for it.
+  task controller_window(string when);
+    longint limit = env.cycle + 5000;
+    int traffic = env.ctrl.traffic_percent;
+    int unsigned acks = env.sb.ctrlupd_acks;
+    env.ctrl.traffic_percent = 0;
+    env.ctrl.force_fsp = env.ctrl.live_fsp;
+    env.ctrl.force_ctrlupd = 1'b1;
+    while (env.cycle < limit && !(env.sb.ctrlupd_acks > acks && !env.vif.ctrlupd_req))
+      env.wait_cycles(1);
+    env.ctrl.traffic_percent = traffic;
+    tb_log::check(env.sb.ctrlupd_acks > acks && !env.vif.ctrlupd_req, $sformatf(
+                  "%s: the controller update was not acknowledged", when));
+    env.wait_cycles(8);
+  endtask
+
+  // With tracking disabled, nothing may start a round, a read or a PHY
+  // update for the given time. A controller update halfway through shows
+  // that no step is pending, to the reference as well.
+  task hold_disabled(longint cycles, string when);
+    int unsigned starts = runs_of(flows.osc_start);
+    int unsigned reads = runs_of(flows.osc_read);
+    int unsigned requests = env.sb.phyupd_requests;
+    run_stopped(cycles / 2);
+    controller_window(when);
+    run_stopped(cycles / 2);
+    tb_log::check(runs_of(flows.osc_start) == starts && runs_of(flows.osc_read) == reads,
+                  $sformatf(
+                  "%s: %0d oscillator start and %0d read sub-sequence(s) ran with tracking disabled",
+                  when,
+                  runs_of(flows.osc_start) - starts,
+                  runs_of(flows.osc_read) - reads
+                  ));
+    tb_log::check(env.sb.phyupd_requests == requests && !env.vif.phyupd_req, $sformatf(
+                  "%s: %0d PHY-update request(s) with tracking disabled and nothing in flight",
+                  when, env.sb.phyupd_requests - requests));
+  endtask
+
+  task wait_phyupd_request(string when);
+    longint limit = env.cycle + 4 * osc_interval;
+    while (env.cycle < limit && !env.vif.phyupd_req) env.wait_cycles(1);
+    tb_log::check(env.vif.phyupd_req, $sformatf("%s: no PHY-update request", when));
+  endtask
+
+  // One held PHY update granted, its window seen
+  task grant_one_window(string when);
+    longint limit = env.cycle + 2000;
+    env.ctrl.force_phyupd = 1'b1;
+    while (env.cycle < limit && !env.vif.phyupd_ack) env.wait_cycles(1);
+    tb_log::check(env.vif.phyupd_ack, $sformatf("%s: the forced PHY update was not granted", when));
+    while (env.cycle < limit && (env.vif.phyupd_ack || env.vif.phyupd_req)) env.wait_cycles(1);
+    env.wait_cycles(2);
+  endtask
+
+  function void check_traffic(string when);
+    tb_log::check(env.ctrl.traffic_percent != 0, $sformatf(
+                  "%s: the delay change left read codes outside their eyes", when));
+  endfunction
+
+  // DQO counts move with the read delay alone (threshold 8, 8 counts per
+  // fine step), so a delay k steps from the baseline owes k steps, made one
+  // per window. Three disables with steps owed, then a resume:
+  // A. A delay of 4 steps, the first step held pending. It is applied and
+  //    the other three are not made.
+  // B. Re-enabled, the second step applied in one window and the third
+  //    pending. The third is applied and the fourth is not made. The count
+  //    is kept through the disable (Oscillator tracking, Owed steps), so
+  //    its steps resume before the next round.
+  // C. Re-enabled, the fourth step made. A delay of 1 step, then a disable
+  //    while the next round waits for its run time. The round ends at
+  //    once, no read follows and nothing is stepped.
+  // D. Re-enabled, the next round counts against the kept baseline and
+  //    makes its three steps down, none before its read.
+  // No round and no PHY update may start while tracking is disabled, and
+  // the reference checks every oscillator step it sees. The guard band is
+  // 2, so 4 steps up stay clear of it.
+  task test_osc_disable();
+    eye_result_t expected;
+    int unsigned reads;
+    int unsigned requests;
+    longint released;
+    longint limit;
+    bit requested;
+    setup_tracking_env();
+    default_eyes(0);
+    build_tracking_table();
+    train_read_eye(expected);
+    if (!expected.passed) return;
+    osc_interval = 3000;
+    osc_run = 600;
+    upd_age = 300;
+    guard = 2;
+    env.ctrl.traffic_percent = 30;
+    program_tracking(1'b0, 1'b1, 1'b0);
+    wait_osc_rounds(1);
+    env.wait_cycles(upd_age + 100);
+    base_codes = snapshot();
+    net_steps = 0;
+    check_windows(1'b1, "after the first round");
+    for (int r = 0; r < build.num_ranks; r++) begin
+      for (int p = 0; p < NUM_PINS; p++)
+      tb_log::check(base_window[r][p][14:8] > guard + 3, $sformatf(
+                    "rank %0d pin %0d right distance %0d leaves no room for 4 steps up",
+                    r, p, base_window[r][p][14:8]));
+    end
+
+    // A. BEFORE THE FIRST WINDOW
+    env.ctrl.phyupd_hold = 1'b1;
+    change_read_delay(4);
+    check_traffic("A");
+    wait_osc_rounds(1);
+    wait_phyupd_request("A");
+    env.wait_cycles(upd_age);
+    check_codes("A, first step held");
+    write_oscillator_enable(1'b0);
+    env.ctrl.phyupd_hold = 1'b0;
+    net_steps = 1;
+    hold_disabled(2 * osc_interval, "A");
+    check_codes("A, disabled with the first of 4 steps pending");
+    check_followed("A");
+
+    // B. BETWEEN WINDOWS
+    env.ctrl.phyupd_hold = 1'b1;
+    reads = runs_of(flows.osc_read);
+    write_oscillator_enable(1'b1);
+    limit = env.cycle + 2 * osc_interval;
+    while (env.cycle < limit && !env.vif.phyupd_req && runs_of(flows.osc_read) == reads)
+      env.wait_cycles(1);
+    requested = env.vif.phyupd_req && runs_of(flows.osc_read) == reads;
+    tb_log::check(requested, $sformatf(
+                  "B: no PHY-update request between the enable and the next round's read (%0d cycles), the count kept through the disable still owes 3 steps",
+                  osc_interval));
+    wait_osc_rounds(1);
+    wait_phyupd_request("B");
+    env.wait_cycles(upd_age);
+    check_codes("B, before its first window");
+    grant_one_window("B");
+    net_steps = 2;
+    check_codes("B, after one window");
+    wait_phyupd_request("B, third step");
+    env.wait_cycles(upd_age);
+    write_oscillator_enable(1'b0);
+    env.ctrl.phyupd_hold = 1'b0;
+    net_steps = 3;
+    hold_disabled(2 * osc_interval, "B");
+    check_codes("B, disabled with the third of 4 steps pending");
+    check_followed("B");
+
+    // C. WITH A ROUND IN PROGRESS
+    write_oscillator_enable(1'b1);
+    wait_osc_rounds(1);
+    env.wait_cycles(2 * (upd_age + 100));
+    net_steps = 4;
+    check_codes("C, the fourth step made");
+    change_read_delay(1);
+    check_traffic("C");
+    limit = env.cycle + 2 * osc_interval;
+    begin
+      int unsigned starts = runs_of(flows.osc_start);
+      while (env.cycle < limit && runs_of(flows.osc_start) == starts) env.wait_cycles(1);
+    end
+    while (env.cycle < limit && (env.vif.trn_req || env.vif.trn_gnt)) env.wait_cycles(1);
+    released = env.cycle;
+    reads = runs_of(flows.osc_read);
+    write_oscillator_enable(1'b0);
+    tb_log::check(released < limit && env.cycle + 20 < released + osc_run
+                  && runs_of(flows.osc_read) == reads, $sformatf(
+                  "C: the disable was in use from cycle %0d, the round's start released the bus in cycle %0d with a run time of %0d",
+                  env.cycle, released, osc_run));
+    hold_disabled(2 * osc_interval, "C");
+    check_codes("C, disabled while the round waited for its run time");
+    check_followed("C");
+
+    // D. RESUMED FROM THE NEXT ROUND
+    reads = runs_of(flows.osc_read);
+    requests = env.sb.phyupd_requests;
+    write_oscillator_enable(1'b1);
+    limit = env.cycle + 2 * osc_interval;
+    while (env.cycle < limit && runs_of(flows.osc_read) == reads) env.wait_cycles(1);
+    tb_log::check(runs_of(flows.osc_read) > reads, "D: no round after the enable");
+    check_codes("D, up to the read of the first round");
+    tb_log::check(env.sb.phyupd_requests == requests,
+                  "D: a PHY update was requested before the first round's read");
+    wait_osc_rounds(0);
+    env.wait_cycles(4 * (upd_age + 100));
+    net_steps = 1;
+    check_codes("D, the 3 steps of the round made");
+    check_windows(1'b0, "D");
+    check_followed("D");
+
+    check_traffic("the end");
+    env.ctrl.traffic_percent = 0;
+    env.wait_cycles(200);
+    $display("OSC DISABLE oscillator steps checked %0d, rounds %0d, PHY updates %0d, controller updates %0d, live beats %0d",
+             env.ref_.osc_steps_checked, runs_of(flows.osc_read), env.sb.phyupd_requests, env.sb.ctrlupd_acks,
+             env.sb.live_beats_checked);
+    tb_log::check(env.sb.live_beats_checked > 1000 && env.sb.live_beats_bad == 0, $sformatf(
+                  "live reads: %0d checked, %0d wrong", env.sb.live_beats_checked,
+                  env.sb.live_beats_bad));
   endtask
 endclass
