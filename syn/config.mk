@@ -43,8 +43,9 @@ endif
 # MACROS
 THN_RAM_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
                $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+THN_RAM_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+               $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LEFS = $(THN_RAM_LEFS)
 export ADDITIONAL_LIBS = $(THN_RAM_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
@@ -70,6 +71,24 @@ endif
 # The platform's power grid for a parent has a ring on M5 and M6, which needs
 # about 1.7 um between core and die, where the flow leaves 1 um by default.
 export CORE_MARGIN = 2
+
+# CHILD VIEWS
+# The flow's abstract of a child blocks M7 over the whole child, because a
+# leaf routes a few short wires on M7, and the parent grid then cannot reach
+# the M6 power pins below (PDN-0006). The parent reads instead a view of each
+# child with the real shapes above its power pins, written from the routed
+# child (see child_view.tcl), and its grid connects to the pins from M7 (see
+# pdn_parent.tcl).
+THN_VIEW_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/$(FLOW_VARIANT)/views
+THN_CHILD_VIEWS = $(foreach child,$(BLOCKS),$(THN_VIEW_DIR)/$(child).lef)
+override export ADDITIONAL_LEFS = $(THN_RAM_LEFS) $(THN_CHILD_VIEWS)
+define THN_VIEW_RULE
+$(THN_VIEW_DIR)/$(1).lef: $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/$(FLOW_VARIANT)/$(1).lef
+	mkdir -p $$(@D)
+	THN_CHILD_ODB=$$(<D)/6_final.odb THN_VIEW=$$@ $$(OPENROAD_CMD) $(THN_ROOT)/syn/child_view.tcl
+endef
+$(foreach child,$(BLOCKS),$(eval $(call THN_VIEW_RULE,$(child))))
+export PDN_TCL = $(THN_ROOT)/syn/pdn_parent.tcl
 
 # Leaves route up to M7. Each parent routes one layer above its children so
 # that its nets can cross them.
