@@ -156,13 +156,13 @@ specification's.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests | 227 tests in the last full run (47 unit and 180 top-level on both builds): 222 passed and 5 failed on the known-issues list. `top_stress_all` also passed on seeds 101 to 110 with the sequencer staging, after a testbench fault found on seed 104 was fixed | every test passes | `make test`; the seeds with `make test TESTS=<tests> SEED=n` |
+| Tests | 258 tests in the last full run (47 unit and 211 top-level on both builds): 253 passed and 5 failed on the known-issues list. `top_stress_all` also passed on seeds 101 to 110 with the sequencer staging, after a testbench fault found on seed 104 was fixed | every test passes | `make test`; the seeds with `make test TESTS=<tests> SEED=n` |
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 319,563 core cycles on the default build (both ranks), 159,961 on the minimal build, with the read and write eyes at the recommended 32 fine passes | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.180, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
 | Applied read center against the true center, 5,000,000 cycles, ramp of one fine step per 20,000 cycles from the release cycle of the training, jitter up to 3 fine steps, recommended settings written during the training | maximum error 1.96 fine steps on the default build (9,195,840 checks), where every one of the 69,959 in-band steps falls in a class that the loop-filter model checks (68,443 applied as predicted, 1,452 merged with a pending step of their direction, 32 dropped as predicted, 10 applied where the arrival band left the window open, the rest still in flight at the end; see the test plan), and 1.90 on the minimal build (4,485,168 checks), with 17,928 oscillator steps checked. The first oscillator round raises its request in the fifth cycle after the release, and its count is read 555 (minimal) and 577 (default) cycles after it. No read data error. Seeds 11, 22, 33, 44 and 55: default 1.99, 2.00, 1.89, 1.84, 1.81, minimal 1.89, 1.87, 1.80, 1.80, 1.79. The in-band loop has little margin. With the earlier timing of the first oscillator round, which shifts the random traffic, the default build reached 2.09 on seed 11 and 2.05 on seed 33, and that loop has not changed since | within 2 fine steps | `top_track_drift`, `top_track_drift_min`; the extra seeds with `make test TESTS=top_track_drift,top_track_drift_min SEED=n` |
 | Clock enables low in steady traffic with tracking, same runs (thn_seq, thn_patgen, thn_cmp, thn_eye) | default build 98.60%, 98.33%, 98.05%, 98.33% (557 oscillator rounds, 29 re-measures), minimal build 98.37%, 99.06%, 98.54%, 99.06% (1,047 oscillator rounds, 34 re-measures, at the recommended interval of 4,096 cycles). Lowest figures over the five more seeds: default 98.41%, 98.33%, 98.03%, 98.33%, minimal 98.27%, 98.99%, 98.43%, 98.99% | at least 97% each | `top_track_drift`, `top_track_drift_min`; the extra seeds as above |
-| Coverage of the RTL, both builds, unit and top-level tests merged | 98.9% of lines (974 of 985), 99.3% of branches (1,208 of 1,216), every exclusion with its reason. Covergroups: 294 of 316 bins hit in the last full run, which failed `make coverage` on one bin (a low-power request during training) that random timing had hit before and no longer did. `top_lp_rules` now raises that request on purpose and hits the bin on both builds, and the full merge was not run again | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
+| Coverage of the RTL, both builds, unit and top-level tests merged | 98.9% of lines (990 of 1,001), 99.4% of branches (1,236 of 1,244), every exclusion with its reason. Covergroups: 295 of 316 bins hit, every unhit bin with its reason in `dv/coverage/unhit_bins` | 90% of lines and of branches | `make test COVERAGE=1`, `make coverage` |
 | Lint | clean on both builds, waivers with reasons in `rtl/lint/` | clean | `make lint` |
 | Elaboration | no latch, loop, undriven or multiply driven net on either build | none | `make elab` |
 | Update rules of thn_apply, codes held through a core reset | full proof by k-induction (depth 4) at one rank with two tracked pins, a core reset free in every cycle | proved | `make formal` |
@@ -172,8 +172,8 @@ specification's.
 | Sequencer frames only under the grant, exit sub-sequence before the release after an abort | bounded proof to 22 cycles at one rank, release reached within the depth | proved | `make formal` |
 | No point request of a search unit in the cycle of its step done or Vref-set request, the rule the sequencer proof assumes | full proof by k-induction (depth 4) for `thn_lvl` and `thn_gate`, bounded proof to 24 cycles for `thn_eye` (one rank, per-lane windows), all inputs free | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
-| Planted test bugs | 98 rows: 78 killed, 18 proved equivalent by eqy, 2 waived with reasons (M067 left the table because the line of `thn_top` it named changed). `make mutants` was last run in full before the present core-reset, batching, low-power take and first-round changes. Since then only the rows on moved lines of `thn_apply_ctrl`, `thn_seq_ctrl`, `thn_seq_walk` and `thn_drift` were run again, and each was killed | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI run on a clean clone with an empty HOME | Not run on the present tree. The last full run, on earlier RTL and a machine loaded by two layouts, took 1,809 s for `make test COVERAGE=1`, 1,126 s for `make lint` and 1,953 s for `make elab` beside it, and was stopped in `make mutants`. On the present tree `make lint` and `make elab` passed, and the unit and top-level tests of the changed units were run one by one | about 30 minutes | `.ci/run` |
+| Planted test bugs | 100 rows: 80 killed, 18 proved equivalent by eqy, 2 waived with reasons. The last full run planted the 82 rows that are not proved equivalent, and every one but the two waived rows was killed | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
+| CI run on a clean clone with an empty HOME | passed in 1,969 s on a machine shared with two layouts: `make test COVERAGE=1` 1,215 s, `make coverage` 9 s and `make mutants` 745 s in turn, with `make lint` (444 s), `make elab` (662 s) and `make formal` (1,967 s, every proof passed) beside them. The README and the layout scripts under `syn/` changed after the run | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
 
@@ -472,7 +472,8 @@ build root, whose folders the flow names after the parent.
 | Partition | Cells | um2 | Utilization | Routed nets | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Tree WC | Tree BC |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|
 | `thn_eye_pin` | 828 | 97.0 | 46% | 777 of 777 | 0 | +988.1 ps | +94.5 ps | +1,211.3 ps | +25.8 ps | 88 to 110 ps | 44 to 52 ps |
-| `thn_apply_ovr` | 3,971 | 789.0 | 51% | 4,323 of 4,323 | 0 | +1,110.2 ps | +51.9 ps | +1,262.9 ps | +19.1 ps | 137 to 176 ps | 69 to 89 ps |
+| `thn_apply_ovr` | 3,970 | 788.0 | 51% | 4,322 of 4,322 | 0 | +446.8 ps | +19.9 ps | +537.0 ps | +20.9 ps | 139 to 173 ps | 70 to 88 ps |
+| `thn_apply_lane` | 20,460 | 2,440.0 | 43% | 20,255 of 20,255 | 0 | +10.3 ps | +50.7 ps | +368.5 ps | +25.5 ps | 166 to 212 ps | 93 to 121 ps |
 | `thn_eye_ctrl` | 5,531 | 654.0 | 44% | 5,719 of 5,719 | 0 | +693.1 ps | +85.2 ps | +908.2 ps | +22.0 ps | 128 to 155 ps | 65 to 78 ps |
 | `thn_gate` | 8,333 | 780.0 | 9% | 7,257 of 7,257 | 0 | +500.5 ps | +90.1 ps | +798.4 ps | +32.2 ps | 113 to 144 ps | 64 to 78 ps |
 | `thn_lvl` | 13,712 | 1,486.0 | 17% | 12,583 of 12,583 | 0 | +445.3 ps | +91.5 ps | +761.9 ps | +31.9 ps | 124 to 160 ps | 71 to 90 ps |
@@ -482,17 +483,19 @@ Each row was measured with `make pnr THN_UNIT=<partition> BUILD_ROOT=<dir>`
 and then `syn/report.py --build-root <dir> <partition>`. The
 `thn_eye_pin` row was taken before the pin took over its edge scanner, and
 `thn_gate` and `thn_lvl` are now laid out with `thn_top`, and
-`thn_eye_ctrl` with `thn_eye`. The `thn_regs` row was taken on the present
-RTL under the present constraints. The other three were taken
-on earlier RTL under the former port budget (a fifth of the period in and
-out, a minimum input delay of 5%, no driving cell or load) and with the
-bridge untimed. `thn_apply_ovr` has not
-changed since. In `thn_gate` and `thn_lvl` the search profile has since
+`thn_eye_ctrl` with `thn_eye`. The rows of `thn_regs`, `thn_apply_ovr`
+and `thn_apply_lane` were taken on the present RTL under the present
+constraints, the last two as children of `thn_apply`
+(`make pnr THN_UNIT=thn_apply THN_MACROS=1`, then `syn/report.py --parent
+thn_apply`). `thn_apply_lane` keeps only +10.3 ps of setup slack at the
+slow corner, where its synthesis kept +160.0 ps. The other three were
+taken on earlier RTL under the former port budget (a fifth of the period
+in and out, a minimum input delay of 5%, no driving cell or load) and
+with the bridge untimed. In `thn_gate` and `thn_lvl` the search profile has since
 gained its fine-pass field, which adds 12 unused input ports to each and
 no logic, and they were not laid out again. `thn_eye_ctrl` has changed
 since (the fine pass count, the wider spans and the lane choice) and was
-not laid out again. Every layout in the table met hold at both corners
-with no hold buffer.
+not laid out again. Every layout in the table met hold at both corners.
 
 ## Gate-level simulation
 
@@ -525,9 +528,11 @@ is already there.
   cycles. The `thn_cmp` build of run 4 below, given a watchdog of 15,000
   cycles, stopped there with TEST FAILED.
 
-Every partition below was synthesized flat on the present tree by
-`make gls` (cells from its `synth_stat.txt`), on a machine shared with
-layouts and other builds.
+Every partition below was synthesized flat by `make gls` (cells from its
+`synth_stat.txt`), on a machine shared with layouts and other builds, on
+the tree before the present rules for a core reset, PHY-update batching
+and the done outputs of `thn_fsp`. Of the modules below, `thn_fsp` and
+`thn_apply_lane` have changed since and were not run again as netlists.
 
 | Run | Netlists in place | Cells | `top_smoke` | Time | Command |
 |---|---|---:|---|---|---|
@@ -572,12 +577,11 @@ equivalent or is one of the two waived rows.
 
 Targets missed (each after two attempts, with its best figure):
 - `.ci/run` takes longer than about 30 minutes on this machine. The
-  planted test bugs now share one testbench build per testbench and the
-  drift rows run on the fastest drift test, but the last full run took
-  3,161 s on a machine loaded by a layout, a synthesis and other
-  simulations, and no run on an idle machine has been timed since (the
-  best full run, 1,520 s, was before the wider eye search and the new
-  tests).
+  planted test bugs share one testbench build per testbench and the drift
+  rows run on the fastest drift test, but the last full run took 1,969 s
+  on a machine loaded by two layouts, and no run on an idle machine has
+  been timed since (the best full run, 1,520 s, was before the wider eye
+  search and the new tests).
 - The faster-ramp tests `top_track_remeasure`, `top_track_remeasure_min`
   and `top_track_ui_cross_min` miss (3.04, 3.76 and 3.46 fine steps), on
   ramps four to five times faster than the specification's. A code that
@@ -600,9 +604,9 @@ Targets missed (each after two attempts, with its best figure):
   (`thn_apply_lane`, `thn_fsp`) were not laid out again, and no parent
   has been laid out (see Layout below).
 - `top_smoke` has not run to its end on the whole-block netlist after two
-  attempts. Of the partition netlists, the 13 modules whose RTL is not
-  changing have been run in place of their RTL, and `top_smoke` passed
-  with each of them (see Gate-level simulation and the gate-level bullets
+  attempts. Of the partition netlists, 13 modules have been run in place
+  of their RTL, and `top_smoke` passed with each of them, but two of
+  them (`thn_fsp`, `thn_apply_lane`) have changed since (see Gate-level simulation and the gate-level bullets
   under Other limits).
 
 No release is named, because the layout of every partition, the
@@ -818,8 +822,9 @@ Other limits:
   the flop models with the blocking update that failed the `thn_cmp` run,
   so they could not have passed. The whole-block run has not been
   repeated with the fixed models.
-- Of the partition netlists, the 13 modules whose RTL is not changing
-  passed `top_smoke` in place of their RTL, in three groups. `thn_apply_row`,
+- Of the partition netlists, 13 modules passed `top_smoke` in place of
+  their RTL, in three groups, on the RTL of that time (`thn_fsp` and
+  `thn_apply_lane` have changed since). `thn_apply_row`,
   `thn_drift_filter`, `thn_drift_osc`, `thn_drift_queue` and the own logic
   of `thn_patgen` are synthesized but have not been run, and
   `thn_seq`, `thn_eye_pin` and the own logic of `thn_drift`, `thn_apply`,
