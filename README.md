@@ -182,8 +182,10 @@ Setup slack is taken at the slow corner before placement, with ideal
 clocks and no wire load, on data paths only (the reset nets are not yet
 buffered). The whole block is synthesized with every module above the
 platform's keep size left in place, so the report gives cells and area per
-unit. Both builds were measured on the present RTL with `make synth` and
-`make synth THN_BUILD=min`.
+unit. Both builds were measured with `make synth` and
+`make synth THN_BUILD=min` on the present RTL less the last change to the
+done outputs of `thn_fsp`, which moves one AND gate per done from
+`thn_fsp` into `thn_top`.
 
 | Unit | Default cells | Default um2 | Minimal cells | Minimal um2 |
 |---|---:|---:|---:|---:|
@@ -212,8 +214,8 @@ counts above are upper bounds.
 | `thn_drift_nudge` with the shared walk, first version (34,347 cells) | +544.7 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift_nudge` with the shared walk, present RTL (31,946 cells) | +523.3 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift` own logic, with the first version of the walk (38,595 cells) | +618.0 ps | | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
-| `thn_top`, default, units kept, present RTL and constraints | +288.8 ps | +3,815.7 ps | `make synth` |
-| `thn_top`, minimal, units kept, present RTL and constraints | +386.7 ps | +3,815.7 ps | `make synth THN_BUILD=min` |
+| `thn_top`, default, units kept, present constraints, RTL before the done-output change of `thn_fsp` | +288.8 ps | +3,815.7 ps | `make synth` |
+| `thn_top`, minimal, units kept, present constraints, RTL before the done-output change of `thn_fsp` | +386.7 ps | +3,815.7 ps | `make synth THN_BUILD=min` |
 
 The default build of the whole block keeps less than the 300 ps margin on
 one endpoint. Its worst path runs from the MRR head register of `thn_seq`
@@ -342,8 +344,12 @@ placement, under the present port budget. Ports are counted in the
 netlist. The utilization is the estimate above, and for a parent it
 counts the area of its children too, since they sit inside its die. The
 cell count of a parent's own logic includes one cell for each child
-instance. The rows of `thn_apply_lane`, `thn_fsp` and the own logic of
-`thn_apply`, `thn_drift` and `thn_top` were measured on the present RTL.
+instance. The rows of `thn_apply_lane` and the own logic of `thn_apply`
+and `thn_drift` were measured on the present RTL, and those of `thn_fsp`
+and the own logic of `thn_top` on the present RTL less the change to the
+done outputs of `thn_fsp`. After that change `thn_fsp` alone keeps
++320.7 ps (`make synth THN_UNIT=thn_fsp`), and its layout below is on
+the present RTL.
 The other rows were measured on the RTL before the present rules for a
 core reset, PHY-update batching, a run taken under a low-power request
 and the first oscillator round, which do not touch those partitions.
@@ -477,14 +483,15 @@ build root, whose folders the flow names after the parent.
 | `thn_eye_ctrl` | 5,531 | 654.0 | 44% | 5,719 of 5,719 | 0 | +693.1 ps | +85.2 ps | +908.2 ps | +22.0 ps | 128 to 155 ps | 65 to 78 ps |
 | `thn_gate` | 8,333 | 780.0 | 9% | 7,257 of 7,257 | 0 | +500.5 ps | +90.1 ps | +798.4 ps | +32.2 ps | 113 to 144 ps | 64 to 78 ps |
 | `thn_lvl` | 13,712 | 1,486.0 | 17% | 12,583 of 12,583 | 0 | +445.3 ps | +91.5 ps | +761.9 ps | +31.9 ps | 124 to 160 ps | 71 to 90 ps |
+| `thn_fsp` (with the 256x256 SRAM) | 15,910 | 4,565.0 | 26% | 15,782 of 15,782 | 0 | +200.1 ps | +66.6 ps | +408.8 ps | +25.2 ps | 179 to 296 ps | 112 to 178 ps |
 | `thn_regs` | 21,145 | 2,499.0 | 23% | 21,809 of 21,809 | 0 | +171.9 ps | +39.3 ps | +459.5 ps | +29.2 ps | 90 to 263 ps | 56 to 150 ps |
 
 Each row was measured with `make pnr THN_UNIT=<partition> BUILD_ROOT=<dir>`
 and then `syn/report.py --build-root <dir> <partition>`. The
 `thn_eye_pin` row was taken before the pin took over its edge scanner, and
 `thn_gate` and `thn_lvl` are now laid out with `thn_top`, and
-`thn_eye_ctrl` with `thn_eye`. The rows of `thn_regs`, `thn_apply_ovr`
-and `thn_apply_lane` were taken on the present RTL under the present
+`thn_eye_ctrl` with `thn_eye`. The rows of `thn_regs`, `thn_fsp`,
+`thn_apply_ovr` and `thn_apply_lane` were taken on the present RTL under the present
 constraints, the last two as children of `thn_apply`
 (`make pnr THN_UNIT=thn_apply THN_MACROS=1`, then `syn/report.py --parent
 thn_apply`). `thn_apply_lane` keeps only +10.3 ps of setup slack at the
@@ -598,20 +605,20 @@ Targets missed (each after two attempts, with its best figure):
   the hold, and the step up, none and down formed ahead of the late
   oscillator gain).
 - The layout sign-off (`make pnr`) is missed. Of the leaves of the
-  present tree, `thn_regs` is laid out to the end on the present RTL and
-  constraints, `thn_apply_ovr` and `thn_eye_pin` on earlier RTL, the
-  partitions that the core-reset and batching changes touch
-  (`thn_apply_lane`, `thn_fsp`) were not laid out again, and no parent
-  has been laid out (see Layout below).
+  present tree, `thn_regs`, `thn_fsp`, `thn_apply_ovr` and
+  `thn_apply_lane` are laid out to the end on the present RTL and
+  constraints, `thn_eye_pin` on earlier RTL, and no parent has been laid
+  out to the end (see Layout below). The own logic of `thn_apply` has
+  40,513 cells in synthesis, over the 40,000 of a leaf.
 - `top_smoke` has not run to its end on the whole-block netlist after two
   attempts. Of the partition netlists, 13 modules have been run in place
   of their RTL, and `top_smoke` passed with each of them, but two of
   them (`thn_fsp`, `thn_apply_lane`) have changed since (see Gate-level simulation and the gate-level bullets
   under Other limits).
 
-No release is named, because the layout of every partition, the
-gate-level `top_smoke` and a whole-block synthesis of the final RTL are
-release criteria that are not met.
+No release is named, because the layout of every partition and the
+gate-level `top_smoke` are release criteria that are not met, and the
+whole-block synthesis predates the last change to `thn_fsp`.
 
 Design limits:
 - After a core reset or a restore, a low-power request that is still high
@@ -681,32 +688,23 @@ Design limits:
   equivalent).
 
 Layout:
-- `thn_apply_ovr`, `thn_lvl` and `thn_eye_ctrl` are laid out to the end
-  on earlier RTL. `thn_eye_pin` was laid out before it took over the edge
-  scanner of its pin, and `thn_gate` before it joined `thn_top` (see
-  Partition).
-- `thn_fsp` has not been laid out to the end. The first run, with the SRAM
-  where the macro placer put it, was stopped in its first routing repair
-  pass with 4,022 violations left. The second had the SRAM in the middle
-  of the bottom edge, with cells on both sides. Its global routing ended
-  with no overflow, and detailed routing had 4,490 violations after its
-  first pass (2,016 of them end-of-line keep-out on M2, 110 on M4 and
-  above) and 3,575 halfway through the second. After global routing 22
-  flops of `o_row_load_data` failed hold at the fast corner by up to
-  11.4 ps, where they had met it by 7.3 ps after clock tree synthesis. The
-  flow's 23 hold buffers repaired them, but after the reroute that
-  follows, the path from `rdata_r[50]` failed again by 8.5 ps. A clock
-  branch on the left of the SRAM feeds a leaf buffer on its right, and
-  with the routed wire that stage took 143 ps against about 30 ps for the
-  others. That run was stopped. The third, with the SRAM in the corner and
-  the ports kept off the edges behind it, met hold at the fast corner by
-  25.5 ps after clock tree synthesis and by 17.8 ps after global routing
-  with no hold buffer, with +688.9 ps of setup slack and no routing
-  overflow, and had 4,300 violations after its first detailed routing
-  pass. It was stopped in the second pass. A fourth run of the same
-  floorplan on the present RTL again had 4,300 violations after the first
-  pass and 3,372 halfway through the second when these results were
-  taken, on a machine loaded by simulations, and had not finished.
+- `thn_lvl` and `thn_eye_ctrl` are laid out to the end on earlier RTL.
+  `thn_eye_pin` was laid out before it took over the edge scanner of its
+  pin, and `thn_gate` before it joined `thn_top` (see Partition).
+- `thn_fsp` is laid out to the end on the present RTL and constraints
+  (the table above), with the SRAM in the lower left corner and the ports
+  kept off the die edges behind it (`syn/place_fsp.tcl`). Detailed
+  routing left 4,170 violations after its first pass and none at its
+  end. Earlier runs with the SRAM where the macro placer put it, and in
+  the middle of the bottom edge, were stopped with thousands of
+  violations, and the second of them failed hold at the fast corner on
+  `o_row_load_data` through a clock branch that crossed the SRAM. The run
+  before the present one routed every net with no violation but failed
+  setup by 374.9 ps at the slow corner on two paths from the port
+  `i_aon_rst_n` to `o_save_done` and `o_ret_save_done`. Synthesis does not
+  time the reset ports, so it had not shown them. The store now gives
+  both dones from its registers, and `thn_top` masks them with its
+  always-on reset.
 - `thn_regs` is laid out to the end on the present RTL and constraints
   (the table above, with the register bridge timed). A first run under the
   first composing budget (40% in, 70% out, minimum delays 2% of each
@@ -714,16 +712,25 @@ Layout:
   the fast corner by 3.7 ps on its APB read-data outputs, which that
   budget gave a 100 ps hold requirement. The minimum delays are now 35 ps
   on both clocks and hold is repaired with 10 ps to spare.
-- The layout of the parent `thn_drift` (`THN_MACROS=1`) was stopped in
-  the first detailed routing pass of its first child, `thn_drift_filter`
-  (33,847 cells in synthesis, 4,640 violations at 90% of the pass, no
-  global routing overflow, pin access alone taking 32 minutes), to free
-  the machine for the CI run. Neither
-  `thn_drift_osc`, `thn_drift_queue` nor the parent itself had been laid
-  out, so the step where a parent reads its children's abstracts is
-  still untested, and the nets that join the children are timed only in a
-  flat or whole-block synthesis.
-- `thn_apply_lane`, `thn_eye_span`, `thn_patgen_lane` and `thn_seq`
+- The layout of the parent `thn_apply` (`make pnr THN_UNIT=thn_apply
+  THN_MACROS=1`) laid out its children (the table above) and was in
+  global placement of its own logic when these results were taken, so no
+  parent has been laid out to the end. Its first runs showed three faults
+  of the flow in the step where a parent reads its children, now fixed:
+  the flow's synthesis of the parent stopped on the parameters that the
+  parent passes to its children, so `make pnr` now synthesizes the own
+  logic with the children as black boxes first; the power ring of the
+  platform's grid for blocks needs 2 um between core and die; and the
+  flow's abstract of a child blocks M7 over the whole child for a few
+  short M7 wires, which covered the M6 power pins. A parent now reads a
+  view of each child with the real shapes above its power pins
+  (`syn/child_view.tcl`) and reaches them from M7 stripes
+  (`syn/pdn_parent.tcl`). A child that is itself a parent (under
+  `thn_top`) has its power pins on M7 and would need M8 stripes, which
+  has not been tried. An earlier layout of the parent `thn_drift` was
+  stopped in the first detailed routing pass of its child
+  `thn_drift_filter` (4,640 violations at 90% of the pass).
+- `thn_eye_span`, `thn_patgen_lane` and `thn_seq`
   have not been laid out, and `thn_cmp` has not been laid out
   under the present port constraints. Its earlier run under a single
   90 ps figure needed 3,224 hold buffers at the read-data inputs.
