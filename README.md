@@ -750,6 +750,22 @@ Layout:
   `thn_eye_span` by lanes and its pins have no edge scanner.
 
 Other limits:
+- No top-level test places an always-on reset in the cycle of a save's
+  done, so the mask of the save dones in `thn_top` is checked only by the
+  unit testbench of `thn_fsp`, which applies the same mask itself. The
+  top-level reset tests pass with the mask removed.
+- The reference model takes a TRACK_CFG write as in use once the bus has
+  been quiet for 4 cycles after it, and accepts either outcome for an
+  oscillator step that would start before that. Its paths for a step
+  made or not made in those cycles after a disable have not run in any
+  test, and TRACK_CFG writes of `top_lp_take_*`, the batching tests and
+  the register test do not inform it (none of them follows the
+  oscillators).
+- Under a kept bus after a core reset, the rules that a sub-sequence
+  request waits, a retrain is ignored and no PHY update is requested
+  cannot be reached at the ports, because the core reset clears the
+  tracking settings, and settings written later take effect only when
+  STATUS.busy falls. `top_keep_bus` checks them only in that trivial form.
 - Coverage misses that a test could reach: the `return` arms of
   `thn_patgen_lane` and of the margin clamp of `thn_eye_center`, which
   Verilator 5.052 never counts although tests reach several of them.
