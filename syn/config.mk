@@ -90,6 +90,11 @@ endef
 $(foreach child,$(BLOCKS),$(eval $(call THN_VIEW_RULE,$(child))))
 export PDN_TCL = $(THN_ROOT)/syn/pdn_parent.tcl
 
+# In thn_apply the default displacement of detailed placement left 14 port
+# and repeater buffers without a legal site beside the children. With 300 um
+# by 60 um every cell was placed, in 45 minutes.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {300 60}
+
 # Leaves route up to M7. Each parent routes one layer above its children so
 # that its nets can cross them.
 export MAX_ROUTING_LAYER = $(if $(filter thn_top,$(THN_UNIT)),M9,M8)

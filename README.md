@@ -713,10 +713,19 @@ Layout:
   budget gave a 100 ps hold requirement. The minimum delays are now 35 ps
   on both clocks and hold is repaired with 10 ps to spare.
 - The layout of the parent `thn_apply` (`make pnr THN_UNIT=thn_apply
-  THN_MACROS=1`) laid out its children (the table above) and was in
-  global placement of its own logic when these results were taken, so no
-  parent has been laid out to the end. Its first runs showed three faults
-  of the flow in the step where a parent reads its children, now fixed:
+  THN_MACROS=1`) laid out its children (the table above), and its own
+  logic (40,520 cells and the nine children on a 526 um square die)
+  passed floorplan, power grid and global placement. Detailed placement
+  then left 14 port and repeater buffers without a legal site beside the
+  children. The same step alone, run again on that placement with a
+  maximum displacement of 300 um by 60 um, placed every cell in 45
+  minutes, and `syn/config.mk` now gives parents that displacement. The
+  clock tree and routing of the parent have not run, so no parent has
+  been laid out to the end. On every run of a parent the flow writes its
+  children's abstracts again (its rule for a `_typ.lib` that is never
+  written under `CORNERS`), which makes the parent start again from its
+  floorplan. The first runs showed three faults of the flow in the step
+  where a parent reads its children, now fixed:
   the flow's synthesis of the parent stopped on the parameters that the
   parent passes to its children, so `make pnr` now synthesizes the own
   logic with the children as black boxes first; the power ring of the
