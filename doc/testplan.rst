@@ -185,9 +185,12 @@ cover it. A test marked "planned" does not exist yet.
        that started after the request has the bus. Its window must step
        the codes that no trial value covers in the second cycle after the
        grant, and the ports must show the stepped codes after the release.
+       The controller keeps ``i_trn_gnt`` high 1, then 2 cycles after each
+       fall of ``o_trn_req``, and oscillator rounds and periodic re-measures
+       must keep their order and their timing from the release cycle.
      - ``apply_unit``, ``pm_unit``, ``seq_unit``, ``top_phyupd_ctrlupd_collision``,
        ``top_phyupd_during_borrow``, ``top_cover_handshakes_min``,
-       handshake model
+       ``top_grant_linger``, ``top_grant_linger_min``, handshake model
    * - regwen
      - Set a configuration that gives clear activity, lock it, then try to
        change configuration and the table. Writes are refused with PSLVERR

@@ -397,12 +397,14 @@ module thn_top
     seq_status.bus_held = seq_own_status.bus_held || kept_held;
   end
 
+  // A sub-sequence request that the sequencer already serves stays up
+  // through the release of its own run, where the grant can outlast it.
   assign bus_held_all = bus_held || kept_held;
   assign run_hold     = kept_busy || ack_kept;
   assign start        = fw_start && !run_hold;
   assign resume       = fw_resume && !run_hold;
   assign retrain_take = retrain_start && !run_hold;
-  assign sub_take     = sub_req && !run_hold;
+  assign sub_take     = sub_req && (!run_hold || seq_own_status.busy);
   assign reload_req   = seq_reload_req || kept_reload_req;
 
   // POWER AND CLOCK GATES

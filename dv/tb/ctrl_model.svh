@@ -9,6 +9,8 @@ class ctrl_model;
   // KNOBS
   int grant_delay_min = 2;
   int grant_delay_max = 20;
+  int grant_linger_min = 0;  // cycles the bus grant stays up after the request falls
+  int grant_linger_max = 0;
   int phyupd_delay_min = 2;
   int phyupd_delay_max = 40;
   bit phyupd_in_borrow = 1'b0;  // grant PHY updates only while the block holds the bus
@@ -27,6 +29,7 @@ class ctrl_model;
   bit trained[MAX_RANKS][NUM_LANES];
   int live_fsp;
   int grant_wait;
+  int linger_wait;
   int phyupd_wait;
   int cycles_since_borrow;
   int ctrlupd_timer;
@@ -58,6 +61,7 @@ class ctrl_model;
     vif.ctrlupd_req = 1'b0;
     vif.ctrlupd_fsp = '0;
     ctrlupd_acked = 1'b0;
+    void'($value$plusargs("grant_linger_max=%d", grant_linger_max));
     switching = 1'b0;
     core_reset();
     live_fsp = 0;
@@ -80,6 +84,7 @@ class ctrl_model;
     vif.lp_req = 1'b0;
     vif.lp_wakeup = '0;
     grant_wait = -1;
+    linger_wait = -1;
     phyupd_wait = -1;
     ctrlupd_timer = next_interval(ctrlupd_interval);
     lp_timer = next_interval(lp_interval);
@@ -104,9 +109,14 @@ class ctrl_model;
       return;
     end
 
-    // training bus: drain own reads, then grant after a delay
+    // training bus: drain own reads, then grant after a delay, and drop
+    // the grant up to a few cycles after the request
     if (vif.trn_gnt && !vif.trn_req) begin
-      vif.trn_gnt = 1'b0;
+      if (linger_wait < 0) linger_wait = rand_range(grant_linger_min, grant_linger_max);
+      if (linger_wait == 0) begin
+        vif.trn_gnt = 1'b0;
+        linger_wait = -1;
+      end else linger_wait--;
     end else if (vif.trn_req && !vif.trn_gnt) begin
       if (phy.live_outstanding == 0) begin
         if (grant_wait < 0) grant_wait = rand_range(grant_delay_min, grant_delay_max);

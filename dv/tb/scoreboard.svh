@@ -611,7 +611,10 @@ class scoreboard;
       retrain_at_release = vif.intr[INTR_RETRAIN];
       tb_log::check(vif.trn_gnt === 1'b1, "o_trn_req dropped before its grant");
     end
-    if (!prev_trn_req && vif.trn_req) trn_req_rise_cycle = cycle;
+    if (!prev_trn_req && vif.trn_req) begin
+      trn_req_rise_cycle = cycle;
+      tb_log::check(!vif.trn_gnt, "o_trn_req raised while the grant of the last run is still high");
+    end
     if (prev_trn_gnt && !vif.trn_gnt) trn_gnt_fall_cycle = cycle;
     if (!prev_trn_gnt && vif.trn_gnt) trn_gnt_rise_cycle = cycle;
 

@@ -37,6 +37,7 @@ package tb_pkg;
   `include "tests_take.svh"
   `include "tests_apply.svh"
   `include "tests_keep.svh"
+  `include "tests_grant.svh"
 endpackage
 /* verilator lint_on WIDTHTRUNC */
 /* verilator lint_on WIDTHEXPAND */

@@ -18,6 +18,7 @@ typedef class take_tests;
 typedef class core_reset_tests;
 typedef class batch_tests;
 typedef class keep_tests;
+typedef class grant_tests;
 
 // Register description for reset-value and lock checks
 typedef struct {
@@ -1327,6 +1328,7 @@ task automatic run_test(tb_env env, string name);
       else if (core_reset_tests::knows(name)) core_reset_tests::run(env, name);
       else if (batch_tests::knows(name)) batch_tests::run(env, name);
       else if (keep_tests::knows(name)) keep_tests::run(env, name);
+      else if (grant_tests::knows(name)) grant_tests::run(env, name);
       else tb_log::error($sformatf("unknown test %s", name));
     end
   endcase
