@@ -167,8 +167,8 @@ Bus kept through a core reset
    and is acknowledged while the kept request still waits for its grant,
    as for a sequence. Likewise, in every cycle in which ``i_trn_gnt`` is
    high and ``o_trn_req`` is low, as after a reset that cut a release,
-   STATUS.busy is high, START, RESUME and a retrain are ignored and a
-   sub-sequence request waits.
+   STATUS.busy is high, START, RESUME and a retrain are ignored, a
+   sub-sequence request waits and a controller update is not acknowledged.
 
    The exit sub-sequence of a cut search step does not run, nor the rest
    of a cut re-measure sub-sequence, so the DRAM is left in the mode the
@@ -896,7 +896,10 @@ Bus borrowing
    acknowledged while it waits, and no frame is issued while
    ``o_ctrlupd_ack`` is high. The first cycle in which ``i_trn_gnt`` is
    low after ``o_trn_req`` has fallen is the release cycle of the run, and
-   STATUS.busy is low from the next cycle.
+   STATUS.busy is low from the next cycle. The controller may keep
+   ``i_trn_gnt`` high for some cycles after ``o_trn_req`` falls. A
+   controller update that waits for the run is acknowledged no earlier
+   than the cycle after its release cycle.
 
 Take cycle
    START, RESUME, a retrain and a sub-sequence request each reach the

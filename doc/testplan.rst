@@ -187,7 +187,10 @@ cover it. A test marked "planned" does not exist yet.
        grant, and the ports must show the stepped codes after the release.
        The controller keeps ``i_trn_gnt`` high 1, then 2 cycles after each
        fall of ``o_trn_req``, and oscillator rounds and periodic re-measures
-       must keep their order and their timing from the release cycle.
+       must keep their order and their timing from the release cycle. A
+       controller update raised under such a run or while the grant is kept
+       must be acknowledged in the cycle after the release cycle, and a
+       set-point switch no earlier.
      - ``apply_unit``, ``pm_unit``, ``seq_unit``, ``top_phyupd_ctrlupd_collision``,
        ``top_phyupd_during_borrow``, ``top_cover_handshakes_min``,
        ``top_grant_linger``, ``top_grant_linger_min``, handshake model

@@ -12,6 +12,7 @@ module thn_keep (
     output logic o_trn_req,
     output logic o_bus_held,  // the kept bus is granted
     output logic o_bus_busy,  // kept bus or a grant still up after its request
+    output logic o_grant_left,  // grant still up after the request fell
     output logic o_reload_req,
     input logic i_reload_done,
 
@@ -142,6 +143,7 @@ module thn_keep (
   assign o_trn_req     = i_trn_req || bus_kept_r;
   assign o_bus_held    = kept_held;
   assign o_bus_busy    = bus_kept_r || hang || hang_r;
+  assign o_grant_left  = hang;
   assign o_reload_req  = reload_req_r;
   assign o_ctrlupd_ack = i_ctrlupd_ack || ack_kept_r;
   assign o_ack_kept    = ack_kept_r;

@@ -277,6 +277,8 @@ module thn_top
   logic                                           apply_ctrlupd_ack;
   logic                                           kept_held;
   logic                                           kept_busy;
+  logic                                           grant_left;  // i_trn_gnt up after o_trn_req fell
+  logic                                           bus_taken;  // held, or not yet released
   logic                                           kept_reload_req;
   logic                                           ack_kept;
   logic                                           apply_phyupd_req;
@@ -377,6 +379,7 @@ module thn_top
       .o_trn_req    (o_trn_req),
       .o_bus_held   (kept_held),
       .o_bus_busy   (kept_busy),
+      .o_grant_left (grant_left),
       .o_reload_req (kept_reload_req),
       .i_reload_done(reload_done),
       .i_swap_req   (swap_req),
@@ -733,6 +736,10 @@ module thn_top
   );
 
   // LIVE CODES AND UPDATES
+  // A controller update waits for the release cycle of a run, so a grant
+  // that outlasts the request still counts as a taken bus here.
+  assign bus_taken = bus_held_all || grant_left;
+
   thn_apply #(
       .NUM_RANKS     (NUM_RANKS),
       .PER_BIT_DESKEW(PER_BIT_DESKEW)
@@ -744,7 +751,7 @@ module thn_top
       .i_override         (override),
       .i_commit           (commit_owned),
       .i_commit_data      (commit_data),
-      .i_bus_held         (bus_held_all),
+      .i_bus_held         (bus_taken),
       .i_seq_busy         (seq_status.busy),
       .i_lp_active        (lp_active),
       .i_hold             (hold),
