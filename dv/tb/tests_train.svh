@@ -459,7 +459,11 @@ class tb_train_tests extends tb_tests;
         env.adopt_codes(eye, lane_mask);
       end
       STEP_WR_EYE: check_write_eye(eye, rank_mask, lane_mask);
-      default: check_level(kind, rank_mask, lane_mask, level);
+      default: begin
+        // A failed step reloads the ranks it had committed, and the port
+        // check below compares them with the reloaded reference.
+        if (outcome.passed) check_level(kind, rank_mask, lane_mask, level);
+      end
     endcase
     check_all_ports($sformatf("after step kind %0d", kind));
   endtask
