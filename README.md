@@ -183,24 +183,22 @@ clocks and no wire load, on data paths only (the reset nets are not yet
 buffered). The whole block is synthesized with every module above the
 platform's keep size left in place, so the report gives cells and area per
 unit. Both builds were measured with `make synth` and
-`make synth THN_BUILD=min` on the present RTL less the last change to the
-done outputs of `thn_fsp`, which moves one AND gate per done from
-`thn_fsp` into `thn_top`.
+`make synth THN_BUILD=min` on the present RTL.
 
 | Unit | Default cells | Default um2 | Minimal cells | Minimal um2 |
 |---|---:|---:|---:|---:|
-| `thn_apply` | 189,097 | 23,297 | 76,738 | 9,432 |
-| `thn_eye` | 180,117 | 23,929 | 150,050 | 20,618 |
-| `thn_drift` (with `thn_drift_nudge`, 35,369 and 3,050 cells) | 104,106 | 12,414 | 21,106 | 2,583 |
-| `thn_patgen` | 62,568 | 8,106 | 63,083 | 8,149 |
+| `thn_apply` | 189,079 | 23,293 | 76,724 | 9,434 |
+| `thn_eye` | 183,302 | 24,282 | 151,890 | 20,785 |
+| `thn_drift` (with `thn_drift_nudge`, 35,746 and 3,049 cells) | 104,878 | 12,518 | 21,155 | 2,589 |
+| `thn_patgen` | 62,737 | 8,105 | 63,304 | 8,167 |
 | `thn_cmp` | 27,476 | 3,971 | 27,476 | 3,971 |
-| `thn_regs` (core half) | 15,777 | 2,055 | 15,763 | 2,055 |
-| `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,459 | 4,362 | 13,285 | 4,334 |
-| `thn_lvl` | 13,397 | 1,561 | 13,344 | 1,558 |
-| `thn_gate` | 13,196 | 1,550 | 13,143 | 1,547 |
-| `thn_seq` (with two 128x64 SRAMs, 688 um2) | 12,814 | 2,311 | 12,317 | 2,269 |
-| top level with `thn_pm`, `thn_keep` and `thn_regs_apb` | 3,530 | 370 | 3,532 | 370 |
-| Total | 635,537 | 83,926 | 409,837 | 56,886 |
+| `thn_regs` (core half) | 15,585 | 2,048 | 15,571 | 2,047 |
+| `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,476 | 4,359 | 13,294 | 4,335 |
+| `thn_lvl` | 13,396 | 1,561 | 13,343 | 1,558 |
+| `thn_gate` | 13,195 | 1,550 | 13,142 | 1,547 |
+| `thn_seq` (with two 128x64 SRAMs, 688 um2) | 12,817 | 2,312 | 12,299 | 2,267 |
+| top level with `thn_pm`, `thn_keep` and `thn_regs_apb` | 3,523 | 371 | 3,509 | 370 |
+| Total | 639,464 | 84,371 | 411,707 | 57,070 |
 
 Kept modules also stop constants and unused outputs at their ports, so the
 counts above are upper bounds.
@@ -214,19 +212,21 @@ counts above are upper bounds.
 | `thn_drift_nudge` with the shared walk, first version (34,347 cells) | +544.7 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift_nudge` with the shared walk, present RTL (31,946 cells) | +523.3 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift` own logic, with the first version of the walk (38,595 cells) | +618.0 ps | | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
-| `thn_top`, default, units kept, present constraints, RTL before the done-output change of `thn_fsp` | +288.8 ps | +3,815.7 ps | `make synth` |
-| `thn_top`, minimal, units kept, present constraints, RTL before the done-output change of `thn_fsp` | +386.7 ps | +3,815.7 ps | `make synth THN_BUILD=min` |
+| `thn_top`, default, units kept, present constraints and RTL | +318.3 ps | +3,815.7 ps | `make synth` |
+| `thn_top`, minimal, units kept, present constraints and RTL | +336.5 ps | +3,815.7 ps | `make synth THN_BUILD=min` |
 
-The default build of the whole block keeps less than the 300 ps margin on
-one endpoint. Its worst path runs from the MRR head register of `thn_seq`
-to the clock enable output `o_clk_en[0]` (+288.8 ps), and the same path
-is the worst of the minimal build (+386.7 ps). In the kept netlist the
-head register reaches its logic through six buffers inside
+Every endpoint of both builds keeps the 300 ps margin. The worst path of
+each runs from the MRR head register of `thn_seq` to the clock enable
+output `o_clk_en[0]` (+318.3 ps default, +336.5 ps minimal). In the kept
+netlist the head register reaches its logic through six buffers inside
 `thn_seq_mrr` (342 ps). The path lies wholly in the own logic of
-`thn_top`, where every path has at least +602.8 ps when it is synthesized
-flat, as it is laid out (see Partition). The worst register-to-register
-path of the default build ends in the debt of `thn_drift_nudge`
-(+346.3 ps).
+`thn_top`, where every path has at least +545.1 ps when it is synthesized
+flat, as it is laid out (see Partition). An earlier run of the default
+build on the RTL before the last two changes to `thn_top` gave the same
+path +288.8 ps, so the margin of this path moves by about 30 ps from one
+synthesis to the next. The worst register-to-register path of the
+default build runs from a lane command register of `thn_eye` into a
+`thn_eye_edge` (+343.3 ps).
 
 Before the nudge change, every path under 300 ps in both builds ended
 in the debt register of `thn_drift_nudge` and came through the
@@ -344,12 +344,11 @@ placement, under the present port budget. Ports are counted in the
 netlist. The utilization is the estimate above, and for a parent it
 counts the area of its children too, since they sit inside its die. The
 cell count of a parent's own logic includes one cell for each child
-instance. The rows of `thn_apply_lane` and the own logic of `thn_apply`
-and `thn_drift` were measured on the present RTL, and those of `thn_fsp`
-and the own logic of `thn_top` on the present RTL less the change to the
-done outputs of `thn_fsp`. After that change `thn_fsp` alone keeps
-+320.7 ps (`make synth THN_UNIT=thn_fsp`), and its layout below is on
-the present RTL.
+instance. The rows of `thn_apply_lane` and the own logic of `thn_apply`,
+`thn_drift` and `thn_top` were measured on the present RTL, and that of
+`thn_fsp` on the RTL before the change to its done outputs. After that
+change `thn_fsp` alone keeps +320.7 ps (`make synth THN_UNIT=thn_fsp`),
+and its layout below is on the present RTL.
 The other rows were measured on the RTL before the present rules for a
 core reset, PHY-update batching, a run taken under a low-power request
 and the first oscillator round, which do not touch those partitions.
@@ -364,7 +363,7 @@ other partition is under that size.
 
 | Partition | Cells | um2 | Worst setup slack | Ports | Utilization needed |
 |---|---:|---:|---:|---:|---:|
-| `thn_top`, own logic with `thn_seq`, `thn_lvl`, `thn_gate`, `thn_pm` and `thn_keep` | 26,403 | 4,145 | +602.8 ps | 6,237 | over 40% |
+| `thn_top`, own logic with `thn_seq`, `thn_lvl`, `thn_gate`, `thn_pm` and `thn_keep` | 25,919 | 4,102 | +545.1 ps | 6,237 | over 40% |
 | `thn_cmp` | 27,072 | 3,923 | +289.2 ps | 4,760 | 30.0% |
 | `thn_regs` | 16,545 | 2,146 | +499.1 ps | 4,164 | 21.4% |
 | `thn_fsp` (with the 256x256 SRAM) | 13,460 | 4,358 | +305.7 ps | 2,995 | over 40% |
@@ -617,8 +616,7 @@ Targets missed (each after two attempts, with its best figure):
   under Other limits).
 
 No release is named, because the layout of every partition and the
-gate-level `top_smoke` are release criteria that are not met, and the
-whole-block synthesis predates the last change to `thn_fsp`.
+gate-level `top_smoke` are release criteria that are not met.
 
 Design limits:
 - After a core reset or a restore, a low-power request that is still high
@@ -759,6 +757,21 @@ Layout:
   `thn_eye_span` by lanes and its pins have no edge scanner.
 
 Other limits:
+- A controller may keep `i_trn_gnt` high for some cycles after
+  `o_trn_req` falls. The controller model does so only in
+  `top_grant_linger` and `top_stress_all_linger` (and their minimal
+  builds); every other test drops the grant with the request. One run of
+  every top-level test with the grant kept 0 to 2 cycles at random
+  (`+grant_linger_max=2`) found a controller update acknowledged before
+  the release cycle, now fixed, and three faults of the tests themselves,
+  which are not fixed. `top_track_drift` takes
+  the cycle in which the request falls as the release cycle for its
+  check of the first oscillator round. `top_lp_take_retrain` measures the
+  length of the read sub-sequence once and reuses it, though the grant
+  delay changes from run to run. `top_stress_chain` can start a core
+  reset while a round that it has just enabled holds the bus request,
+  and then expects STATUS to read 0 where the kept bus makes it busy. The
+  last one can also show on another seed without a lingering grant.
 - No top-level test places an always-on reset in the cycle of a save's
   done, so the mask of the save dones in `thn_top` is checked only by the
   unit testbench of `thn_fsp`, which applies the same mask itself. The
@@ -799,9 +812,6 @@ Other limits:
   proves it for `thn_lvl` and `thn_gate` by induction. For `thn_eye` the
   proof is bounded to 24 cycles (421 s alone on this machine), because its
   induction does not close from the ports.
-- The default build of the whole block (`make synth`, units kept) has
-  +288.8 ps on its worst path, to `o_clk_en[0]`, which is under the
-  300 ps margin (see Synthesis and layout partition).
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
