@@ -190,10 +190,13 @@ cover it. A test marked "planned" does not exist yet.
        must keep their order and their timing from the release cycle. A
        controller update raised under such a run or while the grant is kept
        must be acknowledged in the cycle after the release cycle, and a
-       set-point switch no earlier.
+       set-point switch no earlier. The random stress test runs once more
+       with the grant kept 0 to 2 cycles at random.
      - ``apply_unit``, ``pm_unit``, ``seq_unit``, ``top_phyupd_ctrlupd_collision``,
        ``top_phyupd_during_borrow``, ``top_cover_handshakes_min``,
-       ``top_grant_linger``, ``top_grant_linger_min``, handshake model
+       ``top_grant_linger``, ``top_grant_linger_min``,
+       ``top_stress_all_linger``, ``top_stress_all_linger_min``, handshake
+       model
    * - regwen
      - Set a configuration that gives clear activity, lock it, then try to
        change configuration and the table. Writes are refused with PSLVERR

@@ -156,7 +156,7 @@ specification's.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Tests | 258 tests in the last full run (47 unit and 211 top-level on both builds): 253 passed and 5 failed on the known-issues list. `top_stress_all` also passed on seeds 101 to 110 with the sequencer staging, after a testbench fault found on seed 104 was fixed | every test passes | `make test`; the seeds with `make test TESTS=<tests> SEED=n` |
+| Tests | 262 tests in the last full run (47 unit and 215 top-level on both builds): 257 passed and 5 failed on the known-issues list. `top_stress_all` also passed on seeds 101 to 110 with the sequencer staging, after a testbench fault found on seed 104 was fixed | every test passes | `make test`; the seeds with `make test TESTS=<tests> SEED=n` |
 | Training one set point from reset (CA training, WCK leveling, gate, read latency, read eye, write eye, all lanes, default profiles) | 319,563 core cycles on the default build (both ranks), 159,961 on the minimal build, with the read and write eyes at the recommended 32 fine passes | at most 1,500,000 | `top_train_all`, `top_train_all_min` |
 | Trained read center against the hidden center, jitter 3 fine steps, read eye at 32 fine passes | worst 0.00 fine step on the default build (mean 0.000, 432 pins over 3 trainings), 0.50 on the minimal build (mean 0.180, 64 lanes over 8 trainings) | within the error budget's 0.5 fine step | `top_train_accuracy`, `top_train_accuracy_min` |
 | Switch to a trained set point, grant to last code in place, every code port compared | 69 cycles on the default build, 37 on the minimal build | at most 200 | `top_fsp_switch_all_codes`, `top_fsp_switch_all_codes_min` |
@@ -173,7 +173,7 @@ specification's.
 | No point request of a search unit in the cycle of its step done or Vref-set request, the rule the sequencer proof assumes | full proof by k-induction (depth 4) for `thn_lvl` and `thn_gate`, bounded proof to 24 cycles for `thn_eye` (one rank, per-lane windows), all inputs free | proved | `make formal` |
 | Handshake models | no error, 749,304 states (message model) and 4,361 states (pipeline model) | no error | `make model` |
 | Planted test bugs | 100 rows: 80 killed, 18 proved equivalent by eqy, 2 waived with reasons. The last full run planted the 82 rows that are not proved equivalent, and every one but the two waived rows was killed | every one killed or proved, at most two waived | `make mutants`, `make mutant-proofs` |
-| CI run on a clean clone with an empty HOME | passed in 1,969 s on a machine shared with two layouts: `make test COVERAGE=1` 1,215 s, `make coverage` 9 s and `make mutants` 745 s in turn, with `make lint` (444 s), `make elab` (662 s) and `make formal` (1,967 s, every proof passed) beside them. The README and the layout scripts under `syn/` changed after the run | about 30 minutes | `.ci/run` |
+| CI run on a clean clone with an empty HOME | `make test COVERAGE=1` 2,548 s (every test passed but the 5 known), `make coverage` 13 s, with `make lint` (436 s), `make elab` (776 s) and `make formal` (1,772 s, every proof passed) beside them, on a machine shared with a layout and two whole-block syntheses. `make mutants` then stopped at its start, because two rows of `thn_keep` named lines that an added output had moved. With the rows moved, `make mutants` alone on a clean clone took 1,071 s (82 planted, 80 killed, 0 needing attention), so the whole run would take about 3,630 s. The README changed after these runs | about 30 minutes | `.ci/run` |
 
 ## Synthesis and layout partition
 
@@ -187,18 +187,18 @@ unit. Both builds were measured with `make synth` and
 
 | Unit | Default cells | Default um2 | Minimal cells | Minimal um2 |
 |---|---:|---:|---:|---:|
-| `thn_apply` | 189,079 | 23,293 | 76,724 | 9,434 |
-| `thn_eye` | 183,302 | 24,282 | 151,890 | 20,785 |
-| `thn_drift` (with `thn_drift_nudge`, 35,746 and 3,049 cells) | 104,878 | 12,518 | 21,155 | 2,589 |
-| `thn_patgen` | 62,737 | 8,105 | 63,304 | 8,167 |
+| `thn_apply` | 189,083 | 23,296 | 76,720 | 9,432 |
+| `thn_eye` | 182,566 | 24,206 | 151,890 | 20,785 |
+| `thn_drift` (with `thn_drift_nudge`, 35,374 and 3,049 cells) | 104,348 | 12,411 | 21,155 | 2,589 |
+| `thn_patgen` | 62,647 | 8,129 | 64,007 | 8,225 |
 | `thn_cmp` | 27,476 | 3,971 | 27,476 | 3,971 |
 | `thn_regs` (core half) | 15,585 | 2,048 | 15,571 | 2,047 |
 | `thn_fsp` (with the 256x256 SRAM, 2,752 um2) | 13,476 | 4,359 | 13,294 | 4,335 |
 | `thn_lvl` | 13,396 | 1,561 | 13,343 | 1,558 |
 | `thn_gate` | 13,195 | 1,550 | 13,142 | 1,547 |
-| `thn_seq` (with two 128x64 SRAMs, 688 um2) | 12,817 | 2,312 | 12,299 | 2,267 |
-| top level with `thn_pm`, `thn_keep` and `thn_regs_apb` | 3,523 | 371 | 3,509 | 370 |
-| Total | 639,464 | 84,371 | 411,707 | 57,070 |
+| `thn_seq` (with two 128x64 SRAMs, 688 um2) | 12,809 | 2,312 | 12,304 | 2,268 |
+| top level with `thn_pm`, `thn_keep` and `thn_regs_apb` | 3,489 | 367 | 3,512 | 370 |
+| Total | 638,070 | 84,209 | 412,414 | 57,128 |
 
 Kept modules also stop constants and unused outputs at their ports, so the
 counts above are upper bounds.
@@ -212,19 +212,21 @@ counts above are upper bounds.
 | `thn_drift_nudge` with the shared walk, first version (34,347 cells) | +544.7 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift_nudge` with the shared walk, present RTL (31,946 cells) | +523.3 ps | | `make synth THN_UNIT=thn_drift_nudge` |
 | `thn_drift` own logic, with the first version of the walk (38,595 cells) | +618.0 ps | | `make synth THN_UNIT=thn_drift THN_MACROS=1` |
-| `thn_top`, default, units kept, present constraints and RTL | +318.3 ps | +3,815.7 ps | `make synth` |
-| `thn_top`, minimal, units kept, present constraints and RTL | +336.5 ps | +3,815.7 ps | `make synth THN_BUILD=min` |
+| `thn_top`, default, units kept, present constraints and RTL | +268.2 ps | +3,815.7 ps | `make synth` |
+| `thn_top`, minimal, units kept, present constraints and RTL | +356.4 ps | +3,815.7 ps | `make synth THN_BUILD=min` |
 
-Every endpoint of both builds keeps the 300 ps margin. The worst path of
-each runs from the MRR head register of `thn_seq` to the clock enable
-output `o_clk_en[0]` (+318.3 ps default, +336.5 ps minimal). In the kept
+The default build of the whole block keeps less than the 300 ps margin on
+one endpoint. The worst path of both builds runs from the MRR head
+register of `thn_seq` to the clock enable output `o_clk_en[0]`
+(+268.2 ps default, +356.4 ps minimal). In the kept
 netlist the head register reaches its logic through six buffers inside
 `thn_seq_mrr` (342 ps). The path lies wholly in the own logic of
-`thn_top`, where every path has at least +545.1 ps when it is synthesized
-flat, as it is laid out (see Partition). An earlier run of the default
-build on the RTL before the last two changes to `thn_top` gave the same
-path +288.8 ps, so the margin of this path moves by about 30 ps from one
-synthesis to the next. The worst register-to-register path of the
+`thn_top`, where every path has at least +506.2 ps when it is synthesized
+flat, as it is laid out (see Partition). Runs of the default build on
+the RTL before the last two changes to `thn_top` gave the same path
++288.8 ps and, before the last one, +318.3 ps, so its margin moves by
+about 50 ps from one synthesis to the next. The path does not pass
+through the logic that either change touches. The worst register-to-register path of the
 default build runs from a lane command register of `thn_eye` into a
 `thn_eye_edge` (+343.3 ps).
 
@@ -363,7 +365,7 @@ other partition is under that size.
 
 | Partition | Cells | um2 | Worst setup slack | Ports | Utilization needed |
 |---|---:|---:|---:|---:|---:|
-| `thn_top`, own logic with `thn_seq`, `thn_lvl`, `thn_gate`, `thn_pm` and `thn_keep` | 25,919 | 4,102 | +545.1 ps | 6,237 | over 40% |
+| `thn_top`, own logic with `thn_seq`, `thn_lvl`, `thn_gate`, `thn_pm` and `thn_keep` | 26,232 | 4,142 | +506.2 ps | 6,237 | over 40% |
 | `thn_cmp` | 27,072 | 3,923 | +289.2 ps | 4,760 | 30.0% |
 | `thn_regs` | 16,545 | 2,146 | +499.1 ps | 4,164 | 21.4% |
 | `thn_fsp` (with the 256x256 SRAM) | 13,460 | 4,358 | +305.7 ps | 2,995 | over 40% |
@@ -584,8 +586,9 @@ equivalent or is one of the two waived rows.
 Targets missed (each after two attempts, with its best figure):
 - `.ci/run` takes longer than about 30 minutes on this machine. The
   planted test bugs share one testbench build per testbench and the drift
-  rows run on the fastest drift test, but the last full run took 1,969 s
-  on a machine loaded by two layouts, and no run on an idle machine has
+  rows run on the fastest drift test, but the last full run took about
+  3,630 s on a machine loaded by a layout and two whole-block
+  syntheses (see Measured results), and no run on an idle machine has
   been timed since (the best full run, 1,520 s, was before the wider eye
   search and the new tests).
 - The faster-ramp tests `top_track_remeasure`, `top_track_remeasure_min`
@@ -717,8 +720,14 @@ Layout:
   then left 14 port and repeater buffers without a legal site beside the
   children. The same step alone, run again on that placement with a
   maximum displacement of 300 um by 60 um, placed every cell in 45
-  minutes, and `syn/config.mk` now gives parents that displacement. The
-  clock tree and routing of the parent have not run, so no parent has
+  minutes, and `syn/config.mk` now gives parents that displacement. A
+  whole run from a clean copy of the tree with that setting (the RTL of
+  `thn_apply` has not changed since) placed every cell in detailed
+  placement (1 h 49 min on a loaded machine) and built the clock tree.
+  The timing repair after the tree then started from 5,626 endpoints
+  failing setup at the slow corner, the worst at the output
+  `o_live_rd_left[45]` (-819.2 ps), and the run was ended before the
+  repair finished. Routing of the parent has not run, so no parent has
   been laid out to the end. On every run of a parent the flow writes its
   children's abstracts again (its rule for a `_typ.lib` that is never
   written under `CORNERS`), which makes the parent start again from its
@@ -812,6 +821,9 @@ Other limits:
   proves it for `thn_lvl` and `thn_gate` by induction. For `thn_eye` the
   proof is bounded to 24 cycles (421 s alone on this machine), because its
   induction does not close from the ports.
+- The default build of the whole block (`make synth`, units kept) has
+  +268.2 ps on its worst path, to `o_clk_en[0]`, which is under the
+  300 ps margin (see Synthesis and layout partition).
 - The lane choice of the eye search without per-bit deskew needs its
   compare trees to settle before the next measuring pass. Every scan has
   at least 4 points, which gives them the time, and a simulation
