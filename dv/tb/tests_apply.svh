@@ -27,15 +27,7 @@ class port_watch;
   endfunction
 
   function code_set_t ports();
-    code_set_t set;
-    set.rd_code = vif.rd_code;
-    set.wr_code = vif.wr_code;
-    set.rd_vref = vif.rd_vref;
-    set.gate_code = vif.gate_code;
-    set.rd_lat = vif.rd_lat;
-    set.wck_code = vif.wck_code;
-    set.ca_code = vif.ca_code;
-    return set;
+    return port_codes(vif);
   endfunction
 
   // Element count of one kind: read code, write code, read Vref, gate,

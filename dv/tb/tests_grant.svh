@@ -173,13 +173,7 @@ class grant_monitor extends track_monitor;
     end
 
     // acknowledge, frames and code changes
-    codes.rd_code = vif.rd_code;
-    codes.wr_code = vif.wr_code;
-    codes.rd_vref = vif.rd_vref;
-    codes.gate_code = vif.gate_code;
-    codes.rd_lat = vif.rd_lat;
-    codes.wck_code = vif.wck_code;
-    codes.ca_code = vif.ca_code;
+    codes = port_codes(vif);
     if ((meet_waiting || meet_tail > 0) && codes != last_codes && bus_free) begin
       if (vif.ctrlupd_ack) meet.code_changes++;
       else meet.changes_outside++;

@@ -11,6 +11,18 @@ typedef struct {
   code_t [MAX_RANKS-1:0][NUM_CHANNELS-1:0] ca_code;
 } code_set_t;
 
+function automatic code_set_t port_codes(virtual tb_dut_if vif);
+  code_set_t set;
+  set.rd_code = vif.rd_code;
+  set.wr_code = vif.wr_code;
+  set.rd_vref = vif.rd_vref;
+  set.gate_code = vif.gate_code;
+  set.rd_lat = vif.rd_lat;
+  set.wck_code = vif.wck_code;
+  set.ca_code = vif.ca_code;
+  return set;
+endfunction
+
 // Table entries of the tracking flows
 typedef struct {
   int train_start;
@@ -72,15 +84,7 @@ class borrow_monitor extends track_monitor;
   endfunction
 
   function code_set_t ports();
-    code_set_t set;
-    set.rd_code = vif.rd_code;
-    set.wr_code = vif.wr_code;
-    set.rd_vref = vif.rd_vref;
-    set.gate_code = vif.gate_code;
-    set.rd_lat = vif.rd_lat;
-    set.wck_code = vif.wck_code;
-    set.ca_code = vif.ca_code;
-    return set;
+    return port_codes(vif);
   endfunction
 
   function void arm();
@@ -418,15 +422,7 @@ class track_tests extends tb_train_tests;
   endtask
 
   function code_set_t snapshot();
-    code_set_t set;
-    set.rd_code = env.vif.rd_code;
-    set.wr_code = env.vif.wr_code;
-    set.rd_vref = env.vif.rd_vref;
-    set.gate_code = env.vif.gate_code;
-    set.rd_lat = env.vif.rd_lat;
-    set.wck_code = env.vif.wck_code;
-    set.ca_code = env.vif.ca_code;
-    return set;
+    return port_codes(env.vif);
   endfunction
 
   // Bit-exact compare of every code port, first difference reported
